@@ -1,0 +1,80 @@
+# Rockledge-SCD build, lint and test targets
+
+SHELL := /bin/bash
+BUILD ?= build
+VERILATOR ?= verilator
+RTL_F := rtl/rk_scd.f
+MACROS := dv/macros/fakeregfile_128x64.sv dv/macros/fakeram7_256x32.sv
+SEED ?= 1
+JOBS ?= $(shell nproc)
+
+VFLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
+          -Wno-MULTIDRIVEN --x-assign unique --x-initial unique
+RUNFLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
+
+# A unit test is dv/unit/<area>/tb_<name>.sv with top module tb_<name>, plus the files listed in
+# tb_<name>.f. The top-level testbench dv/top/tb_top.sv is built once and run once per line of
+# dv/top/tests.list ("<name> <plusargs>"); lines starting with # are not run.
+UNIT_TESTS := $(basename $(notdir $(wildcard dv/unit/*/tb_*.sv)))
+TOP_TESTS := $(shell sed -n 's/^\([a-z0-9_]\+\).*/\1/p' dv/top/tests.list 2>/dev/null)
+
+.PHONY: all lint test elab unit top clean help build-tb_top $(UNIT_TESTS:%=run-%) $(TOP_TESTS:%=top-%)
+
+all: lint elab test
+
+help:
+	@echo "targets: lint elab test unit top run-<unit test> top-<top test> clean"
+
+# LINT
+lint:
+	@./syn/lint.sh $(BUILD)/lint
+
+# ELAB
+elab:
+	@./syn/elab.sh $(BUILD)/elab
+
+# TESTS
+test:
+	@rm -rf $(BUILD)/results
+	@$(MAKE) --no-print-directory -k unit top || true
+	@./dv/summarize.sh $(BUILD)/results dv/known_issues.txt $(UNIT_TESTS) $(TOP_TESTS)
+
+unit: $(UNIT_TESTS:%=run-%)
+
+top: $(TOP_TESTS:%=top-%)
+
+define build_cmd
+	@mkdir -p $(BUILD)/$(1) $(BUILD)/results
+	@$(VERILATOR) $(VFLAGS) --top-module $(1) -Mdir $(BUILD)/$(1) -o sim -Idv/common \
+	  -f $(RTL_F) $(MACROS) $$(shell cat $(2)/$(1).f 2>/dev/null) $(2)/$(1).sv \
+	  > $(BUILD)/$(1)/build.log 2>&1 \
+	  || { echo "$(1): BUILD FAILED (see $(BUILD)/$(1)/build.log)"; echo FAIL > $(BUILD)/results/$(3); exit 1; }
+endef
+
+define run_cmd
+	@cd $(BUILD)/$(1) && timeout 3000 ./sim $(RUNFLAGS) $(4) > $(3).log 2>&1; rc=$$$$?; \
+	  if [ $$$$rc -eq 0 ] && grep -q "^TEST PASSED" $(3).log && ! grep -q "%Error\|Assertion failed" $(3).log; \
+	  then echo PASS > ../results/$(3); echo "$(3): PASS"; \
+	  else echo FAIL > ../results/$(3); echo "$(3): FAIL (see $(BUILD)/$(1)/$(3).log)"; tail -5 $(3).log; exit 1; fi
+endef
+
+define unit_rule
+run-$(1):
+$(call build_cmd,$(1),$(2),$(1))
+$(call run_cmd,$(1),$(2),$(1),)
+endef
+
+$(foreach t,$(UNIT_TESTS),$(eval $(call unit_rule,$(t),$(patsubst %/,%,$(dir $(wildcard dv/unit/*/$(t).sv))))))
+
+build-tb_top:
+$(call build_cmd,tb_top,dv/top,tb_top)
+
+define top_rule
+top-$(1): build-tb_top
+$(call run_cmd,tb_top,dv/top,$(1),$(shell sed -n 's/^$(1) \(.*\)/\1/p' dv/top/tests.list))
+endef
+
+$(foreach t,$(TOP_TESTS),$(eval $(call top_rule,$(t))))
+
+clean:
+	rm -rf $(BUILD)

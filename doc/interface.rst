@@ -1,0 +1,447 @@
+Rockledge-SCD interface specification
+=====================================
+
+Rockledge-SCD decodes four rotated surface-code patches in one clock domain. Syndrome packets enter on a
+64-bit AXI4-Stream, frame updates leave on a 32-bit AXI4-Stream, and the host configures the block and
+reads results over a 32-bit AXI4-Lite slave with one interrupt line. This document is written so that
+the block can be verified from it. Where it states an order as free, a checker must accept any order.
+
+Ports
+-----
+
+All ports are synchronous to ``i_clk``. ``i_rst_n`` is synchronous and active low and must be held low
+for at least four cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Direction
+     - Meaning
+   * - ``i_clk``
+     - 1
+     - in
+     - clock, 384 MHz
+   * - ``i_rst_n``
+     - 1
+     - in
+     - synchronous reset, active low
+   * - ``i_syn_tvalid``, ``o_syn_tready``
+     - 1
+     - in, out
+     - syndrome stream handshake
+   * - ``i_syn_tdata``
+     - 64
+     - in
+     - packet beat
+   * - ``i_syn_tlast``
+     - 1
+     - in
+     - last beat of a packet
+   * - ``i_syn_tuser``
+     - 19
+     - in
+     - ``[1:0]`` patch, ``[17:2]`` round number, ``[18]`` final round of the stream
+   * - ``o_frm_tvalid``, ``i_frm_tready``
+     - 1
+     - out, in
+     - frame update stream handshake
+   * - ``o_frm_tdata``
+     - 32
+     - out
+     - header or toggle word
+   * - ``o_frm_tlast``
+     - 1
+     - out
+     - last word of an update packet
+   * - ``i_axil_*``, ``o_axil_*``
+     - 12-bit address, 32-bit data
+     - slave
+     - AXI4-Lite, no bursts, ``prot`` ignored, ``wstrb`` must be all ones for a write to take effect
+   * - ``o_irq``
+     - 1
+     - out
+     - level interrupt, high while ``IRQ_STATUS & IRQ_ENABLE`` is nonzero
+
+The TUSER fields must be the same on every beat of a packet. The block samples them on the first beat.
+
+Lattice
+-------
+
+Plaquettes sit at corner coordinates (i, j) with 0 <= i, j <= d, and data qubits at (r, c) with
+0 <= r, c < d. Plaquette (i, j) touches the data qubits (i-1, j-1), (i-1, j), (i, j-1) and (i, j) that
+exist. X plaquettes have i + j even and exist for 0 <= i <= d and 1 <= j <= d-1. Z plaquettes have
+i + j odd and exist for 1 <= i <= d-1 and 0 <= j <= d. Each type has (d^2 - 1)/2 plaquettes. A
+plaquette is indexed as (i, jj) with jj = j >> 1, which is also its bit position i * 8 + jj in a
+packet. Data qubit (r, c) is bit r * 16 + c.
+
+An X plaquette detects Z errors, so corrections found on the X graph are Z frame bits, and corrections
+found on the Z graph are X frame bits. Logical Z is Z on data row 0 and logical X is X on data
+column 0.
+
+The decoding graph of one type has a node per plaquette and window round (t, i, jj) and one virtual
+boundary node. Every node has six edge directions, always taken in this order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Order
+     - Direction
+     - Edge
+   * - 0
+     - up
+     - time edge to (t+1, i, jj)
+   * - 1
+     - down
+     - time edge to (t-1, i, jj)
+   * - 2
+     - (+1,+1)
+     - data qubit (i, j), neighbour (i+1, j+1)
+   * - 3
+     - (+1,-1)
+     - data qubit (i, j-1), neighbour (i+1, j-1)
+   * - 4
+     - (-1,+1)
+     - data qubit (i-1, j), neighbour (i-1, j+1)
+   * - 5
+     - (-1,-1)
+     - data qubit (i-1, j-1), neighbour (i-1, j-1)
+
+A diagonal exists when its data qubit exists. It is a boundary edge when its neighbour plaquette does
+not exist. Up from the last round of a window with an open top is a boundary edge. Down from round 0
+exists only in a window with an open bottom and is then a boundary edge. Single-round windows have no
+time edges.
+
+Syndrome packets
+----------------
+
+A packet carries one round of one patch and is exactly 8 beats.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Beat
+     - Content
+   * - 0, 1
+     - X plaquette outcomes, bit i * 8 + jj of the 128-bit field
+   * - 2, 3
+     - Z plaquette outcomes, same indexing
+   * - 4 to 7
+     - erasure flags, bit r * 16 + c of the 256-bit field
+
+Bits of plaquettes or qubits that do not exist at the patch's distance are ignored. Set bits among them
+are added to the outside-bits counter. An erasure flag of round t marks data qubit (r, c) as erased in
+round t for both types.
+
+Streams and round order
+-----------------------
+
+Each patch has a stream state, open or closed. A patch's stream is closed after reset, after a packet
+with the final flag has been accepted, and while the patch is disabled. A packet that arrives while its
+patch's stream is closed opens the stream and is its reference round. Its outcomes are stored as the
+previous outcomes, it produces no detection events and its erasure flags are ignored. Window rounds
+count from the packet after the reference.
+
+While the stream is open the block expects round e = last accepted round + 1 (16-bit, modulo). Let
+diff = (round - e) modulo 2^16.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Action
+     - Reported
+   * - diff = 0
+     - accepted
+     - none
+   * - 1 <= diff < 2^15 (a gap)
+     - accepted, the patch resynchronises and this packet is the reference of a new stream
+     - lost-rounds counter += diff, ``IRQ_LOST_ROUNDS``
+   * - diff >= 2^15 (late or duplicate)
+     - dropped
+     - dropped-packet counter, ``IRQ_DROPPED_PACKET``
+   * - not 8 beats, or the patch is disabled
+     - dropped
+     - dropped-packet counter, ``IRQ_DROPPED_PACKET``
+
+A dropped packet changes no state besides the counters. A packet longer than 8 beats is consumed up to
+its TLAST. Detection events of a round are its outcomes XOR the previous outcomes of the same patch,
+after which the outcomes become the previous outcomes.
+
+Backpressure
+    ``o_syn_tready`` is low while the round buffer (16 packets) is full and during reset. It may also be
+    low for one cycle while the ingress wakes from idle. Nothing is dropped inside the block because of
+    backpressure.
+
+Windows
+-------
+
+Windowed mode
+    Window k of a stream covers window rounds kd to kd + 2d - 1 and closes when round kd + 2d - 1 has
+    been received. Rounds 0 to d-1 of the window are its commit region, the rest its buffer region. The
+    top is open. The first window of a stream has an open bottom, later windows a closed bottom. The
+    open bottom lets a measurement error in the reference round be matched downwards instead of across
+    the lattice.
+
+Commit
+    After decoding, every correction on a space edge in rounds 0 to C-1 is committed to the frame, and
+    every correction on a time edge from round C-1 to round C toggles the plaquette's bit in the cut
+    bitmap of that patch and type. Other corrections are dropped.
+
+Next window
+    Window k + 1 starts at window round kd + d. Its round-0 defects are the stored detection events of
+    that round XOR the cut bitmap. Events of the buffer region are never altered, so they carry into
+    the next window unchanged.
+
+Flush window
+    A final round closes a flush window at once. It covers every round that no earlier window
+    committed (at most 2d), commits all of them, and has a closed top. A pending change of distance,
+    single-round mode or enable turns the next window that closes into a flush window decoded with the
+    old configuration and with an open top. After a mode change the committed crossings of its open top
+    go into the cut bitmap and the stream goes on with a new window sequence at the next round. After a
+    distance change or a disable they are dropped, and the next round that arrives is the reference of
+    a new stream.
+
+Single-round mode
+    Every round is a window of one round with no time edges, a closed top and a closed bottom. It
+    commits everything. The cut bitmap is merged into its round 0 and then cleared.
+
+Window sequence
+    Each patch numbers its windows with an 8-bit sequence number that counts every window closed and
+    every discard from reset on. The X and Z windows of one close share the number.
+
+Order
+    Windows of one patch and type commit in close order. A lane starts window k + 1 of a patch only
+    after window k of that patch has committed in that lane. Windows of other patches may pass a
+    blocked one. The X and Z lanes are independent, so the order between X and Z update packets is free.
+
+Decoding
+--------
+
+A window's graph is decoded by union-find with weighted growth. The model and the lane follow these
+rules exactly, and the corrections must match bit for bit.
+
+Weights
+    Every edge has a 3-bit weight from the patch's weight table for that type (1 to 7, reset value 2).
+    Space edges take the weight of their data qubit, time edges (including boundary time edges) the
+    weight of their plaquette. An erased data qubit's space edge in that round has weight 0.
+
+Load
+    Each defect becomes a cluster of one node with odd parity and is appended to the frontier F(0) in
+    ascending (t, i, jj) order. Erased edges are then fused in ascending (t, r, c) order as described
+    under Fuse. Nodes that they reach for the first time are appended to F(0) in fusion order.
+
+Grow
+    A growth step takes F(k) in order. A node whose cluster is odd and has no boundary contact adds one
+    unit to each of its edges that is not full. An edge is full when its growth equals its weight, so an
+    edge with weight 0 is full at once. The increment that makes an edge full records (node, direction)
+    for fusion, in direction order. A node with no edge left to grow leaves the frontier. Every other
+    node, active or not, goes to F(k + 1) in order. Cluster activity is taken at the start of the step.
+
+Fuse
+    After the growth pass the recorded edges are taken in order. If the two ends have different roots
+    they are united. The boundary node always stays a root. Otherwise the larger cluster's root wins and
+    equal sizes go to the lower node address. Parity is XORed and boundary contact ORed. The edge becomes
+    a tree edge. A node that joins a cluster for the first time is appended to F(k + 1) after the nodes
+    that stayed. Grow and fuse repeat until no cluster is odd without boundary contact.
+
+Peel
+    The tree edges form a forest rooted at the boundary node and at one node of every other cluster. An
+    edge is in the correction when the part of its tree below it (away from the root) holds an odd number
+    of defects.
+
+Node addresses are (t, i, jj) as a 12-bit number t * 128 + i * 8 + jj. The boundary node is larger than
+every node.
+
+Overrun
+    A lane whose budget runs out, or whose internal list overflows, before its commit starts stops
+    growing, commits nothing and reports the window failed. The window manager then writes into the cut
+    bitmap the incoming cut XOR every defect of the window's commit region, per plaquette, so the next
+    window sees the net syndrome of the lost region at its round 0. If the previous window of the same
+    patch and type also failed, the patch resynchronises instead, so that an overload cannot pass from
+    window to window.
+
+Budget
+    The budget of a window is set when the lane starts it, as the larger of the budget register and
+    deadline - age - 80 - budget x queued, where age is the time since the window closed and queued is
+    the number of jobs waiting behind it for the same lane. The count stops when commit starts, so a
+    commit is never cut short.
+
+Resynchronisation
+-----------------
+
+A gap, a ring overflow and a second failed window in a row resynchronise a patch. Windows already
+closed still commit, but their cut toggles are dropped. The rounds that are in no closed window are
+discarded, and each lane sends one update packet with status discarded for them. The frame of the patch
+is flagged invalid. After a gap, the packet that showed the gap is the reference of the new stream.
+After a ring overflow, the round that did not fit is the reference. After a second failed window, the
+next round received is the reference.
+
+Frame update packets
+--------------------
+
+An update packet is one header word followed by one toggle word per data qubit whose frame bit toggles
+in that window. A data qubit that is corrected twice in one window does not toggle. The order of the
+toggle words is free. TLAST marks the last word, which is the header when there are no toggles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - header
+     - [15:0]
+     - first committed round (stream round number of window round 0)
+   * -
+     - [23:16]
+     - window sequence number
+   * -
+     - [25:24]
+     - patch
+   * -
+     - [26]
+     - type of the lane: 0 for X plaquettes (Z frame bits), 1 for Z plaquettes (X frame bits)
+   * -
+     - [28:27]
+     - status: 0 ok, 1 failed, 2 discarded
+   * -
+     - [29]
+     - flush window
+   * -
+     - [31]
+     - 1, marks a header
+   * - toggle
+     - [7:0]
+     - data qubit r * 16 + c
+   * -
+     - [31]
+     - 0
+
+Update packets of the two lanes are interleaved at packet boundaries only.
+
+Latency runs from the handshake of the TLAST beat of a window's closing round to the handshake of the
+window's TLAST word. A latency over the deadline register counts a late window and the window still
+commits.
+
+Host registers
+--------------
+
+Every register is 32 bits. Reads of unmapped addresses return 0 with SLVERR, and writes to them get
+SLVERR and change nothing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x524B5343
+   * - 0x004
+     - VERSION
+     - RO
+     - 0x00010000
+   * - 0x008
+     - STATUS
+     - RO, W1C
+     - [0] ready (lanes scrubbed), [8] weight error (sticky, write 1 to clear)
+   * - 0x010
+     - IRQ_STATUS
+     - W1C
+     - [0] dropped packet, [1] lost rounds, [2] ring overflow, [3] overrun, [4] failed window, [5] late
+       window, [6] weight error, [7] logical response ready
+   * - 0x014
+     - IRQ_ENABLE
+     - RW
+     - same bits, reset 0
+   * - 0x018, 0x01C
+     - BUDGET_X, BUDGET_Z
+     - RW
+     - [15:0] cycle budget of the lane, reset 340
+   * - 0x020
+     - DEADLINE
+     - RW
+     - [15:0] latency deadline in cycles, reset 1440
+   * - 0x024
+     - FRAME_CLEAR
+     - WO
+     - [3:0] one bit per patch: clears its frame bits, logical history and invalid flag
+   * - 0x028
+     - STATS_CLEAR
+     - WO
+     - [0] clears every counter and histogram bin
+   * - 0x030
+     - WEIGHT_CMD
+     - WO
+     - [2:0] weight 1 to 7, [15:8] location (r * 16 + c for a space edge, i * 8 + jj for a time edge),
+       [16] 0 space 1 time, [17] type, [21:20] patch. SLVERR when the weight is 0 or the patch's
+       pending buffer is full.
+   * - 0x040 + 4p
+     - PATCH_CFG
+     - RW
+     - [0] enable, [1] single-round mode, [2] predecoder enable, [7:4] distance (odd, 3 to 15), [11:8]
+       isolation radius (0 for (d-1)/2). Reads return the last value written. Reset: disabled, d = 3.
+       SLVERR for an even distance or one outside 3 to 15.
+   * - 0x050 + 4p
+     - PATCH_ACTIVE
+     - RO
+     - the configuration in force, same fields
+   * - 0x060
+     - LOGICAL_REQ
+     - WO
+     - [1:0] patch, [2] basis (0 Z, 1 X), [3] raw outcome, [31:16] round of the raw outcome. SLVERR
+       while a request is outstanding.
+   * - 0x064
+     - LOGICAL_RESP
+     - RO
+     - [0] valid, [1] result, [2] invalid, [3] expired, [4] busy (request outstanding)
+   * - 0x100 to 0x138
+     - counters
+     - RO
+     - saturating 32-bit: defects X, defects Z, escalations X, escalations Z, overruns, failed windows,
+       lost rounds, dropped packets, ring overflows, late windows, committed windows, engine-enabled
+       cycles X, engine-enabled cycles Z, total cycles, outside bits
+   * - 0x180 to 0x1BC
+     - HIST
+     - RO
+     - 16 latency bins of 128 cycles, the last bin holds every latency of 1,920 cycles or more
+
+Configuration and weights
+-------------------------
+
+A PATCH_CFG or WEIGHT_CMD write lands in the patch's pending state. Weight updates take a slot in a
+16-entry pending buffer per patch. When the patch's next window closes, its pending entries are sealed
+to that window, and each lane applies its entries before decoding that window. The predecoder enable
+and radius also take effect from that window. A pending change of enable, distance or mode takes effect
+after that window, which is decoded with the old configuration (see Flush window). A write in the same
+cycle as the close belongs to the next window. Other patches never see the change.
+
+When a patch has no open stream anywhere in the block (after reset, after its final round's window has
+closed, or while disabled), a pending configuration takes effect at once, before the next stream's
+first packet is processed. A write that meets that first packet in the same cycle is treated as pending.
+
+Logical readout
+---------------
+
+A request names a patch, a basis, the raw outcome and the round in which it was measured. A Z-basis
+request uses the X frame bits on data row 0, which the Z lane commits. An X-basis request uses the Z
+frame bits on data column 0, which the X lane commits. The request is answered once that lane has
+committed the patch through the named round. The frame keeps, per patch and basis, the parity of the
+committed corrections on the logical support for each of the last 32 committed rounds and the parity of
+everything older. The result is the raw outcome XOR the parity of all corrections up to and including
+the named round. If the named round is older than the held history, expired is set and the result uses
+all corrections older than the held rounds. Invalid is set if a window of the patch failed or was
+discarded since the patch's last frame clear.
+
+Reset
+-----
+
+While ``i_rst_n`` is low no port accepts a transfer. In the first cycle after reset ``o_syn_tready`` is
+high and the AXI4-Lite slave accepts. The lanes then scrub their node RAM and edge banks once, which
+takes about 2,100 cycles, and STATUS.ready rises when they are done. Packets received meanwhile wait in
+the round buffer. Every register returns to its reset value and every stream is closed.

@@ -1,0 +1,19 @@
+rtl/pkg/rk_pkg.sv
+rtl/pkg/rk_lattice_pkg.sv
+rtl/pkg/rk_regs_pkg.sv
+rtl/lib/rk_sram_1r1w.sv
+rtl/lib/rk_sram_1rw.sv
+rtl/lib/rk_clock_gate.sv
+rtl/common/rk_fifo.sv
+rtl/ingress/rk_ingress.sv
+rtl/ingress/rk_defect_compressor.sv
+rtl/window/rk_window_manager.sv
+rtl/lane/rk_uf_tracker.sv
+rtl/lane/rk_cluster_engine.sv
+rtl/lane/rk_peeler.sv
+rtl/lane/rk_decode_lane.sv
+rtl/frame/rk_pauli_frame.sv
+rtl/host/rk_weight_config.sv
+rtl/host/rk_host_regs.sv
+rtl/power/rk_power_ctrl.sv
+rtl/top/rk_scd_top.sv

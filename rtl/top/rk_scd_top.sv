@@ -1,0 +1,418 @@
+// Rockledge-SCD top: syndrome front end, window manager, two decode lanes, Pauli frame and host block.
+module rk_scd_top
+  import rk_pkg::*;
+(
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,
+    // Syndrome stream
+    input  logic                   i_syn_tvalid,
+    output logic                   o_syn_tready,
+    input  logic [ SYN_DATA_W-1:0] i_syn_tdata,
+    input  logic                   i_syn_tlast,
+    input  logic [ SYN_USER_W-1:0] i_syn_tuser,
+    // Frame update stream
+    output logic                   o_frm_tvalid,
+    input  logic                   i_frm_tready,
+    output logic [ FRM_DATA_W-1:0] o_frm_tdata,
+    output logic                   o_frm_tlast,
+    // AXI4-Lite
+    input  logic                   i_axil_awvalid,
+    output logic                   o_axil_awready,
+    input  logic [AXIL_ADDR_W-1:0] i_axil_awaddr,
+    input  logic [            2:0] i_axil_awprot,
+    input  logic                   i_axil_wvalid,
+    output logic                   o_axil_wready,
+    input  logic [AXIL_DATA_W-1:0] i_axil_wdata,
+    input  logic [            3:0] i_axil_wstrb,
+    output logic                   o_axil_bvalid,
+    input  logic                   i_axil_bready,
+    output logic [            1:0] o_axil_bresp,
+    input  logic                   i_axil_arvalid,
+    output logic                   o_axil_arready,
+    input  logic [AXIL_ADDR_W-1:0] i_axil_araddr,
+    input  logic [            2:0] i_axil_arprot,
+    output logic                   o_axil_rvalid,
+    input  logic                   i_axil_rready,
+    output logic [AXIL_DATA_W-1:0] o_axil_rdata,
+    output logic [            1:0] o_axil_rresp,
+    output logic                   o_irq
+);
+
+  // CLOCKS AND ENABLES
+  logic [NUM_UNITS-1:0] unit_en;
+  logic [NUM_UNITS-1:0] unit_busy;
+  logic [NUM_UNITS-1:0] unit_wake;
+  logic [NUM_UNITS-1:0] unit_clk;
+
+  for (genvar unit = 0; unit < NUM_UNITS; unit++) begin : g_gate
+    rk_clock_gate u_gate (
+        .i_clk    (i_clk),
+        .i_en     (unit_en[unit]),
+        .i_test_en(1'b0),
+        .o_clk    (unit_clk[unit])
+    );
+  end
+
+  // CONFIGURATION
+  patch_cfg_t [NUM_PATCHES-1:0] active_cfg;
+  patch_cfg_t [NUM_PATCHES-1:0] pending_cfg;
+  logic [NUM_PATCHES-1:0] cfg_structural;
+  logic [NUM_PATCHES-1:0] ingress_idle;
+  logic [NUM_PATCHES-1:0] stream_idle;
+  stamp_t now;
+
+  // INGRESS
+  logic syn_tready_raw;
+  logic det_valid;
+  logic det_ready_raw;
+  det_beat_t det_beat;
+  logic ev_dropped;
+  logic ev_lost;
+  round_t ev_lost_count;
+  logic [6:0] ev_outside_bits;
+
+  rk_ingress u_ingress (
+      .i_clk            (unit_clk[UNIT_INGRESS]),
+      .i_rst_n          (i_rst_n),
+      .i_syn_tvalid     (i_syn_tvalid),
+      .o_syn_tready     (syn_tready_raw),
+      .i_syn_tdata      (i_syn_tdata),
+      .i_syn_tlast      (i_syn_tlast),
+      .i_syn_tuser      (i_syn_tuser),
+      .i_active_cfg     (active_cfg),
+      .i_now            (now),
+      .o_patch_idle     (ingress_idle),
+      .o_det_valid      (det_valid),
+      .i_det_ready      (det_ready_raw && unit_en[UNIT_COMPRESSOR]),
+      .o_det_beat       (det_beat),
+      .o_ev_dropped     (ev_dropped),
+      .o_ev_lost        (ev_lost),
+      .o_ev_lost_count  (ev_lost_count),
+      .o_ev_outside_bits(ev_outside_bits),
+      .o_busy           (unit_busy[UNIT_INGRESS])
+  );
+
+  assign o_syn_tready = syn_tready_raw && unit_en[UNIT_INGRESS] && i_rst_n;
+
+  // DEFECT COMPRESSOR
+  logic evt_valid;
+  logic evt_ready_raw;
+  evt_t evt;
+  logic ev_defect_x;
+  logic ev_defect_z;
+
+  rk_defect_compressor u_compressor (
+      .i_clk        (unit_clk[UNIT_COMPRESSOR]),
+      .i_rst_n      (i_rst_n),
+      .i_det_valid  (det_valid),
+      .o_det_ready  (det_ready_raw),
+      .i_det_beat   (det_beat),
+      .o_evt_valid  (evt_valid),
+      .i_evt_ready  (evt_ready_raw && unit_en[UNIT_WINDOW]),
+      .o_evt        (evt),
+      .o_ev_defect_x(ev_defect_x),
+      .o_ev_defect_z(ev_defect_z),
+      .o_busy       (unit_busy[UNIT_COMPRESSOR])
+  );
+
+  // WINDOW MANAGER
+  logic seal_valid;
+  logic seal_ready_raw;
+  patch_t seal_patch;
+  seq_t seal_seq;
+  logic [NUM_TYPES-1:0] job_valid;
+  logic [NUM_TYPES-1:0] job_ready_raw;
+  job_t [NUM_TYPES-1:0] job;
+  logic [NUM_TYPES-1:0] load_valid;
+  logic [NUM_TYPES-1:0] load_ready_raw;
+  load_t [NUM_TYPES-1:0] load;
+  logic [NUM_TYPES-1:0] cut_valid;
+  logic [NUM_TYPES-1:0] cut_ready_raw;
+  cut_t [NUM_TYPES-1:0] cut;
+  logic [NUM_TYPES-1:0][PATCH_W:0] queued;
+  logic ev_ring_overflow;
+
+  rk_window_manager u_window (
+      .i_clk             (unit_clk[UNIT_WINDOW]),
+      .i_rst_n           (i_rst_n),
+      .i_evt_valid       (evt_valid),
+      .o_evt_ready       (evt_ready_raw),
+      .i_evt             (evt),
+      .i_active_cfg      (active_cfg),
+      .i_pending_cfg     (pending_cfg),
+      .i_cfg_structural  (cfg_structural),
+      .o_seal_valid      (seal_valid),
+      .i_seal_ready      (seal_ready_raw && unit_en[UNIT_WEIGHT]),
+      .o_seal_patch      (seal_patch),
+      .o_seal_seq        (seal_seq),
+      .o_stream_idle     (stream_idle),
+      .o_job_valid       (job_valid),
+      .i_job_ready       (job_ready_raw & unit_en[UNIT_LANE_Z:UNIT_LANE_X]),
+      .o_job             (job),
+      .o_load_valid      (load_valid),
+      .i_load_ready      (load_ready_raw & unit_en[UNIT_LANE_Z:UNIT_LANE_X]),
+      .o_load            (load),
+      .i_cut_valid       (cut_valid),
+      .o_cut_ready       (cut_ready_raw),
+      .i_cut             (cut),
+      .o_queued          (queued),
+      .o_ev_ring_overflow(ev_ring_overflow),
+      .o_busy            (unit_busy[UNIT_WINDOW])
+  );
+
+  // DECODE LANES
+  logic [NUM_TYPES-1:0] commit_valid;
+  logic [NUM_TYPES-1:0] commit_ready_raw;
+  commit_t [NUM_TYPES-1:0] commit;
+  logic [NUM_TYPES-1:0] wt_rd_en;
+  logic [NUM_TYPES-1:0][WT_ADDR_W-1:0] wt_rd_addr;
+  logic [NUM_TYPES-1:0][RAM_DATA_W-1:0] wt_rd_data;
+  logic [NUM_TYPES-1:0] pwt_rd_en;
+  logic [NUM_TYPES-1:0][WT_ADDR_W-1:0] pwt_rd_addr;
+  logic [NUM_TYPES-1:0][RAM_DATA_W-1:0] pwt_rd_data;
+  logic [NUM_TYPES-1:0] apply_req;
+  patch_t [NUM_TYPES-1:0] apply_patch;
+  seq_t [NUM_TYPES-1:0] apply_seq;
+  logic [NUM_TYPES-1:0] apply_done;
+  logic [NUM_TYPES-1:0] job_start;
+  stamp_t [NUM_TYPES-1:0] job_close_time;
+  logic [NUM_TYPES-1:0] budget_run;
+  logic [NUM_TYPES-1:0] overrun;
+  logic [NUM_TYPES-1:0] lane_ready;
+  logic [NUM_TYPES-1:0] ev_escalation;
+  logic [NUM_TYPES-1:0] ev_overrun;
+
+  for (genvar lane = 0; lane < NUM_TYPES; lane++) begin : g_lane
+    localparam int UNIT = int'(UNIT_LANE_X) + lane;
+
+    rk_decode_lane #(
+        .TYPE(stype_e'(lane))
+    ) u_lane (
+        .i_clk           (unit_clk[UNIT]),
+        .i_rst_n         (i_rst_n),
+        .i_job_valid     (job_valid[lane]),
+        .o_job_ready     (job_ready_raw[lane]),
+        .i_job           (job[lane]),
+        .i_load_valid    (load_valid[lane]),
+        .o_load_ready    (load_ready_raw[lane]),
+        .i_load          (load[lane]),
+        .o_commit_valid  (commit_valid[lane]),
+        .i_commit_ready  (commit_ready_raw[lane] && unit_en[UNIT_FRAME]),
+        .o_commit        (commit[lane]),
+        .o_cut_valid     (cut_valid[lane]),
+        .i_cut_ready     (cut_ready_raw[lane] && unit_en[UNIT_WINDOW]),
+        .o_cut           (cut[lane]),
+        .o_wt_rd_en      (wt_rd_en[lane]),
+        .o_wt_rd_addr    (wt_rd_addr[lane]),
+        .i_wt_rd_data    (wt_rd_data[lane]),
+        .o_pwt_rd_en     (pwt_rd_en[lane]),
+        .o_pwt_rd_addr   (pwt_rd_addr[lane]),
+        .i_pwt_rd_data   (pwt_rd_data[lane]),
+        .o_wt_apply_req  (apply_req[lane]),
+        .o_wt_apply_patch(apply_patch[lane]),
+        .o_wt_apply_seq  (apply_seq[lane]),
+        .i_wt_apply_done (apply_done[lane]),
+        .o_job_start     (job_start[lane]),
+        .o_job_close_time(job_close_time[lane]),
+        .o_budget_run    (budget_run[lane]),
+        .i_overrun       (overrun[lane]),
+        .o_ready         (lane_ready[lane]),
+        .o_ev_escalation (ev_escalation[lane]),
+        .o_ev_overrun    (ev_overrun[lane]),
+        .o_busy          (unit_busy[UNIT])
+    );
+  end
+
+  // PAULI FRAME
+  logic clear_valid;
+  logic clear_ready_raw;
+  logic [NUM_PATCHES-1:0] clear_patches;
+  logic lreq_valid;
+  logic lreq_ready_raw;
+  logical_req_t lreq;
+  logic lresp_valid;
+  logical_resp_t lresp;
+  logic [TIME_W-1:0] deadline;
+  logic [NUM_TYPES-1:0][TIME_W-1:0] budget;
+  logic ev_failed_window;
+  logic ev_committed_window;
+  logic ev_late_window;
+  logic ev_latency_valid;
+  stamp_t ev_latency;
+
+  rk_pauli_frame u_frame (
+      .i_clk                (unit_clk[UNIT_FRAME]),
+      .i_rst_n              (i_rst_n),
+      .i_commit_valid       (commit_valid),
+      .o_commit_ready       (commit_ready_raw),
+      .i_commit             (commit),
+      .o_frm_tvalid         (o_frm_tvalid),
+      .i_frm_tready         (i_frm_tready),
+      .o_frm_tdata          (o_frm_tdata),
+      .o_frm_tlast          (o_frm_tlast),
+      .i_clear_valid        (clear_valid),
+      .o_clear_ready        (clear_ready_raw),
+      .i_clear_patches      (clear_patches),
+      .i_lreq_valid         (lreq_valid),
+      .o_lreq_ready         (lreq_ready_raw),
+      .i_lreq               (lreq),
+      .o_lresp_valid        (lresp_valid),
+      .o_lresp              (lresp),
+      .i_now                (now),
+      .i_deadline           (deadline),
+      .o_ev_failed_window   (ev_failed_window),
+      .o_ev_committed_window(ev_committed_window),
+      .o_ev_late_window     (ev_late_window),
+      .o_ev_latency_valid   (ev_latency_valid),
+      .o_ev_latency         (ev_latency),
+      .o_busy               (unit_busy[UNIT_FRAME])
+  );
+
+  // WEIGHT TABLE AND PATCH CONFIGURATION
+  logic wcmd_valid;
+  logic wcmd_ready_raw;
+  wcmd_t wcmd;
+  logic wcmd_done;
+  logic wcmd_error;
+
+  rk_weight_config u_weight (
+      .i_clk           (unit_clk[UNIT_WEIGHT]),
+      .i_rst_n         (i_rst_n),
+      .i_wcmd_valid    (wcmd_valid),
+      .o_wcmd_ready    (wcmd_ready_raw),
+      .i_wcmd          (wcmd),
+      .o_wcmd_done     (wcmd_done),
+      .o_wcmd_error    (wcmd_error),
+      .i_seal_valid    (seal_valid),
+      .o_seal_ready    (seal_ready_raw),
+      .i_seal_patch    (seal_patch),
+      .i_seal_seq      (seal_seq),
+      .i_patch_idle    (ingress_idle & stream_idle),
+      .o_active_cfg    (active_cfg),
+      .o_pending_cfg   (pending_cfg),
+      .o_cfg_structural(cfg_structural),
+      .i_wt_rd_en      (wt_rd_en),
+      .i_wt_rd_addr    (wt_rd_addr),
+      .o_wt_rd_data    (wt_rd_data),
+      .i_pwt_rd_en     (pwt_rd_en),
+      .i_pwt_rd_addr   (pwt_rd_addr),
+      .o_pwt_rd_data   (pwt_rd_data),
+      .i_apply_req     (apply_req),
+      .i_apply_patch   (apply_patch),
+      .i_apply_seq     (apply_seq),
+      .o_apply_done    (apply_done),
+      .o_busy          (unit_busy[UNIT_WEIGHT])
+  );
+
+  // HOST REGISTERS
+  stat_events_t events;
+
+  rk_host_regs u_host (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_axil_awvalid (i_axil_awvalid),
+      .o_axil_awready (o_axil_awready),
+      .i_axil_awaddr  (i_axil_awaddr),
+      .i_axil_awprot  (i_axil_awprot),
+      .i_axil_wvalid  (i_axil_wvalid),
+      .o_axil_wready  (o_axil_wready),
+      .i_axil_wdata   (i_axil_wdata),
+      .i_axil_wstrb   (i_axil_wstrb),
+      .o_axil_bvalid  (o_axil_bvalid),
+      .i_axil_bready  (i_axil_bready),
+      .o_axil_bresp   (o_axil_bresp),
+      .i_axil_arvalid (i_axil_arvalid),
+      .o_axil_arready (o_axil_arready),
+      .i_axil_araddr  (i_axil_araddr),
+      .i_axil_arprot  (i_axil_arprot),
+      .o_axil_rvalid  (o_axil_rvalid),
+      .i_axil_rready  (i_axil_rready),
+      .o_axil_rdata   (o_axil_rdata),
+      .o_axil_rresp   (o_axil_rresp),
+      .o_irq          (o_irq),
+      .o_wcmd_valid   (wcmd_valid),
+      .i_wcmd_ready   (wcmd_ready_raw && unit_en[UNIT_WEIGHT]),
+      .o_wcmd         (wcmd),
+      .i_wcmd_done    (wcmd_done && unit_en[UNIT_WEIGHT]),
+      .i_wcmd_error   (wcmd_error),
+      .i_active_cfg   (active_cfg),
+      .i_pending_cfg  (pending_cfg),
+      .o_budget       (budget),
+      .o_deadline     (deadline),
+      .o_clear_valid  (clear_valid),
+      .i_clear_ready  (clear_ready_raw && unit_en[UNIT_FRAME]),
+      .o_clear_patches(clear_patches),
+      .o_lreq_valid   (lreq_valid),
+      .i_lreq_ready   (lreq_ready_raw && unit_en[UNIT_FRAME]),
+      .o_lreq         (lreq),
+      .i_lresp_valid  (lresp_valid && unit_en[UNIT_FRAME]),
+      .i_lresp        (lresp),
+      .i_ready        (&lane_ready),
+      .i_events       (events)
+  );
+
+  // Event pulses of a gated unit only count in cycles where its clock runs.
+  always_comb begin
+    events = '0;
+    events.defect_x = ev_defect_x && unit_en[UNIT_COMPRESSOR];
+    events.defect_z = ev_defect_z && unit_en[UNIT_COMPRESSOR];
+    events.escalation_x = ev_escalation[TYPE_X] && unit_en[UNIT_LANE_X];
+    events.escalation_z = ev_escalation[TYPE_Z] && unit_en[UNIT_LANE_Z];
+    events.overrun_x = ev_overrun[TYPE_X] && unit_en[UNIT_LANE_X];
+    events.overrun_z = ev_overrun[TYPE_Z] && unit_en[UNIT_LANE_Z];
+    events.failed_window = ev_failed_window && unit_en[UNIT_FRAME];
+    events.lost_rounds = ev_lost && unit_en[UNIT_INGRESS];
+    events.lost_count = ev_lost_count;
+    events.dropped_packet = ev_dropped && unit_en[UNIT_INGRESS];
+    events.ring_overflow = ev_ring_overflow && unit_en[UNIT_WINDOW];
+    events.late_window = ev_late_window && unit_en[UNIT_FRAME];
+    events.committed_window = ev_committed_window && unit_en[UNIT_FRAME];
+    events.engine_on_x = unit_en[UNIT_LANE_X];
+    events.engine_on_z = unit_en[UNIT_LANE_Z];
+    events.outside_bits = unit_en[UNIT_INGRESS] ? ev_outside_bits : '0;
+    events.latency_valid = ev_latency_valid && unit_en[UNIT_FRAME];
+    events.latency = ev_latency;
+  end
+
+  // POWER AND DEADLINES
+  always_comb begin
+    unit_wake = '0;
+    unit_wake[UNIT_INGRESS] = i_syn_tvalid;
+    unit_wake[UNIT_COMPRESSOR] = det_valid;
+    unit_wake[UNIT_WINDOW] = evt_valid || (|cut_valid);
+    unit_wake[UNIT_LANE_X] = job_valid[TYPE_X] || load_valid[TYPE_X];
+    unit_wake[UNIT_LANE_Z] = job_valid[TYPE_Z] || load_valid[TYPE_Z];
+    unit_wake[UNIT_FRAME] = (|commit_valid) || clear_valid || lreq_valid;
+    unit_wake[UNIT_WEIGHT] = wcmd_valid || seal_valid || (|apply_req);
+  end
+
+  rk_power_ctrl u_power (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_busy          (unit_busy),
+      .i_wake          (unit_wake),
+      .o_unit_en       (unit_en),
+      .i_job_start     (job_start),
+      .i_job_close_time(job_close_time),
+      .i_budget_run    (budget_run),
+      .i_queued        (queued),
+      .i_budget        (budget),
+      .i_deadline      (deadline),
+      .o_overrun       (overrun),
+      .o_now           (now)
+  );
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_syn_tready_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_syn_tready);
+  a_frm_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_frm_tvalid && !i_frm_tready |=> o_frm_tvalid && $stable({o_frm_tdata, o_frm_tlast}));
+  a_frm_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_frm_tvalid));
+  a_irq_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_irq));
+`endif
+
+endmodule
