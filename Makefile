@@ -18,12 +18,12 @@ RUNFLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 UNIT_TESTS := $(basename $(notdir $(wildcard dv/unit/*/tb_*.sv)))
 TOP_TESTS := $(shell sed -n 's/^\([a-z0-9_]\+\).*/\1/p' dv/top/tests.list 2>/dev/null)
 
-.PHONY: all lint test elab unit top clean help build-tb_top $(UNIT_TESTS:%=run-%) $(TOP_TESTS:%=top-%)
+.PHONY: all lint test elab unit top mutants clean help build-tb_top $(UNIT_TESTS:%=run-%) $(TOP_TESTS:%=top-%)
 
 all: lint elab test
 
 help:
-	@echo "targets: lint elab test unit top run-<unit test> top-<top test> clean"
+	@echo "targets: lint elab test unit top mutants run-<unit test> top-<top test> clean"
 
 # LINT
 lint:
@@ -75,6 +75,10 @@ $(call run_cmd,tb_top,dv/top,$(1),$(shell sed -n 's/^$(1) \(.*\)/\1/p' dv/top/te
 endef
 
 $(foreach t,$(TOP_TESTS),$(eval $(call top_rule,$(t))))
+
+# MUTANTS
+mutants:
+	@./dv/mutants/run.sh $(CURDIR)/$(BUILD)/mutants
 
 clean:
 	rm -rf $(BUILD)

@@ -230,7 +230,9 @@ Weights
 Load
     Each defect becomes a cluster of one node with odd parity and is appended to the frontier F(0) in
     ascending (t, i, jj) order. Erased edges are then fused in ascending (t, r, c) order as described
-    under Fuse. Nodes that they reach for the first time are appended to F(0) in fusion order.
+    under Fuse. The two ends of the edge of data qubit (r, c) are taken as the plaquette on row i = r
+    first and the one on row i = r + 1 second. Nodes that they reach for the first time are appended
+    to F(0) in that order.
 
 Grow
     A growth step takes F(k) in order. A node whose cluster is odd and has no boundary contact adds one
@@ -250,6 +252,18 @@ Peel
     The tree edges form a forest rooted at the boundary node and at one node of every other cluster. An
     edge is in the correction when the part of its tree below it (away from the root) holds an odd number
     of defects.
+
+Predecoder
+    The predecoder sees the sorted defects of a window through 32 entries. Hop distance is
+    |dt| + max(|di|, |dj|) on plaquette coordinates, and R is the patch's isolation radius, (d-1)/2
+    when the register holds 0. A pair a, b joined by one edge e is resolved when no other defect lies
+    within R hops of either, e is no heavier than any other edge of a or b (boundary edges included),
+    and no erasure falls in rounds t-1 to t+1 of either. A single defect is resolved to its lightest
+    boundary edge under the same rules, and the open top counts as a boundary. Ties go to the first edge
+    in direction order. Every other defect is escalated to the engine, and so is every defect of a
+    window whose defects overflow the 32 entries or whose patch has table weights that are not all
+    equal, because the isolation argument counts hops and holds for equal weights only. Predecoder
+    corrections take the same region filter as the engine's.
 
 Node addresses are (t, i, jj) as a 12-bit number t * 128 + i * 8 + jj. The boundary node is larger than
 every node.
@@ -437,6 +451,34 @@ everything older. The result is the raw outcome XOR the parity of all correction
 the named round. If the named round is older than the held history, expired is set and the result uses
 all corrections older than the held rounds. Invalid is set if a window of the patch failed or was
 discarded since the patch's last frame clear.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Meeting
+     - Outcome
+   * - PATCH_CFG or WEIGHT_CMD write in the same cycle as the patch's window close
+     - the write belongs to the next window
+   * - pending configuration and the first packet of a stream in the same cycle on an idle patch
+     - the configuration stays pending and takes effect at the first window close of that stream
+   * - two WEIGHT_CMD writes for the same edge before one close
+     - both are sealed to that window and applied in write order, so the later one holds
+   * - WEIGHT_CMD while the patch's 16 pending entries are in use
+     - SLVERR, not taken, STATUS weight error and ``IRQ_WEIGHT_ERROR``
+   * - LOGICAL_REQ while a request is outstanding
+     - SLVERR, not taken
+   * - FRAME_CLEAR while a window of the patch is being committed
+     - the clear waits for the end of that window's update packet and then clears everything committed
+       so far
+   * - update packets of both lanes ready at once
+     - order free, interleaved at packet boundaries only
+   * - a packet of a patch whose disable is pending
+     - accepted until the flush window has closed, dropped afterwards
+   * - an AXI4-Lite read and write to the same register in the same cycle
+     - the read returns the value before the write
 
 Reset
 -----

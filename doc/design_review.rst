@@ -1,0 +1,143 @@
+Design review
+=============
+
+The plan was read by reviewers who had no part in it. They worked concrete cases through it and
+reported faults they could show. Each row below is one such case, the change it caused, and the test or
+run that covers it now. A second reading of the plan, done later on the same terms, added the rows from
+R2-1 on.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - DR-1
+     - At d = 7, Z errors on data (3,1), (3,2), (3,3) leave defects (3,1) and (4,4). A predecoder that
+       resolves (3,1) alone to the left boundary leaves (4,4) to the right one, a logical Z.
+     - high
+     - Isolation radius R per patch with reset value (d-1)/2 for pairs and singles.
+     - Predecoder not built yet. Rule in the model and the specification.
+   * - DR-2
+     - A logical request is answered while the final round still waits in the round buffer, so a late
+       error flips the answer.
+     - high
+     - The request names the round of its raw outcome and waits until the patch has committed through
+       it.
+     - ``tb_pauli_frame`` (request before its round commits)
+   * - DR-3
+     - A reference zeroed at a restart or mode change shows every corrected error again at round 0.
+     - high
+     - The first packet of a stream is its reference. A mode change keeps the reference and passes the
+       open-top crossings through the cut bitmap.
+     - ``tb_window_manager`` (mode change), ``tb_ingress`` (reference rounds)
+   * - DR-4
+     - A node with two boundary edges of equal weight gives the predecoder two answers.
+     - medium
+     - Ties go to the first edge in direction order.
+     - Predecoder not built yet. Rule in the model.
+   * - DR-5
+     - A table weight of 0 starts full, but only erasures are fused at load, so the engine takes a
+       detour.
+     - low
+     - Table weights are 1 to 7 and a write of 0 gets SLVERR. Weight 0 is the per-window erasure
+       override.
+     - ``tb_host_regs``, ``tb_weight_config``
+   * - DR-6
+     - A gap arrives while a window of the patch waits at commit. Discarding every uncommitted round
+       removes rounds that window still needs, and its cut toggles leak into the new stream.
+     - high
+     - Closed windows drain and commit with their cut toggles dropped. Only rounds in no closed window
+       are discarded, and the frame is flagged invalid.
+     - ``tb_window_manager`` (gap while a window waits)
+   * - DR-7
+     - A ring overflow fails one window, but the lost round also lies in the next window, which commits
+       with a good header.
+     - high
+     - A ring overflow resynchronises the patch as a gap does.
+     - ``tb_window_manager`` (ring overflow)
+   * - DR-8
+     - Two overrun windows drop their commit regions, and data errors whose only events lay there are
+       never corrected.
+     - high
+     - A failed window folds the incoming cut and every defect of its commit region into the outgoing
+       cut.
+     - ``tb_window_manager`` (fold on failure)
+   * - DR-9
+     - The egress stalls in a commit, the budget passes, and an overrun would fail a half-committed
+       window.
+     - medium
+     - The budget counter stops when commit starts.
+     - ``tb_power_ctrl``
+   * - DR-10
+     - Direct sampling at p = 0.1% needs days of simulation to see a failure at d = 7 or 9.
+     - high
+     - Stratified sampling by fault count on fixed seeds, weighted at p = 0.1%.
+     - Threshold run not built yet.
+   * - DR-11
+     - With a one-port node RAM a find and its root state take two accesses per frontier node, and a
+       union five to eight.
+     - medium
+     - Node RAM is 1R1W, the fusion list holds one entry per node with a direction mask, and unions are
+       budgeted at six cycles.
+     - ``tb_decode_lane`` cycle report
+   * - DR-12
+     - With a budget of 1,440 one slow window pushes the last of four queued windows to about 1,930
+       cycles.
+     - medium
+     - Budget register with reset value 340. See R2-3 for how a window's budget is now set.
+     - ``tb_power_ctrl``
+   * - DR-13
+     - Weight tables in flops cost about 37,000 cells with two read sets per lane.
+     - low
+     - Node-indexed weight table in a 1R1W register file, one copy per reader.
+     - ``make elab`` statistics
+   * - DR-14
+     - The plan gave two rules for the reference of a new stream.
+     - medium
+     - One rule, in the interface specification under Streams.
+     - as DR-3 and DR-6
+   * - R2-1
+     - A measurement error in the first packet of a d = 15 stream leaves one event at round 0 with no
+       down edge. It is matched across three data qubits to the left boundary, a logical X after one
+       fault.
+     - high
+     - The first window of a windowed stream has an open bottom, so round 0 has a down boundary edge.
+       Data errors before the first packet are part of the prepared state and are left alone.
+     - ``tb_decode_lane`` (open bottom)
+   * - R2-2
+     - A burst of 56 X events in one commit region fails a window, the fold passes 56 defects to the
+       next window, which fails the same way, forever.
+     - high
+     - A second failed window of a patch and type in a row resynchronises the patch instead of folding.
+     - ``tb_window_manager`` (second failure)
+   * - R2-3
+     - At d = 15 in single-round mode a weight-7 chain needs about 470 cycles on an idle lane, the flat
+       budget of 340 trips, and nothing is committed.
+     - high
+     - A window's budget is the larger of the register and the time left to its deadline less 80 cycles
+       and a budget's share for every job queued behind it.
+     - ``tb_power_ctrl`` (budget formula)
+   * - R2-4
+     - A logical request for the final round of a stream is answered with a frame that already holds
+       corrections of the next stream.
+     - high
+     - The frame keeps the logical parity per round for the last 32 committed rounds and answers with the
+       corrections up to the named round. An older round is answered with the expired flag.
+     - ``tb_pauli_frame`` (later stream)
+   * - R2-5
+     - A distance written between two streams waits for a window close, so the first window of the new
+       stream is decoded at the old distance.
+     - high
+     - A patch with no open stream anywhere in the block takes its pending configuration at once.
+     - ``tb_weight_config`` (idle patch)
+   * - R2-6
+     - With calibrated weights at d = 7 and R = 3, a defect that looks isolated by hops is resolved to a
+       boundary that union-find would not choose, a logical Z.
+     - high
+     - A patch whose table weights are not all equal has every defect escalated until a radius in
+       weight units is proved.
+     - Predecoder not built yet. Rule in the model and the specification.

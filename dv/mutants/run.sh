@@ -1,0 +1,64 @@
+#!/usr/bin/env bash
+# Applies each mutant of the enabled units to a copy of the tree and runs its test there.
+# A mutant is killed when its test fails (an assertion, a mismatch or the cycle watchdog). A build
+# error is no kill. Survivors fail the run unless waived in waivers.txt (at most two, with reasons).
+set -uo pipefail
+root=$(cd "$(dirname "$0")/../.." && pwd)
+table=$root/dv/mutants/mutants.tsv
+enabled=$root/dv/mutants/enabled_units.txt
+waivers=$root/dv/mutants/waivers.txt
+out=${1:-$root/build/mutants}
+jobs=${MUTANT_JOBS:-$(nproc)}
+mkdir -p "$out"
+: > "$out/results.tsv"
+
+run_one() {
+  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
+  local work=$out/m$id
+  rm -rf "$work"
+  mkdir -p "$work"
+  cp -r "$root/rtl" "$root/dv" "$root/syn" "$root/Makefile" "$work/"
+  local current
+  current=$(sed -n "${line}p" "$work/$file" | sed 's/^\s*//')
+  if [ "$current" != "$old" ]; then
+    printf '%s\tLINE_CHANGED\n' "$id" >> "$out/results.tsv"
+    return
+  fi
+  local indent
+  indent=$(sed -n "${line}p" "$work/$file" | sed 's/\S.*//')
+  NEW_LINE="$indent$new" LINE_NO=$line perl -i -pe 'if ($. == $ENV{LINE_NO}) { $_ = "$ENV{NEW_LINE}\n" }' "$work/$file"
+  local target="run-$test"
+  case $test in top-*) target=$test ;; esac
+  if (cd "$work" && make --no-print-directory BUILD=build JOBS=2 "$target" > make.log 2>&1); then
+    printf '%s\tSURVIVED\n' "$id" >> "$out/results.tsv"
+  elif grep -q "BUILD FAILED" "$work/make.log"; then
+    printf '%s\tBUILD_ERROR\n' "$id" >> "$out/results.tsv"
+  else
+    printf '%s\tKILLED\n' "$id" >> "$out/results.tsv"
+  fi
+  rm -rf "$work/build/"*/obj_dir 2> /dev/null || true
+}
+export -f run_one
+export out root
+
+tail -n +2 "$table" | while IFS=$'\t' read -r id file line class operator old new test; do
+  unit=$(basename "$(dirname "$file")")
+  grep -qx "$unit" "$enabled" 2> /dev/null || continue
+  printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
+done | xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$@"' _
+
+status=0
+survivors=0
+while IFS=$'\t' read -r id result; do
+  echo "mutant $id: $result"
+  case $result in
+    KILLED) ;;
+    SURVIVED)
+      if grep -q "^$id\b" "$waivers" 2> /dev/null; then echo "  waived: $(grep "^$id\b" "$waivers")"; else status=1; survivors=$((survivors + 1)); fi ;;
+    *) status=1 ;;
+  esac
+done < <(sort -n "$out/results.tsv")
+count=$(wc -l < "$out/results.tsv")
+[ "$count" -gt 0 ] || { echo "mutants: no mutant ran"; exit 1; }
+echo "mutants: $count run, $survivors unwaived survivors"
+exit $status
