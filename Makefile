@@ -66,8 +66,12 @@ endef
 
 $(foreach t,$(UNIT_TESTS),$(eval $(call unit_rule,$(t),$(patsubst %/,%,$(dir $(wildcard dv/unit/*/$(t).sv))))))
 
+define top_build_rule
 build-tb_top:
 $(call build_cmd,tb_top,dv/top,tb_top)
+endef
+
+$(eval $(call top_build_rule))
 
 define top_rule
 top-$(1): build-tb_top

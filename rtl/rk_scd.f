@@ -13,7 +13,9 @@ rtl/lane/rk_cluster_engine.sv
 rtl/lane/rk_peeler.sv
 rtl/lane/rk_decode_lane.sv
 rtl/frame/rk_pauli_frame.sv
+rtl/host/rk_weight_table.sv
 rtl/host/rk_weight_config.sv
+rtl/host/rk_host_stats.sv
 rtl/host/rk_host_regs.sv
 rtl/power/rk_power_ctrl.sv
 rtl/top/rk_scd_top.sv

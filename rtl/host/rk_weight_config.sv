@@ -16,23 +16,358 @@ module rk_weight_config
     input  patch_t                                       i_seal_patch,
     input  seq_t                                         i_seal_seq,
     // Patches with no open stream anywhere in the block
-    input  logic            [           NUM_PATCHES-1:0] i_patch_idle,
-    output patch_cfg_t      [           NUM_PATCHES-1:0] o_active_cfg,
-    output patch_cfg_t      [           NUM_PATCHES-1:0] o_pending_cfg,
-    output logic            [           NUM_PATCHES-1:0] o_cfg_structural,
+    input  logic       [NUM_PATCHES-1:0]                 i_patch_idle,
+    output patch_cfg_t [NUM_PATCHES-1:0]                 o_active_cfg,
+    output patch_cfg_t [NUM_PATCHES-1:0]                 o_pending_cfg,
+    output logic       [NUM_PATCHES-1:0]                 o_cfg_structural,
     // Lane weight reads, index TYPE_X and TYPE_Z
-    input  logic            [             NUM_TYPES-1:0] i_wt_rd_en,
-    input  logic [NUM_TYPES-1:0][        WT_ADDR_W-1:0]  i_wt_rd_addr,
-    output logic [NUM_TYPES-1:0][       RAM_DATA_W-1:0]  o_wt_rd_data,
-    input  logic            [             NUM_TYPES-1:0] i_pwt_rd_en,
-    input  logic [NUM_TYPES-1:0][        WT_ADDR_W-1:0]  i_pwt_rd_addr,
-    output logic [NUM_TYPES-1:0][       RAM_DATA_W-1:0]  o_pwt_rd_data,
+    input  logic       [  NUM_TYPES-1:0]                 i_wt_rd_en,
+    input  logic       [  NUM_TYPES-1:0][ WT_ADDR_W-1:0] i_wt_rd_addr,
+    output logic       [  NUM_TYPES-1:0][RAM_DATA_W-1:0] o_wt_rd_data,
+    input  logic       [  NUM_TYPES-1:0]                 i_pwt_rd_en,
+    input  logic       [  NUM_TYPES-1:0][ WT_ADDR_W-1:0] i_pwt_rd_addr,
+    output logic       [  NUM_TYPES-1:0][RAM_DATA_W-1:0] o_pwt_rd_data,
     // Sealed updates applied before each window enters its lane
-    input  logic            [             NUM_TYPES-1:0] i_apply_req,
-    input  patch_t          [             NUM_TYPES-1:0] i_apply_patch,
-    input  seq_t            [             NUM_TYPES-1:0] i_apply_seq,
-    output logic            [             NUM_TYPES-1:0] o_apply_done,
+    input  logic       [  NUM_TYPES-1:0]                 i_apply_req,
+    input  patch_t     [  NUM_TYPES-1:0]                 i_apply_patch,
+    input  seq_t       [  NUM_TYPES-1:0]                 i_apply_seq,
+    output logic       [  NUM_TYPES-1:0]                 o_apply_done,
     output logic                                         o_busy
 );
+
+  localparam int ENTRIES = 16;
+  localparam int ENTRY_W = $clog2(ENTRIES);
+
+  localparam patch_cfg_t CFG_RESET = '{
+      enable: 1'b0,
+      single_round: 1'b0,
+      predecoder_en: 1'b0,
+      distance: dist_t'(DIST_MIN),
+      radius: '0
+  };
+
+  typedef enum logic [1:0] {
+    APPLY_IDLE,
+    APPLY_RUN,
+    APPLY_DONE
+  } apply_state_e;
+
+  // PENDING BUFFERS
+  logic    [NUM_PATCHES-1:0][ENTRIES-1:0] entry_valid_r;
+  logic    [NUM_PATCHES-1:0][ENTRIES-1:0] entry_sealed_r;
+  logic    [NUM_PATCHES-1:0][ENTRIES-1:0] entry_stale_r;  // overwritten before its seal
+  seq_t    [NUM_PATCHES-1:0][ENTRIES-1:0] entry_seq_r;
+  stype_e  [NUM_PATCHES-1:0][ENTRIES-1:0] entry_stype_r;
+  logic    [NUM_PATCHES-1:0][ENTRIES-1:0] entry_time_r;
+  qubit_t  [NUM_PATCHES-1:0][ENTRIES-1:0] entry_location_r;
+  weight_t [NUM_PATCHES-1:0][ENTRIES-1:0] entry_weight_r;
+
+  // CONFIGURATION
+  patch_cfg_t [NUM_PATCHES-1:0] active_r;
+  patch_cfg_t [NUM_PATCHES-1:0] pending_r;
+
+  // COMMANDS
+  logic cmd_fire;
+  logic cmd_weight;
+  logic cmd_config;
+  logic cmd_error;
+  logic cmd_insert;
+  logic [ENTRIES-1:0] cmd_free_slots;
+  logic [ENTRIES-1:0] cmd_same_key;
+  logic [ENTRY_W-1:0] cmd_slot;
+  logic done_r;
+  logic error_r;
+
+  assign o_wcmd_ready = i_rst_n;
+  assign cmd_fire = i_wcmd_valid && o_wcmd_ready;
+  assign cmd_weight = (i_wcmd.kind == WCMD_SPACE) || (i_wcmd.kind == WCMD_TIME);
+  assign cmd_config = (i_wcmd.kind == WCMD_CONFIG);
+
+  // SEAL
+  logic seal_fire;
+
+  assign o_seal_ready = i_rst_n;
+  assign seal_fire = i_seal_valid && o_seal_ready;
+
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      cmd_free_slots[e] = !entry_valid_r[i_wcmd.patch][e];
+
+      // An entry sealed in this cycle belongs to the closing window and must still be written.
+      cmd_same_key[e] = entry_valid_r[i_wcmd.patch][e] && !entry_sealed_r[i_wcmd.patch][e] &&
+          !(seal_fire && (i_seal_patch == i_wcmd.patch)) &&
+          (entry_stype_r[i_wcmd.patch][e] == i_wcmd.stype) &&
+          (entry_time_r[i_wcmd.patch][e] == (i_wcmd.kind == WCMD_TIME)) &&
+          (entry_location_r[i_wcmd.patch][e] == i_wcmd.location);
+    end
+
+    cmd_slot = '0;
+    for (int e = ENTRIES - 1; e >= 0; e--) begin
+      if (cmd_free_slots[e]) begin
+        cmd_slot = ENTRY_W'(e);
+      end
+    end
+
+    cmd_error  = !cmd_config && (!cmd_weight || (i_wcmd.weight == '0) || !(|cmd_free_slots));
+    cmd_insert = cmd_fire && cmd_weight && !cmd_error;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      done_r  <= 1'b0;
+      error_r <= 1'b0;
+    end else begin
+      done_r  <= cmd_fire;
+      error_r <= cmd_fire && cmd_error;
+    end
+  end
+
+  assign o_wcmd_done  = done_r;
+  assign o_wcmd_error = error_r;
+
+  // APPLY CONTROL
+  apply_state_e [NUM_TYPES-1:0]              apply_state_r;
+  patch_t       [NUM_TYPES-1:0]              apply_patch_r;
+  seq_t         [NUM_TYPES-1:0]              apply_seq_r;
+  logic         [NUM_TYPES-1:0][ENTRIES-1:0] apply_match;
+  logic         [NUM_TYPES-1:0][ENTRY_W-1:0] apply_slot;
+  logic         [NUM_TYPES-1:0]              apply_take;
+  logic         [NUM_TYPES-1:0]              apply_finish;
+  logic         [NUM_TYPES-1:0]              upd_valid;
+  logic         [NUM_TYPES-1:0]              upd_ready;
+  logic         [NUM_TYPES-1:0]              upd_idle;
+  logic         [NUM_TYPES-1:0]              scrubbing;
+  patch_t       [NUM_TYPES-1:0]              upd_patch;
+  logic         [NUM_TYPES-1:0]              upd_time;
+  qubit_t       [NUM_TYPES-1:0]              upd_location;
+  weight_t      [NUM_TYPES-1:0]              upd_weight;
+
+  always_comb begin
+    for (int lane = 0; lane < NUM_TYPES; lane++) begin
+      for (int e = 0; e < ENTRIES; e++) begin
+        apply_match[lane][e] = entry_valid_r[apply_patch_r[lane]][e] &&
+            entry_sealed_r[apply_patch_r[lane]][e] &&
+            (entry_seq_r[apply_patch_r[lane]][e] == apply_seq_r[lane]) &&
+            (entry_stype_r[apply_patch_r[lane]][e] == stype_e'(lane));
+      end
+
+      apply_slot[lane] = '0;
+      for (int e = ENTRIES - 1; e >= 0; e--) begin
+        if (apply_match[lane][e]) begin
+          apply_slot[lane] = ENTRY_W'(e);
+        end
+      end
+
+      apply_take[lane] = (apply_state_r[lane] == APPLY_RUN) && (|apply_match[lane]) &&
+          upd_ready[lane];
+      apply_finish[lane] = (apply_state_r[lane] == APPLY_RUN) && !(|apply_match[lane]) &&
+          upd_ready[lane];
+
+      // A stale entry is freed without a write.
+      upd_valid[lane] = apply_take[lane] && !entry_stale_r[apply_patch_r[lane]][apply_slot[lane]];
+      upd_patch[lane] = apply_patch_r[lane];
+      upd_time[lane] = entry_time_r[apply_patch_r[lane]][apply_slot[lane]];
+      upd_location[lane] = entry_location_r[apply_patch_r[lane]][apply_slot[lane]];
+      upd_weight[lane] = entry_weight_r[apply_patch_r[lane]][apply_slot[lane]];
+    end
+  end
+
+  // The lane holds its request until it sees done, so the done cycle itself must not restart.
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < NUM_TYPES; lane++) begin
+      if (!i_rst_n) begin
+        apply_state_r[lane] <= APPLY_IDLE;
+      end else begin
+        case (apply_state_r[lane])
+          APPLY_IDLE: begin
+            if (i_apply_req[lane]) begin
+              apply_state_r[lane] <= APPLY_RUN;
+            end
+          end
+          APPLY_RUN: begin
+            if (apply_finish[lane]) begin
+              apply_state_r[lane] <= APPLY_DONE;
+            end
+          end
+          default: apply_state_r[lane] <= APPLY_IDLE;
+        endcase
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < NUM_TYPES; lane++) begin
+      if (apply_state_r[lane] == APPLY_IDLE) begin
+        apply_patch_r[lane] <= i_apply_patch[lane];
+        apply_seq_r[lane]   <= i_apply_seq[lane];
+      end
+    end
+  end
+
+  for (genvar lane = 0; lane < NUM_TYPES; lane++) begin : g_apply_done
+    assign o_apply_done[lane] = (apply_state_r[lane] == APPLY_DONE);
+  end
+
+  // ENTRY UPDATE
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < NUM_PATCHES; p++) begin
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (!i_rst_n) begin
+          entry_valid_r[p][e]  <= 1'b0;
+          entry_sealed_r[p][e] <= 1'b0;
+          entry_stale_r[p][e]  <= 1'b0;
+        end else begin
+          for (int lane = 0; lane < NUM_TYPES; lane++) begin
+            if (apply_take[lane] && (apply_patch_r[lane] == patch_t'(p)) &&
+                (apply_slot[lane] == ENTRY_W'(e))) begin
+              entry_valid_r[p][e] <= 1'b0;
+            end
+          end
+
+          if (seal_fire && (i_seal_patch == patch_t'(p)) && entry_valid_r[p][e] &&
+              !entry_sealed_r[p][e]) begin
+            entry_sealed_r[p][e] <= 1'b1;
+          end
+
+          if (cmd_insert && (i_wcmd.patch == patch_t'(p)) && cmd_same_key[e]) begin
+            entry_stale_r[p][e] <= 1'b1;
+          end
+
+          if (cmd_insert && (i_wcmd.patch == patch_t'(p)) && (cmd_slot == ENTRY_W'(e))) begin
+            entry_valid_r[p][e]  <= 1'b1;
+            entry_sealed_r[p][e] <= 1'b0;
+            entry_stale_r[p][e]  <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < NUM_PATCHES; p++) begin
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (seal_fire && (i_seal_patch == patch_t'(p)) && entry_valid_r[p][e] &&
+            !entry_sealed_r[p][e]) begin
+          entry_seq_r[p][e] <= i_seal_seq;
+        end
+        if (cmd_insert && (i_wcmd.patch == patch_t'(p)) && (cmd_slot == ENTRY_W'(e))) begin
+          entry_stype_r[p][e]    <= i_wcmd.stype;
+          entry_time_r[p][e]     <= (i_wcmd.kind == WCMD_TIME);
+          entry_location_r[p][e] <= i_wcmd.location;
+          entry_weight_r[p][e]   <= i_wcmd.weight;
+        end
+      end
+    end
+  end
+
+  // PATCH CONFIGURATION
+  logic [NUM_PATCHES-1:0] cfg_differs;
+  logic [NUM_PATCHES-1:0] cfg_promote;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PATCHES; p++) begin
+      cfg_differs[p] = (pending_r[p] != active_r[p]);
+      cfg_promote[p] = (seal_fire && (i_seal_patch == patch_t'(p))) ||
+          (i_patch_idle[p] && cfg_differs[p]);
+      o_cfg_structural[p] = (pending_r[p].enable != active_r[p].enable) ||
+          (pending_r[p].distance != active_r[p].distance) ||
+          (pending_r[p].single_round != active_r[p].single_round);
+    end
+  end
+
+  // A write in the same cycle as a promotion stays pending, because active takes the old value.
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < NUM_PATCHES; p++) begin
+      if (!i_rst_n) begin
+        active_r[p]  <= CFG_RESET;
+        pending_r[p] <= CFG_RESET;
+      end else begin
+        if (cfg_promote[p]) begin
+          active_r[p] <= pending_r[p];
+        end
+        if (cmd_fire && cmd_config && (i_wcmd.patch == patch_t'(p))) begin
+          pending_r[p] <= i_wcmd.cfg;
+        end
+      end
+    end
+  end
+
+  assign o_active_cfg  = active_r;
+  assign o_pending_cfg = pending_r;
+
+  // LANE TABLES
+  for (genvar lane = 0; lane < NUM_TYPES; lane++) begin : g_table
+    rk_weight_table #(
+        .STYPE(stype_e'(lane))
+    ) u_table (
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_upd_valid   (upd_valid[lane]),
+        .o_upd_ready   (upd_ready[lane]),
+        .i_upd_patch   (upd_patch[lane]),
+        .i_upd_time    (upd_time[lane]),
+        .i_upd_location(upd_location[lane]),
+        .i_upd_weight  (upd_weight[lane]),
+        .o_upd_idle    (upd_idle[lane]),
+        .o_scrubbing   (scrubbing[lane]),
+        .i_rd_en       (i_wt_rd_en[lane]),
+        .i_rd_addr     (i_wt_rd_addr[lane]),
+        .o_rd_data     (o_wt_rd_data[lane]),
+        .i_prd_en      (i_pwt_rd_en[lane]),
+        .i_prd_addr    (i_pwt_rd_addr[lane]),
+        .o_prd_data    (o_pwt_rd_data[lane])
+    );
+  end
+
+  // BUSY
+  logic apply_busy;
+
+  always_comb begin
+    apply_busy = 1'b0;
+    for (int lane = 0; lane < NUM_TYPES; lane++) begin
+      apply_busy |= (apply_state_r[lane] != APPLY_IDLE) || !upd_idle[lane];
+    end
+  end
+
+  assign o_busy = (|scrubbing) || apply_busy || done_r || (|(i_patch_idle & cfg_differs));
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_wcmd_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_wcmd_valid));
+  a_seal_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_seal_valid));
+  a_apply_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_apply_req));
+  a_done_follows_command :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_fire |=> o_wcmd_done);
+  a_error_with_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wcmd_error |-> o_wcmd_done);
+  a_insert_into_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cmd_insert |-> !entry_valid_r[i_wcmd.patch][cmd_slot]);
+  a_lanes_take_own_type :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(apply_take[TYPE_X] && apply_take[TYPE_Z] &&
+        (apply_patch_r[TYPE_X] == apply_patch_r[TYPE_Z]) &&
+        (apply_slot[TYPE_X] == apply_slot[TYPE_Z])));
+  a_no_apply_while_scrubbing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (|scrubbing) |-> !(|apply_take));
+  a_structural_implies_differs :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_cfg_structural & ~cfg_differs) == '0);
+
+  for (genvar lane = 0; lane < NUM_TYPES; lane++) begin : g_apply_checks
+    a_apply_req_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (apply_state_r[lane] == APPLY_RUN) |->
+        i_apply_req[lane] && (i_apply_patch[lane] == apply_patch_r[lane]) &&
+        (i_apply_seq[lane] == apply_seq_r[lane]));
+    a_apply_done_pulse :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_apply_done[lane] |=> !o_apply_done[lane]);
+    a_apply_done_after_idle :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_apply_done[lane] |-> upd_idle[lane]);
+  end
+`endif
 
 endmodule

@@ -383,7 +383,8 @@ module rk_scd_top
     unit_wake[UNIT_LANE_X] = job_valid[TYPE_X] || load_valid[TYPE_X];
     unit_wake[UNIT_LANE_Z] = job_valid[TYPE_Z] || load_valid[TYPE_Z];
     unit_wake[UNIT_FRAME] = (|commit_valid) || clear_valid || lreq_valid;
-    unit_wake[UNIT_WEIGHT] = wcmd_valid || seal_valid || (|apply_req);
+    unit_wake[UNIT_WEIGHT] = wcmd_valid || seal_valid || (|apply_req) ||
+        unit_busy[UNIT_LANE_X] || unit_busy[UNIT_LANE_Z];
   end
 
   rk_power_ctrl u_power (

@@ -1,0 +1,687 @@
+module tb_weight_config;
+  import rk_pkg::*;
+
+  localparam int SEED = 7311;
+  localparam int WATCHDOG_CYCLES = 300_000;
+  localparam int WORDS = 128;
+  localparam int ENTRIES = 16;
+  localparam logic [63:0] DEFAULT_WORD = 64'h0492_4924_9249_2492;  // weight 2 in all 20 fields
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = !clk;
+
+  // DUT PORTS
+  logic wcmd_valid, wcmd_ready_raw, wcmd_done_raw, wcmd_error;
+  wcmd_t wcmd;
+  logic seal_valid, seal_ready_raw;
+  patch_t seal_patch;
+  seq_t seal_seq;
+  logic [NUM_PATCHES-1:0] patch_idle;
+  patch_cfg_t [NUM_PATCHES-1:0] active_cfg, pending_cfg;
+  logic [NUM_PATCHES-1:0] cfg_structural;
+  logic [NUM_TYPES-1:0] wt_rd_en, pwt_rd_en;
+  logic [NUM_TYPES-1:0][WT_ADDR_W-1:0] wt_rd_addr, pwt_rd_addr;
+  logic [NUM_TYPES-1:0][RAM_DATA_W-1:0] wt_rd_data, pwt_rd_data;
+  logic [NUM_TYPES-1:0] apply_req, apply_done;
+  patch_t [NUM_TYPES-1:0] apply_patch;
+  seq_t [NUM_TYPES-1:0] apply_seq;
+  logic busy;
+
+  // CLOCK GATING AS IN THE TOP
+  logic en_r;
+  logic unit_en;
+  logic unit_clk;
+  logic reader_active;
+  logic wake;
+
+  assign wake = wcmd_valid || seal_valid || (|apply_req) || reader_active;
+  assign unit_en = en_r || !rst_n;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) en_r <= 1'b1;
+    else en_r <= busy || wake;
+  end
+
+  rk_clock_gate u_gate (
+      .i_clk    (clk),
+      .i_en     (unit_en),
+      .i_test_en(1'b0),
+      .o_clk    (unit_clk)
+  );
+
+  rk_weight_config dut (
+      .i_clk           (unit_clk),
+      .i_rst_n         (rst_n),
+      .i_wcmd_valid    (wcmd_valid),
+      .o_wcmd_ready    (wcmd_ready_raw),
+      .i_wcmd          (wcmd),
+      .o_wcmd_done     (wcmd_done_raw),
+      .o_wcmd_error    (wcmd_error),
+      .i_seal_valid    (seal_valid),
+      .o_seal_ready    (seal_ready_raw),
+      .i_seal_patch    (seal_patch),
+      .i_seal_seq      (seal_seq),
+      .i_patch_idle    (patch_idle),
+      .o_active_cfg    (active_cfg),
+      .o_pending_cfg   (pending_cfg),
+      .o_cfg_structural(cfg_structural),
+      .i_wt_rd_en      (wt_rd_en),
+      .i_wt_rd_addr    (wt_rd_addr),
+      .o_wt_rd_data    (wt_rd_data),
+      .i_pwt_rd_en     (pwt_rd_en),
+      .i_pwt_rd_addr   (pwt_rd_addr),
+      .o_pwt_rd_data   (pwt_rd_data),
+      .i_apply_req     (apply_req),
+      .i_apply_patch   (apply_patch),
+      .i_apply_seq     (apply_seq),
+      .o_apply_done    (apply_done),
+      .o_busy          (busy)
+  );
+
+  logic wcmd_ready;
+  logic seal_ready;
+  logic wcmd_done;
+  assign wcmd_ready = wcmd_ready_raw && unit_en;
+  assign seal_ready = seal_ready_raw && unit_en;
+  assign wcmd_done  = wcmd_done_raw && unit_en;
+
+  // CHECKING
+  int errors = 0;
+  int checks = 0;
+  int cycles = 0;
+  int enabled_cycles = 0;
+
+  task automatic check(input bit ok, input string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      if (errors < 40) $display("ERROR @%0d: %s", cycles, what);
+    end
+  endtask
+
+  always @(posedge clk) begin
+    cycles++;
+    if (unit_en) enabled_cycles++;
+    if (cycles > WATCHDOG_CYCLES) begin
+      $display("TEST FAILED: watchdog after %0d cycles", cycles);
+      $fatal(1);
+    end
+  end
+
+  // REFERENCE MODEL
+  typedef struct {
+    int stype;
+    bit time_kind;
+    int location;
+    int weight;
+    bit sealed;
+    int seq;
+  } entry_t;
+
+  logic [63:0] exp_table[NUM_TYPES][WORDS];
+  entry_t exp_pending[NUM_PATCHES][$];
+  patch_cfg_t exp_active[NUM_PATCHES];
+  patch_cfg_t exp_pending_cfg[NUM_PATCHES];
+  int next_seq[NUM_PATCHES];
+  int sealed_seqs[NUM_TYPES][NUM_PATCHES][$];  // seals each lane still has to apply
+
+  localparam patch_cfg_t CFG_RESET = '{
+      enable: 1'b0,
+      single_round: 1'b0,
+      predecoder_en: 1'b0,
+      distance: 4'd3,
+      radius: 4'd0
+  };
+
+  function automatic void model_reset();
+    for (int lane = 0; lane < NUM_TYPES; lane++) begin
+      for (int w = 0; w < WORDS; w++) exp_table[lane][w] = DEFAULT_WORD;
+      for (int p = 0; p < NUM_PATCHES; p++) sealed_seqs[lane][p].delete();
+    end
+    for (int p = 0; p < NUM_PATCHES; p++) begin
+      exp_pending[p].delete();
+      exp_active[p] = CFG_RESET;
+      exp_pending_cfg[p] = CFG_RESET;
+      next_seq[p] = $urandom_range(0, 255);
+    end
+  endfunction
+
+  // Field of plaquette (i, j): 0 pp, 1 pm, 2 mp, 3 mm, 4 time
+  function automatic void write_field(input int lane, input int patch, input int i, input int j,
+                                      input int field, input int weight);
+    int word;
+    int bit_index;
+    int jj;
+    jj = j / 2;
+    word = patch * 32 + i * 2 + jj / 4;
+    bit_index = (jj % 4) * 15 + field * 3;
+    for (int b = 0; b < 3; b++) exp_table[lane][word][bit_index+b] = weight[b];
+  endfunction
+
+  function automatic void model_write(input int lane, input int patch, input entry_t entry);
+    int r, c, i, j;
+    int plaq_i[4];
+    int plaq_j[4];
+    if (entry.time_kind) begin
+      i = (entry.location >> 3) & 15;
+      j = 2 * (entry.location & 7);
+      write_field(lane, patch, i, j, 4, entry.weight);
+    end else begin
+      r = entry.location >> 4;
+      c = entry.location & 15;
+      plaq_i = '{r, r, r + 1, r + 1};
+      plaq_j = '{c, c + 1, c, c + 1};
+      for (int k = 0; k < 4; k++) begin
+        if (((plaq_i[k] + plaq_j[k]) % 2 == lane) && plaq_i[k] <= 15 && plaq_j[k] <= 15) begin
+          write_field(lane, patch, plaq_i[k], plaq_j[k], k, entry.weight);
+        end
+      end
+    end
+  endfunction
+
+  function automatic bit model_command(input wcmd_t cmd);
+    entry_t entry;
+    if (cmd.kind == WCMD_CONFIG) begin
+      exp_pending_cfg[cmd.patch] = cmd.cfg;
+      return 1'b0;
+    end
+    if (cmd.weight == 0 || exp_pending[cmd.patch].size() >= ENTRIES) return 1'b1;
+    entry.stype = cmd.stype;
+    entry.time_kind = (cmd.kind == WCMD_TIME);
+    entry.location = cmd.location;
+    entry.weight = cmd.weight;
+    entry.sealed = 1'b0;
+    entry.seq = 0;
+    exp_pending[cmd.patch].push_back(entry);
+    return 1'b0;
+  endfunction
+
+  function automatic void model_seal(input int patch, input int seq);
+    foreach (exp_pending[patch][n]) begin
+      if (!exp_pending[patch][n].sealed) begin
+        exp_pending[patch][n].sealed = 1'b1;
+        exp_pending[patch][n].seq = seq;
+      end
+    end
+    exp_active[patch] = exp_pending_cfg[patch];
+    for (int lane = 0; lane < NUM_TYPES; lane++) sealed_seqs[lane][patch].push_back(seq);
+  endfunction
+
+  // Entries are written in the order the host sent them, so a later write to one edge wins.
+  function automatic void model_apply(input int lane, input int patch, input int seq);
+    entry_t kept[$];
+    foreach (exp_pending[patch][n]) begin
+      if (exp_pending[patch][n].sealed && exp_pending[patch][n].seq == seq &&
+          exp_pending[patch][n].stype == lane) begin
+        model_write(lane, patch, exp_pending[patch][n]);
+      end else begin
+        kept.push_back(exp_pending[patch][n]);
+      end
+    end
+    exp_pending[patch] = kept;
+  endfunction
+
+  // DRIVERS
+  task automatic wait_cycles(input int n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  function automatic wcmd_t weight_command(input int patch, input int stype, input bit time_kind,
+                                           input int location, input int weight);
+    wcmd_t cmd;
+    cmd = '0;
+    cmd.kind = time_kind ? WCMD_TIME : WCMD_SPACE;
+    cmd.patch = patch_t'(patch);
+    cmd.stype = stype_e'(stype);
+    cmd.location = qubit_t'(location);
+    cmd.weight = weight_t'(weight);
+    return cmd;
+  endfunction
+
+  function automatic wcmd_t random_weight_command(input int patch);
+    bit time_kind;
+    time_kind = $urandom_range(1);
+    return weight_command(
+        patch,
+        $urandom_range(
+            1
+        ),
+        time_kind,
+        time_kind ? $urandom_range(
+            0, 127
+        ) : $urandom_range(
+            0, 255
+        ),
+        ($urandom_range(
+            15
+        ) == 0) ? 0 : $urandom_range(
+            1, 7)
+    );
+  endfunction
+
+  // The model follows the handshake cycle, and a seal in the same cycle goes first.
+  bit seal_this_cycle;
+  int seal_this_patch;
+  int seal_this_seq;
+
+  task automatic send_command(input wcmd_t cmd, input string what);
+    bit exp_error;
+    wait_cycles($urandom_range(0, 2));
+    wcmd_valid = 1'b1;
+    wcmd = cmd;
+    #1;
+    while (!wcmd_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    exp_error = model_command(cmd);
+    @(negedge clk);
+    wcmd_valid = 1'b0;
+    wcmd = 'x;
+    #1;
+    while (!wcmd_done) begin
+      @(negedge clk);
+      #1;
+    end
+    check(wcmd_error === exp_error, $sformatf(
+          "%s: error %0b, expected %0b", what, wcmd_error, exp_error));
+  endtask
+
+  task automatic send_seal(input int patch, input string what);
+    int seq;
+    seq = next_seq[patch];
+    next_seq[patch] = (next_seq[patch] + 1) % 256;
+    seal_valid = 1'b1;
+    seal_patch = patch_t'(patch);
+    seal_seq = seq_t'(seq);
+    #1;
+    while (!seal_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    model_seal(patch, seq);
+    @(negedge clk);
+    seal_valid = 1'b0;
+    seal_patch = 'x;
+    seal_seq   = 'x;
+  endtask
+
+  // The lane holds its request until done and drops it in the cycle after.
+  task automatic run_apply(input int lane, input int patch, input string what);
+    int seq;
+    int waited;
+    check(sealed_seqs[lane][patch].size() > 0, {what, ": nothing sealed"});
+    seq = sealed_seqs[lane][patch].pop_front();
+    wait_cycles($urandom_range(0, 3));
+    apply_req[lane] = 1'b1;
+    apply_patch[lane] = patch_t'(patch);
+    apply_seq[lane] = seq_t'(seq);
+    waited = 0;
+    @(negedge clk);
+    while (!apply_done[lane] && waited < 200) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(apply_done[lane], {what, ": apply done"});
+    model_apply(lane, patch, seq);
+    @(negedge clk);
+    check(!apply_done[lane], {what, ": done is one cycle"});
+    apply_req[lane]   = 1'b0;
+    apply_patch[lane] = 'x;
+    apply_seq[lane]   = 'x;
+  endtask
+
+  task automatic check_tables(input string what);
+    logic [63:0] data[4];
+    int bad;
+    bad = 0;
+    reader_active = 1'b1;
+    wait_cycles(2);
+    for (int w = 0; w < WORDS; w++) begin
+      wt_rd_en = '1;
+      pwt_rd_en = '1;
+      wt_rd_addr = {2{7'(w)}};
+      pwt_rd_addr = {2{7'(w)}};
+      @(negedge clk);
+      for (int lane = 0; lane < NUM_TYPES; lane++) begin
+        if (wt_rd_data[lane] !== exp_table[lane][w] || pwt_rd_data[lane] !== exp_table[lane][w]) begin
+          bad++;
+          if (bad < 6) begin
+            $display("  lane %0d word %0d: engine %016h predecoder %016h expected %016h", lane, w,
+                     wt_rd_data[lane], pwt_rd_data[lane], exp_table[lane][w]);
+          end
+        end
+      end
+    end
+    wt_rd_en = '0;
+    pwt_rd_en = '0;
+    reader_active = 1'b0;
+    check(bad == 0, $sformatf("%s: %0d table words differ", what, bad));
+  endtask
+
+  task automatic check_config(input string what);
+    for (int p = 0; p < NUM_PATCHES; p++) begin
+      check(active_cfg[p] === exp_active[p] && pending_cfg[p] === exp_pending_cfg[p], $sformatf(
+            "%s: patch %0d active %p pending %p, expected %p %p",
+            what,
+            p,
+            active_cfg[p],
+            pending_cfg[p],
+            exp_active[p],
+            exp_pending_cfg[p]
+            ));
+      check(
+          cfg_structural[p] === ((exp_active[p].enable != exp_pending_cfg[p].enable) ||
+                                   (exp_active[p].distance != exp_pending_cfg[p].distance) ||
+                                   (exp_active[p].single_round !=
+                                    exp_pending_cfg[p].single_round)),
+          $sformatf("%s: structural flag of patch %0d", what, p));
+    end
+  endtask
+
+  task automatic wait_idle(input string what);
+    int waited;
+    waited = 0;
+    while (busy && waited < 1000) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(!busy, {what, ": busy drops"});
+    wait_cycles(2);
+  endtask
+
+  task automatic idle_inputs();
+    wcmd_valid = 1'b0;
+    wcmd = 'x;
+    seal_valid = 1'b0;
+    seal_patch = 'x;
+    seal_seq = 'x;
+    apply_req = '0;
+    apply_patch = 'x;
+    apply_seq = 'x;
+    wt_rd_en = '0;
+    pwt_rd_en = '0;
+    wt_rd_addr = '0;
+    pwt_rd_addr = '0;
+    reader_active = 1'b0;
+  endtask
+
+  task automatic do_reset(input int n);
+    @(negedge clk);
+    rst_n = 1'b0;
+    idle_inputs();
+    wait_cycles(n);
+    model_reset();
+    rst_n = 1'b1;
+  endtask
+
+  function automatic patch_cfg_t random_cfg();
+    patch_cfg_t cfg;
+    cfg.enable = $urandom_range(1);
+    cfg.single_round = $urandom_range(1);
+    cfg.predecoder_en = $urandom_range(1);
+    cfg.distance = 4'(2 * $urandom_range(1, 7) + 1);
+    cfg.radius = 4'($urandom);
+    return cfg;
+  endfunction
+
+  function automatic wcmd_t config_command(input int patch, input patch_cfg_t cfg);
+    wcmd_t cmd;
+    cmd = '0;
+    cmd.kind = WCMD_CONFIG;
+    cmd.patch = patch_t'(patch);
+    cmd.cfg = cfg;
+    return cmd;
+  endfunction
+
+  // TESTS
+  task automatic test_scrub();
+    wait_idle("scrub");
+    check_tables("after scrub");
+    check_config("after reset");
+  endtask
+
+  task automatic test_errors_and_full();
+    int patch;
+    patch = 2;
+    send_command(weight_command(patch, 0, 0, 8'h11, 0), "weight 0 space");
+    send_command(weight_command(patch, 1, 1, 8'h23, 0), "weight 0 time");
+    for (int n = 0; n < ENTRIES; n++) begin
+      send_command(weight_command(patch, n % 2, n % 3 == 0, 17 * n % 128, 1 + n % 7), "fill");
+    end
+    send_command(weight_command(patch, 0, 0, 8'h44, 5), "seventeenth entry");
+    send_command(weight_command(patch, 1, 1, 8'h05, 3), "still full");
+    send_command(weight_command(3, 1, 1, 8'h05, 3), "other patch has room");
+    send_seal(patch, "seal full");
+    send_command(weight_command(patch, 0, 0, 8'h44, 5), "full after seal");
+    fork
+      run_apply(0, patch, "apply x full");
+      run_apply(1, patch, "apply z full");
+    join
+    send_command(weight_command(patch, 0, 0, 8'h44, 5), "room after apply");
+    wait_idle("full");
+    check_tables("full buffer");
+  endtask
+
+  // Entries sent before a close belong to that window, entries sent after it wait for the next.
+  task automatic test_seal_order();
+    int patch;
+    patch = 1;
+    send_command(weight_command(patch, 0, 0, 8'h33, 7), "before close x");
+    send_command(weight_command(patch, 1, 1, 8'h2A, 6), "before close z");
+    send_command(weight_command(patch, 0, 0, 8'h33, 4), "before close x again");
+    send_seal(patch, "close");
+    send_command(weight_command(patch, 0, 0, 8'h33, 1), "after close x");
+    send_command(weight_command(patch, 1, 1, 8'h2A, 5), "after close z");
+    send_command(weight_command(0, 0, 0, 8'h33, 3), "other patch");
+    fork
+      run_apply(0, patch, "apply x first window");
+      run_apply(1, patch, "apply z first window");
+    join
+    wait_idle("first window");
+    check_tables("first window");
+    send_seal(patch, "second close");
+    run_apply(1, patch, "apply z second window");
+    check_tables("z second window");
+    run_apply(0, patch, "apply x second window");
+    check_tables("x second window");
+  endtask
+
+  // A command and a seal of the same patch accepted on one edge
+  task automatic test_same_cycle();
+    int patch;
+    int seq;
+    wcmd_t cmd;
+    patch = 0;
+    send_command(weight_command(patch, 0, 1, 8'h19, 6), "old value");
+    send_command(config_command(patch, '{1'b1, 1'b0, 1'b1, 4'd7, 4'd2}), "pending config");
+    @(negedge clk);
+    seq = next_seq[patch];
+    next_seq[patch] = (seq + 1) % 256;
+    cmd = weight_command(patch, 0, 1, 8'h19, 3);
+    wcmd_valid = 1'b1;
+    wcmd = cmd;
+    seal_valid = 1'b1;
+    seal_patch = patch_t'(patch);
+    seal_seq = seq_t'(seq);
+    #1;
+    while (!(wcmd_ready && seal_ready)) begin
+      @(negedge clk);
+      #1;
+    end
+    model_seal(patch, seq);
+    void'(model_command(cmd));
+    @(negedge clk);
+    wcmd_valid = 1'b0;
+    seal_valid = 1'b0;
+    wait_cycles(3);
+    check_config("seal and command");
+    run_apply(0, patch, "apply old value");
+    check_tables("old value written");
+    send_seal(patch, "close new value");
+    run_apply(0, patch, "apply new value");
+    run_apply(1, patch, "apply z nothing");
+    run_apply(1, patch, "apply z nothing again");
+    check_tables("new value written");
+
+    // Config and seal on one edge: active takes the old pending value
+    send_command(config_command(patch, '{1'b1, 1'b1, 1'b0, 4'd9, 4'd0}), "config a");
+    seq = next_seq[patch];
+    next_seq[patch] = (seq + 1) % 256;
+    cmd = config_command(patch, '{1'b0, 1'b0, 1'b0, 4'd15, 4'd7});
+    @(negedge clk);
+    wcmd_valid = 1'b1;
+    wcmd = cmd;
+    seal_valid = 1'b1;
+    seal_patch = patch_t'(patch);
+    seal_seq = seq_t'(seq);
+    #1;
+    while (!(wcmd_ready && seal_ready)) begin
+      @(negedge clk);
+      #1;
+    end
+    model_seal(patch, seq);
+    void'(model_command(cmd));
+    @(negedge clk);
+    wcmd_valid = 1'b0;
+    seal_valid = 1'b0;
+    wait_cycles(3);
+    check_config("config and seal");
+    fork
+      run_apply(0, patch, "drain x");
+      run_apply(1, patch, "drain z");
+    join
+  endtask
+
+  task automatic test_immediate_config();
+    send_command(config_command(3, '{1'b1, 1'b0, 1'b1, 4'd11, 4'd3}), "busy patch config");
+    wait_cycles(10);
+    check_config("pending while streaming");
+    @(negedge clk);
+    patch_idle[3] = 1'b1;
+    exp_active[3] = exp_pending_cfg[3];
+    wait_cycles(4);
+    check_config("idle patch takes config");
+    send_command(config_command(3, '{1'b0, 1'b0, 1'b0, 4'd5, 4'd0}), "idle patch config");
+    exp_active[3] = exp_pending_cfg[3];
+    wait_cycles(4);
+    check_config("idle patch takes second config");
+    patch_idle[3] = 1'b0;
+    wait_idle("immediate");
+  endtask
+
+  task automatic test_empty_apply();
+    send_seal(2, "empty close");
+    fork
+      run_apply(0, 2, "empty apply x");
+      run_apply(1, 2, "empty apply z");
+    join
+    wait_idle("empty apply");
+  endtask
+
+  // Random traffic on every patch, lanes applying in parallel and in seal order
+  task automatic test_random(input int rounds);
+    for (int n = 0; n < rounds; n++) begin
+      int choice;
+      int patch;
+      choice = $urandom_range(0, 99);
+      patch  = $urandom_range(0, 3);
+      if (choice < 55) begin
+        send_command(random_weight_command(patch), "random weight");
+      end else if (choice < 62) begin
+        send_command(config_command(patch, random_cfg()), "random config");
+      end else if (choice < 75) begin
+        send_seal(patch, "random seal");
+      end else if (choice < 95) begin
+        int other;
+        other = $urandom_range(0, 3);
+        fork
+          if (sealed_seqs[0][patch].size() > 0) run_apply(0, patch, "random apply x");
+          if (sealed_seqs[1][other].size() > 0) run_apply(1, other, "random apply z");
+        join
+      end else begin
+        check_tables("random");
+        check_config("random");
+      end
+    end
+    for (int p = 0; p < NUM_PATCHES; p++) begin
+      for (int lane = 0; lane < NUM_TYPES; lane++) begin
+        while (sealed_seqs[lane][p].size() > 0) run_apply(lane, p, "final apply");
+      end
+    end
+    wait_idle("random");
+    check_tables("random end");
+    check_config("random end");
+  endtask
+
+  // Reset during an apply, then a command in the first cycle after it
+  task automatic test_reset_in_traffic();
+    for (int n = 0; n < 10; n++) begin
+      send_command(random_weight_command(1), "before reset");
+    end
+    send_seal(1, "before reset");
+    fork
+      begin
+        apply_req[0]   = 1'b1;
+        apply_patch[0] = 2'd1;
+        apply_seq[0]   = seq_t'(sealed_seqs[0][1][0]);
+      end
+      begin
+        wait_cycles(3);
+      end
+    join
+    do_reset(5);
+    #1;
+    check(wcmd_ready && seal_ready, "ready in first cycle after reset");
+    wcmd_valid = 1'b1;
+    wcmd = weight_command(1, 1, 1, 8'h7F, 7);
+    void'(model_command(wcmd));
+    @(negedge clk);
+    wcmd_valid = 1'b0;
+    #1;
+    while (!wcmd_done) begin
+      @(negedge clk);
+      #1;
+    end
+    check(!wcmd_error, "first command after reset");
+    check_config("after reset");
+    wait_idle("after reset");
+    check_tables("after reset");
+    send_seal(1, "after reset");
+    fork
+      run_apply(0, 1, "after reset x");
+      run_apply(1, 1, "after reset z");
+    join
+    check_tables("after reset apply");
+  endtask
+
+  initial begin
+    void'($urandom(SEED));
+    idle_inputs();
+    patch_idle = '0;
+    model_reset();
+    wait_cycles(5);
+    rst_n = 1'b1;
+
+    test_scrub();
+    test_errors_and_full();
+    test_seal_order();
+    test_same_cycle();
+    test_immediate_config();
+    test_empty_apply();
+    test_random(600);
+    test_reset_in_traffic();
+    test_random(300);
+
+    $display("unit clock enabled in %0d of %0d cycles", enabled_cycles, cycles);
+    if (errors == 0) begin
+      $display("TEST PASSED: %0d checks in %0d cycles", checks, cycles);
+      $finish;
+    end else begin
+      $display("TEST FAILED: %0d of %0d checks", errors, checks);
+      $fatal(1);
+    end
+  end
+
+endmodule
