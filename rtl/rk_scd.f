@@ -12,6 +12,7 @@ rtl/lane/rk_uf_tracker.sv
 rtl/lane/rk_cluster_engine.sv
 rtl/lane/rk_peeler.sv
 rtl/lane/rk_decode_lane.sv
+rtl/frame/rk_frame_lane.sv
 rtl/frame/rk_pauli_frame.sv
 rtl/host/rk_weight_table.sv
 rtl/host/rk_weight_config.sv

@@ -2,22 +2,175 @@
 module rk_power_ctrl
   import rk_pkg::*;
 (
-    input  logic                                    i_clk,
-    input  logic                                    i_rst_n,
+    input  logic                               i_clk,
+    input  logic                               i_rst_n,
     // Unit enables
-    input  logic            [        NUM_UNITS-1:0] i_busy,
-    input  logic            [        NUM_UNITS-1:0] i_wake,
-    output logic            [        NUM_UNITS-1:0] o_unit_en,
+    input  logic   [NUM_UNITS-1:0]             i_busy,
+    input  logic   [NUM_UNITS-1:0]             i_wake,
+    output logic   [NUM_UNITS-1:0]             o_unit_en,
     // Lane budgets, index TYPE_X and TYPE_Z
-    input  logic            [        NUM_TYPES-1:0] i_job_start,
-    input  stamp_t          [        NUM_TYPES-1:0] i_job_close_time,
-    input  logic            [        NUM_TYPES-1:0] i_budget_run,
-    input  logic [NUM_TYPES-1:0][        PATCH_W:0] i_queued,
-    input  logic [NUM_TYPES-1:0][       TIME_W-1:0] i_budget,
-    input  logic            [           TIME_W-1:0] i_deadline,
-    output logic            [        NUM_TYPES-1:0] o_overrun,
+    input  logic   [NUM_TYPES-1:0]             i_job_start,
+    input  stamp_t [NUM_TYPES-1:0]             i_job_close_time,
+    input  logic   [NUM_TYPES-1:0]             i_budget_run,
+    input  logic   [NUM_TYPES-1:0][ PATCH_W:0] i_queued,
+    input  logic   [NUM_TYPES-1:0][TIME_W-1:0] i_budget,
+    input  logic   [   TIME_W-1:0]             i_deadline,
+    output logic   [NUM_TYPES-1:0]             o_overrun,
     // Time
-    output stamp_t                                  o_now
+    output stamp_t                             o_now
 );
+
+  localparam int SLACK_W = TIME_W + 5;  // signed, holds deadline - age - 80 - 7 x budget
+  localparam int IO_RESERVE = 80;  // ingress and egress share of the deadline
+  localparam int QUEUED_W = PATCH_W + 1;
+
+  // UNIT ENABLES
+  // Enables reset to ones so that every unit sees the reset and the first cycle after it.
+  logic [NUM_UNITS-1:0] en_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      en_r <= '1;
+    end else begin
+      en_r <= i_busy | i_wake;
+    end
+  end
+
+  assign o_unit_en = en_r | {NUM_UNITS{!i_rst_n}};
+
+  // CYCLE STAMP
+  stamp_t now_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      now_r <= '0;
+    end else begin
+      now_r <= now_r + TIME_W'(1);
+    end
+  end
+
+  assign o_now = now_r;
+
+  // LANE BUDGETS
+  // The limit takes two cycles after the job start: age and queued load first, then the slack and
+  // the floor. The counter is at most 1 by then, so the overrun still rises one cycle after the
+  // counter passes the limit.
+  stamp_t [NUM_TYPES-1:0] age_r;
+  logic [NUM_TYPES-1:0][SLACK_W-1:0] reserve_r;  // budget x queued + 80
+  logic [NUM_TYPES-1:0][TIME_W-1:0] floor_r;
+  logic [NUM_TYPES-1:0][TIME_W-1:0] deadline_r;
+  logic [NUM_TYPES-1:0] pending_r;
+  logic [NUM_TYPES-1:0][TIME_W-1:0] limit_r;
+  logic [NUM_TYPES-1:0] limit_valid_r;
+  logic [NUM_TYPES-1:0][TIME_W-1:0] count_r;
+  logic [NUM_TYPES-1:0] overrun_r;
+
+  for (genvar lane = 0; lane < NUM_TYPES; lane++) begin : g_lane
+    logic [QUEUED_W-1:0] queued;
+    logic [SLACK_W-1:0] budget_wide;
+    logic [SLACK_W-1:0] load;
+    logic signed [SLACK_W-1:0] slack;
+    logic above_floor;
+    logic [TIME_W-1:0] limit_nxt;
+
+    assign queued = i_queued[lane];
+    assign budget_wide = SLACK_W'(i_budget[lane]);
+    assign load = (queued[0] ? budget_wide : '0) + (queued[1] ? budget_wide << 1 : '0) +
+        (queued[2] ? budget_wide << 2 : '0);
+
+    assign slack = signed'(SLACK_W'(deadline_r[lane])) - signed'(SLACK_W'(age_r[lane])) -
+        signed'(reserve_r[lane]);
+    assign above_floor = slack > signed'(SLACK_W'(floor_r[lane]));
+    assign limit_nxt = above_floor ? slack[TIME_W-1:0] : floor_r[lane];
+
+    always_ff @(posedge i_clk) begin
+      if (i_job_start[lane]) begin
+        age_r[lane] <= now_r - i_job_close_time[lane];
+        reserve_r[lane] <= load + SLACK_W'(IO_RESERVE);
+        floor_r[lane] <= i_budget[lane];
+        deadline_r[lane] <= i_deadline;
+      end
+      if (pending_r[lane]) begin
+        limit_r[lane] <= limit_nxt;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        pending_r[lane] <= 1'b0;
+        limit_valid_r[lane] <= 1'b0;
+        count_r[lane] <= '0;
+        overrun_r[lane] <= 1'b0;
+      end else begin
+        pending_r[lane] <= i_job_start[lane];
+        if (i_job_start[lane]) begin
+          limit_valid_r[lane] <= 1'b0;
+        end else if (pending_r[lane]) begin
+          limit_valid_r[lane] <= 1'b1;
+        end
+
+        if (i_job_start[lane]) begin
+          count_r[lane] <= '0;
+        end else if (i_budget_run[lane] && (count_r[lane] != '1)) begin
+          count_r[lane] <= count_r[lane] + TIME_W'(1);
+        end
+
+        if (i_job_start[lane]) begin
+          overrun_r[lane] <= 1'b0;
+        end else if (limit_valid_r[lane] && (count_r[lane] > limit_r[lane])) begin
+          overrun_r[lane] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign o_overrun = overrun_r;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_enables_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> &o_unit_en);
+  a_enable_follows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) |-> o_unit_en == $past(
+      i_busy | i_wake
+  ));
+  a_now_counts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) |-> o_now == $past(
+      o_now
+  ) + TIME_W'(1));
+
+  // These checks use module-level arrays because Verilator 5.052 gets $past and $stable of a
+  // generate-local signal wrong in every loop iteration but the first.
+  for (genvar lane = 0; lane < NUM_TYPES; lane++) begin : g_check
+    a_overrun_falls_at_start :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_job_start[lane] |=> !o_overrun[lane]);
+    a_overrun_rises_past_limit :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !o_overrun[lane] ##1 o_overrun[lane] |-> $past(
+        limit_valid_r[lane] && (count_r[lane] > limit_r[lane])
+    ));
+    a_limit_at_least_budget :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        limit_valid_r[lane] |-> limit_r[lane] >= floor_r[lane]);
+    a_count_frozen_when_idle :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !i_budget_run[lane] && !i_job_start[lane] |=> $stable(
+        count_r[lane]
+    ));
+    a_queued_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_job_start[lane] |-> i_queued[lane] <= QUEUED_W'(NUM_PATCHES));
+  end
+
+  a_inputs_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {i_busy, i_wake, i_job_start, i_budget_run}
+  ));
+`endif
 
 endmodule
