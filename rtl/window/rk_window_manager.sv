@@ -2,35 +2,959 @@
 module rk_window_manager
   import rk_pkg::*;
 (
-    input  logic                                  i_clk,
-    input  logic                                  i_rst_n,
+    input  logic                                    i_clk,
+    input  logic                                    i_rst_n,
     // Sparse events
-    input  logic                                  i_evt_valid,
-    output logic                                  o_evt_ready,
-    input  evt_t                                  i_evt,
+    input  logic                                    i_evt_valid,
+    output logic                                    o_evt_ready,
+    input  evt_t                                    i_evt,
     // Configuration
-    input  patch_cfg_t      [    NUM_PATCHES-1:0] i_active_cfg,
-    input  patch_cfg_t      [    NUM_PATCHES-1:0] i_pending_cfg,
-    input  logic            [    NUM_PATCHES-1:0] i_cfg_structural,
-    output logic                                  o_seal_valid,
-    input  logic                                  i_seal_ready,
-    output patch_t                                o_seal_patch,
-    output seq_t                                  o_seal_seq,
-    output logic            [    NUM_PATCHES-1:0] o_stream_idle,
+    input  patch_cfg_t [NUM_PATCHES-1:0]            i_active_cfg,
+    input  patch_cfg_t [NUM_PATCHES-1:0]            i_pending_cfg,
+    input  logic       [NUM_PATCHES-1:0]            i_cfg_structural,
+    output logic                                    o_seal_valid,
+    input  logic                                    i_seal_ready,
+    output patch_t                                  o_seal_patch,
+    output seq_t                                    o_seal_seq,
+    output logic       [NUM_PATCHES-1:0]            o_stream_idle,
     // Lanes, index TYPE_X and TYPE_Z
-    output logic            [      NUM_TYPES-1:0] o_job_valid,
-    input  logic            [      NUM_TYPES-1:0] i_job_ready,
-    output job_t            [      NUM_TYPES-1:0] o_job,
-    output logic            [      NUM_TYPES-1:0] o_load_valid,
-    input  logic            [      NUM_TYPES-1:0] i_load_ready,
-    output load_t           [      NUM_TYPES-1:0] o_load,
-    input  logic            [      NUM_TYPES-1:0] i_cut_valid,
-    output logic            [      NUM_TYPES-1:0] o_cut_ready,
-    input  cut_t            [      NUM_TYPES-1:0] i_cut,
-    output logic [NUM_TYPES-1:0][PATCH_W:0]        o_queued,
+    output logic       [  NUM_TYPES-1:0]            o_job_valid,
+    input  logic       [  NUM_TYPES-1:0]            i_job_ready,
+    output job_t       [  NUM_TYPES-1:0]            o_job,
+    output logic       [  NUM_TYPES-1:0]            o_load_valid,
+    input  logic       [  NUM_TYPES-1:0]            i_load_ready,
+    output load_t      [  NUM_TYPES-1:0]            o_load,
+    input  logic       [  NUM_TYPES-1:0]            i_cut_valid,
+    output logic       [  NUM_TYPES-1:0]            o_cut_ready,
+    input  cut_t       [  NUM_TYPES-1:0]            i_cut,
+    output logic       [  NUM_TYPES-1:0][PATCH_W:0] o_queued,
     // Statistics
-    output logic                                  o_ev_ring_overflow,
-    output logic                                  o_busy
+    output logic                                    o_ev_ring_overflow,
+    output logic                                    o_busy
 );
+
+  // SIZES
+  localparam int DRING_DEPTH = 512;  // defect entries per patch and type
+  localparam int ERING_DEPTH = 256;  // erasure entries per patch
+  localparam int DPTR_W = $clog2(DRING_DEPTH) + 1;  // with wrap bit
+  localparam int EPTR_W = $clog2(ERING_DEPTH) + 1;
+  localparam int ENTRY_W = 16;
+  localparam int SLOT_W = 2;  // four entries a RAM word
+  localparam int DWORDS = NUM_PATCHES * DRING_DEPTH / 4;
+  localparam int EWORDS = NUM_PATCHES * ERING_DEPTH / 4;
+  localparam int DADDR_W = PATCH_W + DPTR_W - 1 - SLOT_W;
+  localparam int EADDR_W = PATCH_W + EPTR_W - 1 - SLOT_W;
+  localparam int CUT_W = 1 << STAB_W;
+  localparam int EPOCH_W = 4;
+  localparam int LIST_DEPTH = 8;
+  localparam int LIST_COUNT_W = $clog2(LIST_DEPTH + 1);
+  localparam int TRACK_DEPTH = NUM_PATCHES;  // one outstanding window per patch and lane
+  localparam int WJOBS_W = 4;
+  localparam int QUEUED_MAX = (1 << (PATCH_W + 1)) - 1;
+
+  typedef logic [DPTR_W-1:0] dptr_t;
+  typedef logic [EPTR_W-1:0] eptr_t;
+  typedef logic [EPOCH_W-1:0] epoch_t;
+  typedef logic [CUT_W-1:0] cut_bits_t;
+
+  // A closed window as kept in the job list
+  typedef struct packed {
+    job_t job;
+    epoch_t epoch;
+    logic end_stream;  // final or restart flush, its cut never reaches a later window
+    dptr_t [NUM_TYPES-1:0] dstart;
+    dptr_t [NUM_TYPES-1:0] dcommit;
+    dptr_t [NUM_TYPES-1:0] dend;
+    eptr_t estart;
+    eptr_t ecommit;
+    eptr_t eend;
+  } entry_t;
+
+  // A window offered to or held by one lane
+  typedef struct packed {
+    job_t   job;
+    epoch_t epoch;
+    logic   end_stream;
+    dptr_t  dstart;
+    dptr_t  dcommit;
+    dptr_t  dend;
+    eptr_t  estart;
+    eptr_t  ecommit;
+    eptr_t  eend;
+  } lane_job_t;
+
+  localparam int ENTRY_BITS = $bits(entry_t);
+
+  function automatic lane_job_t lane_view(input entry_t entry, input int t);
+    lane_job_t view;
+    view.job = entry.job;
+    view.epoch = entry.epoch;
+    view.end_stream = entry.end_stream;
+    view.dstart = entry.dstart[t];
+    view.dcommit = entry.dcommit[t];
+    view.dend = entry.dend[t];
+    view.estart = entry.estart;
+    view.ecommit = entry.ecommit;
+    view.eend = entry.eend;
+    return view;
+  endfunction
+
+  // STREAM STATE PER PATCH
+  typedef enum logic {
+    IN_RUN  = 1'b0,
+    IN_SEAL = 1'b1
+  } intake_e;
+
+  intake_e intake_r;
+  logic [NUM_PATCHES-1:0] open_r;
+  logic [T_W-1:0] win_count_r[NUM_PATCHES];  // rounds received in the open window
+  round_t win_first_r[NUM_PATCHES];
+  logic [NUM_PATCHES-1:0] win_bottom_r;  // open window is the first of its stream
+  logic [NUM_PATCHES-1:0] win_overlap_r;  // its first d rounds sit in the last closed window
+  logic [WIN_MAX-1:0] win_erasure_r[NUM_PATCHES];
+  logic round_erasure_r;
+  logic mid_round_r;
+  patch_t mid_patch_r;
+  seq_t seq_r[NUM_PATCHES];
+  seq_t last_close_seq_r[NUM_PATCHES];
+  stamp_t last_stamp_r;
+
+  // RING POINTERS
+  dptr_t dwr_r[NUM_PATCHES][NUM_TYPES];
+  dptr_t dwin_r[NUM_PATCHES][NUM_TYPES];  // start of the open window
+  dptr_t dnext_r[NUM_PATCHES][NUM_TYPES];  // start of its round d
+  dptr_t dclosed_r[NUM_PATCHES][NUM_TYPES];  // end of the last closed window
+  dptr_t drel_r[NUM_PATCHES][NUM_TYPES];
+  eptr_t ewr_r[NUM_PATCHES];
+  eptr_t ewin_r[NUM_PATCHES];
+  eptr_t enext_r[NUM_PATCHES];
+  eptr_t eclosed_r[NUM_PATCHES];
+  eptr_t erel_r[NUM_PATCHES][NUM_TYPES];  // each lane has its own erasure copy
+
+  // PENDING DISCARD PER PATCH
+  logic [NUM_PATCHES-1:0] disc_valid_r;
+  seq_t disc_seq_r[NUM_PATCHES];
+  round_t disc_first_r[NUM_PATCHES];
+  logic [T_W-1:0] disc_len_r[NUM_PATCHES];
+  stamp_t disc_stamp_r[NUM_PATCHES];
+
+  // COMMIT STATE
+  cut_bits_t cut_r[NUM_PATCHES][NUM_TYPES];
+  epoch_t epoch_r[NUM_PATCHES];
+  logic [NUM_TYPES-1:0][NUM_PATCHES-1:0] blocked_r;
+  logic [NUM_TYPES-1:0][NUM_PATCHES-1:0] fail_prev_r;
+  logic [NUM_TYPES-1:0][NUM_PATCHES-1:0] tail_valid_r;
+  seq_t tail_seq_r[NUM_PATCHES][NUM_TYPES];
+  logic [NUM_PATCHES-1:0] resync_req_r;
+  logic [WJOBS_W-1:0] wjobs_r[NUM_PATCHES][NUM_TYPES];  // closed windows not yet committed
+  logic overflow_r;
+
+  // EVENT DECODE
+  patch_t evt_patch;
+  patch_cfg_t evt_active;
+  patch_cfg_t evt_pending;
+  logic [T_W-1:0] evt_dist;
+  logic [T_W-1:0] evt_two_d;
+  logic evt_is_end;
+  logic evt_is_erasure;
+  logic evt_type;
+  logic [T_W-1:0] count_new;
+  logic [WIN_MAX-1:0] erasure_all;
+  logic ring_full;
+
+  assign evt_patch = i_evt.patch;
+  assign evt_active = i_active_cfg[evt_patch];
+  assign evt_pending = i_pending_cfg[evt_patch];
+  assign evt_dist = T_W'(evt_active.distance);
+  assign evt_two_d = T_W'(evt_active.distance) << 1;
+  assign evt_is_end = (i_evt.kind == EVT_ROUND_END);
+  assign evt_is_erasure = (i_evt.kind == EVT_ERASURE);
+  assign evt_type = (i_evt.kind == EVT_DEFECT_Z) ? TYPE_Z : TYPE_X;
+  assign count_new = win_count_r[evt_patch] + 1'b1;
+  assign erasure_all = win_erasure_r[evt_patch] |
+      (WIN_MAX'(round_erasure_r) << win_count_r[evt_patch]);
+
+  always_comb begin
+    if (evt_is_erasure) begin
+      ring_full = ((ewr_r[evt_patch] - erel_r[evt_patch][TYPE_X]) == EPTR_W'(ERING_DEPTH)) ||
+          ((ewr_r[evt_patch] - erel_r[evt_patch][TYPE_Z]) == EPTR_W'(ERING_DEPTH));
+    end else begin
+      ring_full = (dwr_r[evt_patch][evt_type] - drel_r[evt_patch][evt_type]) ==
+          DPTR_W'(DRING_DEPTH);
+    end
+  end
+
+  // JOB LIST
+  logic list_insert;
+  patch_t list_insert_patch;
+  entry_t list_insert_entry;
+  logic list_has_room;
+  logic list_empty;
+  logic [NUM_TYPES-1:0] list_take;
+  logic [NUM_TYPES-1:0] list_pick;
+  logic [NUM_TYPES-1:0][ENTRY_BITS-1:0] list_pick_data;
+  logic [NUM_TYPES-1:0][LIST_COUNT_W-1:0] list_pending;
+  entry_t pick_entry[NUM_TYPES];
+
+  always_comb begin
+    for (int t = 0; t < NUM_TYPES; t++) begin
+      pick_entry[t] = entry_t'(list_pick_data[t]);
+    end
+  end
+
+  rk_window_jobs #(
+      .DATA_W(ENTRY_BITS),
+      .DEPTH (LIST_DEPTH)
+  ) u_jobs (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_insert_valid(list_insert),
+      .i_insert_patch(list_insert_patch),
+      .i_insert_data (list_insert_entry),
+      .o_has_room    (list_has_room),
+      .i_take        (list_take),
+      .i_blocked     (blocked_r),
+      .o_pick_valid  (list_pick),
+      .o_pick_data   (list_pick_data),
+      .o_pending     (list_pending),
+      .o_empty       (list_empty)
+  );
+
+  // INTAKE DECISIONS
+  logic [NUM_PATCHES-1:0] service_candidates;
+  logic service;
+  patch_t service_patch;
+  logic evt_accept;
+  logic evt_write;
+  logic enter_seal;
+  logic seal_done;
+  logic resync;
+  patch_t resync_patch;
+  logic [T_W-1:0] resync_count;
+  logic [NUM_PATCHES-1:0] resync_pulse;
+  logic overflow;
+  logic open_reference;
+  logic advance;
+
+  // Resync requests from a second failed window wait for the patch's round in flight.
+  always_comb begin
+    for (int p = 0; p < NUM_PATCHES; p++) begin
+      service_candidates[p] = resync_req_r[p] && !(open_r[p] && disc_valid_r[p]) &&
+          !(mid_round_r && (mid_patch_r == patch_t'(p)));
+    end
+    service_patch = '0;
+    for (int p = NUM_PATCHES - 1; p >= 0; p--) begin
+      if (service_candidates[p]) service_patch = patch_t'(p);
+    end
+    service = (intake_r == IN_RUN) && (|service_candidates);
+  end
+
+  always_comb begin
+    evt_accept = 1'b0;
+    evt_write = 1'b0;
+    enter_seal = 1'b0;
+    seal_done = 1'b0;
+    resync = 1'b0;
+    resync_patch = evt_patch;
+    resync_count = win_count_r[evt_patch];
+    overflow = 1'b0;
+    open_reference = 1'b0;
+    advance = 1'b0;
+    if (intake_r == IN_SEAL) begin
+      if (i_seal_ready) begin
+        seal_done  = 1'b1;
+        evt_accept = 1'b1;
+      end
+    end else if (service) begin
+      resync = 1'b1;
+      resync_patch = service_patch;
+      resync_count = win_count_r[service_patch];
+    end else if (i_evt_valid) begin
+      if (!evt_is_end) begin
+        if (!open_r[evt_patch] || i_evt.first) begin
+          evt_accept = 1'b1;
+        end else if (ring_full) begin
+          if (!disc_valid_r[evt_patch]) begin
+            resync = 1'b1;
+            overflow = 1'b1;
+            evt_accept = 1'b1;
+          end
+        end else begin
+          evt_write  = 1'b1;
+          evt_accept = 1'b1;
+        end
+      end else if (open_r[evt_patch] && (resync_req_r[evt_patch] || i_evt.first) &&
+                   disc_valid_r[evt_patch]) begin
+        evt_accept = 1'b0;
+      end else if (!open_r[evt_patch] || i_evt.first) begin
+        resync = open_r[evt_patch] || resync_req_r[evt_patch];
+        open_reference = 1'b1;
+        evt_accept = 1'b1;
+      end else if (resync_req_r[evt_patch]) begin
+        resync = 1'b1;
+        resync_count = count_new;
+        evt_accept = 1'b1;
+      end else if (i_evt.final_round || evt_active.single_round || (count_new == evt_two_d)) begin
+        enter_seal = list_has_room && !disc_valid_r[evt_patch];
+      end else begin
+        advance = 1'b1;
+        evt_accept = 1'b1;
+      end
+    end
+    for (int p = 0; p < NUM_PATCHES; p++) begin
+      resync_pulse[p] = resync && (resync_patch == patch_t'(p));
+    end
+  end
+
+  assign o_evt_ready  = evt_accept;
+  assign o_seal_valid = (intake_r == IN_SEAL);
+  assign o_seal_patch = evt_patch;
+  assign o_seal_seq   = seq_r[evt_patch];
+
+  // CLOSE
+  logic   close_single;
+  logic   close_final;
+  logic   close_structural;
+  logic   close_restart;
+  logic   close_flush;
+  logic   close_end_stream;
+  logic   close_windowed;
+  entry_t close_entry;
+
+  assign close_single = evt_active.single_round;
+  assign close_final = i_evt.final_round;
+  assign close_structural = i_cfg_structural[evt_patch];
+  assign close_restart = (evt_pending.distance != evt_active.distance) ||
+      (evt_pending.enable != evt_active.enable);
+  assign close_flush = close_final || close_structural;
+  assign close_end_stream = close_final || (close_structural && close_restart);
+  assign close_windowed = !close_single && !close_flush;
+
+  always_comb begin
+    close_entry = '0;
+    close_entry.job.patch = evt_patch;
+    close_entry.job.seq = seq_r[evt_patch];
+    close_entry.job.first_round = win_first_r[evt_patch];
+    if (close_single) begin
+      close_entry.job.length = T_W'(1);
+      close_entry.job.commit_len = T_W'(1);
+    end else if (close_final) begin
+      close_entry.job.length = count_new;
+      close_entry.job.commit_len = count_new;
+    end else begin
+      close_entry.job.length = evt_two_d;
+      close_entry.job.commit_len = close_structural ? evt_two_d : evt_dist;
+    end
+    close_entry.job.top_open = !close_single && !close_final;
+    close_entry.job.bottom_open = !close_single && win_bottom_r[evt_patch];
+    close_entry.job.flush = close_flush;
+    close_entry.job.discard = 1'b0;
+    close_entry.job.distance = evt_active.distance;
+    close_entry.job.single_round = evt_active.single_round;
+    close_entry.job.predecoder_en = evt_pending.predecoder_en;
+    close_entry.job.radius = evt_pending.radius;
+    close_entry.job.erasure_rounds = erasure_all;
+    close_entry.job.close_time = i_evt.stamp;
+    close_entry.epoch = epoch_r[evt_patch];
+    close_entry.end_stream = close_end_stream;
+    for (int t = 0; t < NUM_TYPES; t++) begin
+      close_entry.dstart[t] = dwin_r[evt_patch][t];
+      close_entry.dcommit[t] = close_windowed ? dnext_r[evt_patch][t] : dwr_r[evt_patch][t];
+      close_entry.dend[t] = dwr_r[evt_patch][t];
+    end
+    close_entry.estart = ewin_r[evt_patch];
+    close_entry.ecommit = close_windowed ? enext_r[evt_patch] : ewr_r[evt_patch];
+    close_entry.eend = ewr_r[evt_patch];
+  end
+
+  // Discards wait while a close holds the seal, which has a list slot reserved.
+  logic   disc_insert;
+  patch_t disc_patch;
+  entry_t disc_entry;
+
+  always_comb begin
+    disc_patch = '0;
+    for (int p = NUM_PATCHES - 1; p >= 0; p--) begin
+      if (disc_valid_r[p]) disc_patch = patch_t'(p);
+    end
+    disc_insert = (|disc_valid_r) && list_has_room && (intake_r == IN_RUN) && !enter_seal;
+    disc_entry = '0;
+    disc_entry.job.patch = disc_patch;
+    disc_entry.job.seq = disc_seq_r[disc_patch];
+    disc_entry.job.first_round = disc_first_r[disc_patch];
+    disc_entry.job.length = disc_len_r[disc_patch];
+    disc_entry.job.commit_len = disc_len_r[disc_patch];
+    disc_entry.job.discard = 1'b1;
+    disc_entry.job.close_time = disc_stamp_r[disc_patch];
+    disc_entry.epoch = epoch_r[disc_patch];
+  end
+
+  assign list_insert = seal_done || disc_insert;
+  assign list_insert_patch = seal_done ? evt_patch : disc_patch;
+  assign list_insert_entry = seal_done ? close_entry : disc_entry;
+
+  // STREAM STATE UPDATE
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      intake_r <= IN_RUN;
+      open_r <= '0;
+      win_bottom_r <= '0;
+      win_overlap_r <= '0;
+      round_erasure_r <= 1'b0;
+      mid_round_r <= 1'b0;
+      mid_patch_r <= '0;
+      disc_valid_r <= '0;
+      last_stamp_r <= '0;
+      overflow_r <= 1'b0;
+      for (int p = 0; p < NUM_PATCHES; p++) begin
+        win_count_r[p] <= '0;
+        win_first_r[p] <= '0;
+        win_erasure_r[p] <= '0;
+        seq_r[p] <= '0;
+        last_close_seq_r[p] <= '0;
+        ewr_r[p] <= '0;
+        ewin_r[p] <= '0;
+        enext_r[p] <= '0;
+        eclosed_r[p] <= '0;
+        for (int t = 0; t < NUM_TYPES; t++) begin
+          dwr_r[p][t] <= '0;
+          dwin_r[p][t] <= '0;
+          dnext_r[p][t] <= '0;
+          dclosed_r[p][t] <= '0;
+        end
+      end
+    end else begin
+      overflow_r <= overflow;
+
+      // Seal handshake
+      if (enter_seal) begin
+        intake_r <= IN_SEAL;
+      end else if (seal_done) begin
+        intake_r <= IN_RUN;
+      end
+
+      // Discard queued
+      if (disc_insert) begin
+        disc_valid_r[disc_patch] <= 1'b0;
+      end
+
+      // Round tracking
+      if (evt_accept) begin
+        mid_round_r <= !evt_is_end;
+        mid_patch_r <= evt_patch;
+        if (evt_is_end) begin
+          round_erasure_r <= 1'b0;
+          last_stamp_r <= i_evt.stamp;
+        end
+      end
+
+      // Ring writes
+      if (evt_write) begin
+        if (evt_is_erasure) begin
+          ewr_r[evt_patch] <= ewr_r[evt_patch] + 1'b1;
+          round_erasure_r  <= 1'b1;
+        end else begin
+          dwr_r[evt_patch][evt_type] <= dwr_r[evt_patch][evt_type] + 1'b1;
+        end
+      end
+
+      // Resynchronisation
+      if (resync) begin
+        if (open_r[resync_patch]) begin
+          disc_valid_r[resync_patch] <= 1'b1;
+          disc_seq_r[resync_patch]   <= seq_r[resync_patch];
+          disc_stamp_r[resync_patch] <= (service ? last_stamp_r : i_evt.stamp);
+          if (win_overlap_r[resync_patch]) begin
+            disc_first_r[resync_patch] <= win_first_r[resync_patch] +
+                ROUND_W'(i_active_cfg[resync_patch].distance);
+            disc_len_r[resync_patch] <= resync_count - T_W'(i_active_cfg[resync_patch].distance);
+          end else begin
+            disc_first_r[resync_patch] <= win_first_r[resync_patch];
+            disc_len_r[resync_patch]   <= resync_count;
+          end
+          seq_r[resync_patch] <= seq_r[resync_patch] + 1'b1;
+        end
+        open_r[resync_patch] <= 1'b0;
+        win_count_r[resync_patch] <= '0;
+        win_overlap_r[resync_patch] <= 1'b0;
+        win_erasure_r[resync_patch] <= '0;
+        ewr_r[resync_patch] <= eclosed_r[resync_patch];
+        for (int t = 0; t < NUM_TYPES; t++) begin
+          dwr_r[resync_patch][t] <= dclosed_r[resync_patch][t];
+        end
+      end
+
+      // Reference round opens a stream
+      if (open_reference) begin
+        open_r[evt_patch] <= !i_evt.final_round;
+        win_count_r[evt_patch] <= '0;
+        win_first_r[evt_patch] <= i_evt.round + 1'b1;
+        win_bottom_r[evt_patch] <= 1'b1;
+        win_overlap_r[evt_patch] <= 1'b0;
+        win_erasure_r[evt_patch] <= '0;
+        ewin_r[evt_patch] <= eclosed_r[evt_patch];
+        for (int t = 0; t < NUM_TYPES; t++) begin
+          dwin_r[evt_patch][t] <= dclosed_r[evt_patch][t];
+        end
+      end
+
+      // Round inside an open window
+      if (advance) begin
+        win_count_r[evt_patch]   <= count_new;
+        win_erasure_r[evt_patch] <= erasure_all;
+        if (count_new == evt_dist) begin
+          enext_r[evt_patch] <= ewr_r[evt_patch];
+          for (int t = 0; t < NUM_TYPES; t++) begin
+            dnext_r[evt_patch][t] <= dwr_r[evt_patch][t];
+          end
+        end
+      end
+
+      // Window close
+      if (seal_done) begin
+        seq_r[evt_patch] <= seq_r[evt_patch] + 1'b1;
+        last_close_seq_r[evt_patch] <= seq_r[evt_patch];
+        eclosed_r[evt_patch] <= ewr_r[evt_patch];
+        for (int t = 0; t < NUM_TYPES; t++) begin
+          dclosed_r[evt_patch][t] <= dwr_r[evt_patch][t];
+        end
+        if (close_end_stream) begin
+          open_r[evt_patch] <= 1'b0;
+          win_count_r[evt_patch] <= '0;
+          win_overlap_r[evt_patch] <= 1'b0;
+          win_erasure_r[evt_patch] <= '0;
+        end else if (close_windowed) begin
+          win_count_r[evt_patch] <= evt_dist;
+          win_first_r[evt_patch] <= win_first_r[evt_patch] + ROUND_W'(evt_active.distance);
+          win_bottom_r[evt_patch] <= 1'b0;
+          win_overlap_r[evt_patch] <= 1'b1;
+          win_erasure_r[evt_patch] <= erasure_all >> evt_dist;
+          ewin_r[evt_patch] <= enext_r[evt_patch];
+          enext_r[evt_patch] <= ewr_r[evt_patch];
+          for (int t = 0; t < NUM_TYPES; t++) begin
+            dwin_r[evt_patch][t]  <= dnext_r[evt_patch][t];
+            dnext_r[evt_patch][t] <= dwr_r[evt_patch][t];
+          end
+        end else begin
+          // Single-round window or mode-change flush: a new sequence starts at the next round
+          win_count_r[evt_patch] <= '0;
+          win_first_r[evt_patch] <= i_evt.round + 1'b1;
+          win_bottom_r[evt_patch] <= 1'b0;
+          win_overlap_r[evt_patch] <= 1'b0;
+          win_erasure_r[evt_patch] <= '0;
+          ewin_r[evt_patch] <= ewr_r[evt_patch];
+          for (int t = 0; t < NUM_TYPES; t++) begin
+            dwin_r[evt_patch][t] <= dwr_r[evt_patch][t];
+          end
+        end
+      end
+    end
+  end
+
+  // RINGS
+  logic [NUM_TYPES-1:0] dring_rd_en;
+  logic [NUM_TYPES-1:0][DADDR_W-1:0] dring_rd_addr;
+  logic [NUM_TYPES-1:0][RAM_DATA_W-1:0] dring_rd_data;
+  logic [NUM_TYPES-1:0] ering_rd_en;
+  logic [NUM_TYPES-1:0][EADDR_W-1:0] ering_rd_addr;
+  logic [NUM_TYPES-1:0][RAM_DATA_W-1:0] ering_rd_data;
+  dptr_t evt_dptr;
+  eptr_t evt_eptr;
+  logic [RAM_DATA_W-1:0] ring_wr_data;
+  logic [RAM_DATA_W-1:0] ring_wr_mask;
+
+  assign evt_dptr = dwr_r[evt_patch][evt_type];
+  assign evt_eptr = ewr_r[evt_patch];
+
+  always_comb begin
+    logic [ SLOT_W-1:0] slot;
+    logic [ENTRY_W-1:0] entry;
+    if (evt_is_erasure) begin
+      slot  = evt_eptr[SLOT_W-1:0];
+      entry = {i_evt.round[ENTRY_W-QUBIT_W-1:0], i_evt.index};
+    end else begin
+      slot  = evt_dptr[SLOT_W-1:0];
+      entry = {i_evt.round[ENTRY_W-STAB_W-1:0], i_evt.index[STAB_W-1:0]};
+    end
+    ring_wr_data = RAM_DATA_W'(entry) << (slot * ENTRY_W);
+    ring_wr_mask = RAM_DATA_W'({ENTRY_W{1'b1}}) << (slot * ENTRY_W);
+  end
+
+  for (genvar t = 0; t < NUM_TYPES; t++) begin : g_ring
+    rk_sram_1r1w #(
+        .DEPTH(DWORDS),
+        .WIDTH(RAM_DATA_W)
+    ) u_defects (
+        .i_clk    (i_clk),
+        .i_rd_en  (dring_rd_en[t]),
+        .i_rd_addr(dring_rd_addr[t]),
+        .o_rd_data(dring_rd_data[t]),
+        .i_wr_en  (evt_write && !evt_is_erasure && (evt_type == t)),
+        .i_wr_addr({evt_patch, evt_dptr[DPTR_W-2:SLOT_W]}),
+        .i_wr_data(ring_wr_data),
+        .i_wr_mask(ring_wr_mask)
+    );
+
+    rk_sram_1r1w #(
+        .DEPTH(EWORDS),
+        .WIDTH(RAM_DATA_W)
+    ) u_erasures (
+        .i_clk    (i_clk),
+        .i_rd_en  (ering_rd_en[t]),
+        .i_rd_addr(ering_rd_addr[t]),
+        .o_rd_data(ering_rd_data[t]),
+        .i_wr_en  (evt_write && evt_is_erasure),
+        .i_wr_addr({evt_patch, evt_eptr[EPTR_W-2:SLOT_W]}),
+        .i_wr_data(ring_wr_data),
+        .i_wr_mask(ring_wr_mask)
+    );
+  end
+
+  // LANES
+  typedef struct packed {
+    patch_t patch;
+    seq_t   seq;
+    epoch_t epoch;
+    logic   discard;
+    logic   end_stream;
+    dptr_t  dstart;
+    dptr_t  dcommit;
+    dptr_t  dend;
+    eptr_t  ecommit;
+    eptr_t  eend;
+  } track_t;
+
+  typedef enum logic {
+    CUT_RUN  = 1'b0,
+    CUT_FOLD = 1'b1
+  } cut_state_e;
+
+  logic [NUM_TYPES-1:0] offer_valid_r;
+  lane_job_t offer_r[NUM_TYPES];
+  logic [NUM_TYPES-1:0] loader_idle;
+  logic [NUM_TYPES-1:0] job_accept;
+  logic [NUM_TYPES-1:0] track_push_ready;
+  logic [NUM_TYPES-1:0] track_valid;
+  track_t track_head[NUM_TYPES];
+  cut_state_e cut_state_r[NUM_TYPES];
+  cut_bits_t acc_r[NUM_TYPES];
+  logic [NUM_TYPES-1:0] cut_toggle;
+  logic [NUM_TYPES-1:0] cut_done;
+  logic [NUM_TYPES-1:0] cut_live;
+  logic [NUM_TYPES-1:0] cut_failed;
+  logic [NUM_TYPES-1:0] fold_start;
+  logic [NUM_TYPES-1:0] fold_toggle;
+  stab_t fold_stab[NUM_TYPES];
+  logic [NUM_TYPES-1:0] fold_done;
+  logic [NUM_TYPES-1:0] fold_live;
+  logic [NUM_TYPES-1:0] finish;
+  logic [NUM_TYPES-1:0] second_failure;
+
+  assign list_take = ~offer_valid_r;
+
+  for (genvar t = 0; t < NUM_TYPES; t++) begin : g_lane
+    patch_t head_patch;
+    track_t track_in;
+
+    assign o_job_valid[t] = offer_valid_r[t] && loader_idle[t] && track_push_ready[t];
+    assign o_job[t] = offer_r[t].job;
+    assign job_accept[t] = o_job_valid[t] && i_job_ready[t];
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        offer_valid_r[t] <= 1'b0;
+      end else if (list_pick[t]) begin
+        offer_valid_r[t] <= 1'b1;
+      end else if (job_accept[t]) begin
+        offer_valid_r[t] <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (list_pick[t]) begin
+        offer_r[t] <= lane_view(pick_entry[t], t);
+      end
+    end
+
+    rk_window_loader #(
+        .DPTR_W(DPTR_W),
+        .EPTR_W(EPTR_W)
+    ) u_loader (
+        .i_clk          (i_clk),
+        .i_rst_n        (i_rst_n),
+        .i_start        (job_accept[t]),
+        .i_patch        (offer_r[t].job.patch),
+        .i_first_round  (offer_r[t].job.first_round),
+        .i_dstart       (offer_r[t].dstart),
+        .i_dend         (offer_r[t].dend),
+        .i_estart       (offer_r[t].estart),
+        .i_eend         (offer_r[t].eend),
+        .i_cut          (offer_r[t].job.discard ? '0 : cut_r[offer_r[t].job.patch][t]),
+        .o_idle         (loader_idle[t]),
+        .o_load_valid   (o_load_valid[t]),
+        .i_load_ready   (i_load_ready[t]),
+        .o_load         (o_load[t]),
+        .i_fold_start   (fold_start[t]),
+        .i_fold_patch   (track_head[t].patch),
+        .i_fold_begin   (track_head[t].dstart),
+        .i_fold_end     (track_head[t].dcommit),
+        .o_fold_toggle  (fold_toggle[t]),
+        .o_fold_stab    (fold_stab[t]),
+        .o_fold_done    (fold_done[t]),
+        .o_dring_rd_en  (dring_rd_en[t]),
+        .o_dring_rd_addr(dring_rd_addr[t]),
+        .i_dring_rd_data(dring_rd_data[t]),
+        .o_ering_rd_en  (ering_rd_en[t]),
+        .o_ering_rd_addr(ering_rd_addr[t]),
+        .i_ering_rd_data(ering_rd_data[t])
+    );
+
+    // Windows held by the lane, in the order it commits them
+    always_comb begin
+      track_in = '0;
+      track_in.patch = offer_r[t].job.patch;
+      track_in.seq = offer_r[t].job.seq;
+      track_in.epoch = offer_r[t].epoch;
+      track_in.discard = offer_r[t].job.discard;
+      track_in.end_stream = offer_r[t].end_stream;
+      track_in.dstart = offer_r[t].dstart;
+      track_in.dcommit = offer_r[t].dcommit;
+      track_in.dend = offer_r[t].dend;
+      track_in.ecommit = offer_r[t].ecommit;
+      track_in.eend = offer_r[t].eend;
+    end
+
+    rk_fifo #(
+        .WIDTH($bits(track_t)),
+        .DEPTH(TRACK_DEPTH)
+    ) u_track (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_push_valid(job_accept[t]),
+        .o_push_ready(track_push_ready[t]),
+        .i_push_data (track_in),
+        .o_pop_valid (track_valid[t]),
+        .i_pop_ready (finish[t]),
+        .o_pop_data  (track_head[t]),
+        .o_count     ()
+    );
+
+    // Cut stream
+    assign head_patch = track_head[t].patch;
+    assign o_cut_ready[t] = (cut_state_r[t] == CUT_RUN) && track_valid[t];
+    assign cut_toggle[t] = i_cut_valid[t] && o_cut_ready[t] && (i_cut[t].kind == CUT_TOGGLE);
+    assign cut_done[t] = i_cut_valid[t] && o_cut_ready[t] && (i_cut[t].kind == CUT_DONE);
+    assign cut_live[t] = !track_head[t].discard && (track_head[t].epoch == epoch_r[head_patch]) &&
+        !resync_pulse[head_patch];
+    assign cut_failed[t] = (i_cut[t].status == STATUS_FAILED);
+    assign fold_start[t] = cut_done[t] && cut_live[t] && !track_head[t].end_stream &&
+        cut_failed[t] && !fail_prev_r[t][head_patch];
+    assign second_failure[t] = cut_done[t] && cut_live[t] && !track_head[t].end_stream &&
+        cut_failed[t] && fail_prev_r[t][head_patch];
+    assign fold_live[t] = (cut_state_r[t] == CUT_FOLD) &&
+        (track_head[t].epoch == epoch_r[head_patch]) && !resync_pulse[head_patch];
+    assign finish[t] = (cut_done[t] && !fold_start[t]) ||
+        ((cut_state_r[t] == CUT_FOLD) && fold_done[t]);
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        cut_state_r[t] <= CUT_RUN;
+        acc_r[t] <= '0;
+      end else begin
+        if (fold_start[t]) begin
+          cut_state_r[t] <= CUT_FOLD;
+        end else if (fold_done[t]) begin
+          cut_state_r[t] <= CUT_RUN;
+        end
+        if (cut_toggle[t]) begin
+          acc_r[t][i_cut[t].stab] <= !acc_r[t][i_cut[t].stab];
+        end else if (cut_done[t]) begin
+          acc_r[t] <= '0;
+        end
+      end
+    end
+  end
+
+  // Window (not discard) of patch p leaving lane t
+  function automatic logic window_finish(input patch_t p, input logic t);
+    return finish[t] && !track_head[t].discard && (track_head[t].patch == patch_t'(p));
+  endfunction
+
+  // CUT BITMAPS
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int p = 0; p < NUM_PATCHES; p++) begin
+        for (int t = 0; t < NUM_TYPES; t++) begin
+          cut_r[p][t] <= '0;
+        end
+      end
+    end else begin
+      for (int t = 0; t < NUM_TYPES; t++) begin
+        if (cut_done[t] && cut_live[t]) begin
+          if (track_head[t].end_stream || second_failure[t]) begin
+            cut_r[track_head[t].patch][t] <= '0;
+          end else if (!cut_failed[t]) begin
+            cut_r[track_head[t].patch][t] <= acc_r[t];
+          end
+        end
+        if (fold_toggle[t] && fold_live[t]) begin
+          cut_r[track_head[t].patch][t][fold_stab[t]] <=
+              !cut_r[track_head[t].patch][t][fold_stab[t]];
+        end
+      end
+      for (int p = 0; p < NUM_PATCHES; p++) begin
+        if (resync_pulse[p]) begin
+          for (int t = 0; t < NUM_TYPES; t++) begin
+            cut_r[p][t] <= '0;
+          end
+        end
+      end
+    end
+  end
+
+  // COMMIT ORDER, FAILURES AND RING RELEASE
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      blocked_r <= '0;
+      fail_prev_r <= '0;
+      tail_valid_r <= '0;
+      resync_req_r <= '0;
+      for (int p = 0; p < NUM_PATCHES; p++) begin
+        epoch_r[p] <= '0;
+        for (int t = 0; t < NUM_TYPES; t++) begin
+          tail_seq_r[p][t] <= '0;
+          wjobs_r[p][t] <= '0;
+          drel_r[p][t] <= '0;
+          erel_r[p][t] <= '0;
+        end
+      end
+    end else begin
+      for (int t = 0; t < NUM_TYPES; t++) begin
+        if (list_pick[t]) begin
+          blocked_r[t][pick_entry[t].job.patch] <= 1'b1;
+        end
+        if (cut_done[t] && cut_live[t]) begin
+          fail_prev_r[t][track_head[t].patch] <= !track_head[t].end_stream && cut_failed[t] &&
+              !fail_prev_r[t][track_head[t].patch];
+        end
+        if (second_failure[t]) begin
+          resync_req_r[track_head[t].patch] <= 1'b1;
+        end
+        if (finish[t]) begin
+          blocked_r[t][track_head[t].patch] <= 1'b0;
+          if (!track_head[t].discard) begin
+            if (tail_valid_r[t][track_head[t].patch] &&
+                (tail_seq_r[track_head[t].patch][t] == track_head[t].seq)) begin
+              drel_r[track_head[t].patch][t] <= track_head[t].dend;
+              erel_r[track_head[t].patch][t] <= track_head[t].eend;
+              tail_valid_r[t][track_head[t].patch] <= 1'b0;
+            end else begin
+              drel_r[track_head[t].patch][t] <= track_head[t].dcommit;
+              erel_r[track_head[t].patch][t] <= track_head[t].ecommit;
+            end
+          end
+        end
+      end
+
+      // Closed window counts
+      for (int p = 0; p < NUM_PATCHES; p++) begin
+        for (int t = 0; t < NUM_TYPES; t++) begin
+          wjobs_r[p][t] <= wjobs_r[p][t] + WJOBS_W'(seal_done && (evt_patch == patch_t'(p))) -
+              WJOBS_W'(window_finish(patch_t'(p), 1'(t)));
+        end
+      end
+
+      // The last closed window of a resynchronised patch releases its buffer region too.
+      for (int p = 0; p < NUM_PATCHES; p++) begin
+        if (resync_pulse[p]) begin
+          epoch_r[p] <= epoch_r[p] + 1'b1;
+          resync_req_r[p] <= 1'b0;
+          for (int t = 0; t < NUM_TYPES; t++) begin
+            fail_prev_r[t][p] <= 1'b0;
+            if (wjobs_r[p][t] == WJOBS_W'(window_finish(patch_t'(p), 1'(t)))) begin
+              drel_r[p][t] <= dclosed_r[p][t];
+              erel_r[p][t] <= eclosed_r[p];
+              tail_valid_r[t][p] <= 1'b0;
+            end else begin
+              tail_valid_r[t][p] <= 1'b1;
+              tail_seq_r[p][t]   <= last_close_seq_r[p];
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // OUTPUTS
+  assign o_ev_ring_overflow = overflow_r;
+  assign o_stream_idle = ~open_r;
+
+  always_comb begin
+    for (int t = 0; t < NUM_TYPES; t++) begin
+      int waiting;
+      waiting = int'(list_pending[t]) + int'(offer_valid_r[t]);
+      o_queued[t] = (waiting > QUEUED_MAX) ? (PATCH_W + 1)'(QUEUED_MAX) : (PATCH_W + 1)'(waiting);
+    end
+  end
+
+  assign o_busy = (intake_r == IN_SEAL) || (|disc_valid_r) || !list_empty || (|offer_valid_r) ||
+      !(&loader_idle) || (|resync_req_r) || (cut_state_r[TYPE_X] == CUT_FOLD) ||
+      (cut_state_r[TYPE_Z] == CUT_FOLD) || overflow_r;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_evt_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_evt_valid && !o_evt_ready |=> i_evt_valid && $stable(
+      i_evt
+  ));
+  a_seal_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_seal_valid && !i_seal_ready |=> o_seal_valid && $stable(
+      {o_seal_patch, o_seal_seq}
+  ));
+  a_list_room_at_seal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_seal_valid |-> list_has_room);
+
+  for (genvar t = 0; t < NUM_TYPES; t++) begin : g_assert_lane
+    a_job_stable :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_job_valid[t] && !i_job_ready[t] |=> o_job_valid[t] && $stable(
+        o_job[t]
+    ));
+    a_cut_has_window :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_cut_valid[t] && (cut_state_r[t] == CUT_RUN) |-> track_valid[t]);
+    a_cut_stable :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_cut_valid[t] && !o_cut_ready[t] |=> i_cut_valid[t] && $stable(
+        i_cut[t]
+    ));
+    a_track_room :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) job_accept[t] |-> track_push_ready[t]);
+    a_pick_unblocked :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        list_pick[t] |-> !blocked_r[t][pick_entry[t].job.patch]);
+  end
+
+  for (genvar p = 0; p < NUM_PATCHES; p++) begin : g_assert_patch
+    for (genvar t = 0; t < NUM_TYPES; t++) begin : g_type
+      a_defect_ring_bound :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          (dwr_r[p][t] - drel_r[p][t]) <= DPTR_W'(DRING_DEPTH));
+      a_erasure_ring_bound :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          (ewr_r[p] - erel_r[p][t]) <= EPTR_W'(ERING_DEPTH));
+      a_wjobs_no_underflow :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) window_finish(
+          patch_t'(p), 1'(t)
+      ) |-> (wjobs_r[p][t] != '0));
+    end
+    a_closed_stream_ring :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !open_r[p] |-> (dwr_r[p][TYPE_X] == dclosed_r[p][TYPE_X]) &&
+                       (dwr_r[p][TYPE_Z] == dclosed_r[p][TYPE_Z]) && (ewr_r[p] == eclosed_r[p]));
+  end
+`endif
 
 endmodule

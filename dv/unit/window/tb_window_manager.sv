@@ -1,0 +1,903 @@
+// Window manager testbench: event source, two lane models, seal responder and a window model.
+module tb_window_manager;
+  import rk_pkg::*;
+
+  localparam int CYCLE_LIMIT = 400000;
+  localparam int DRING_CAP = 512;
+  localparam int ERING_CAP = 256;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = !clk;
+
+  // DUT PORTS
+  logic evt_valid;
+  logic evt_ready;
+  evt_t evt;
+  patch_cfg_t [NUM_PATCHES-1:0] active_cfg;
+  patch_cfg_t [NUM_PATCHES-1:0] pending_cfg;
+  logic [NUM_PATCHES-1:0] structural;
+  logic seal_valid;
+  logic seal_ready;
+  patch_t seal_patch;
+  seq_t seal_seq;
+  logic [NUM_PATCHES-1:0] stream_idle;
+  logic [NUM_TYPES-1:0] job_valid;
+  logic [NUM_TYPES-1:0] job_ready;
+  job_t [NUM_TYPES-1:0] job;
+  logic [NUM_TYPES-1:0] load_valid;
+  logic [NUM_TYPES-1:0] load_ready;
+  load_t [NUM_TYPES-1:0] load;
+  logic [NUM_TYPES-1:0] cut_valid;
+  logic [NUM_TYPES-1:0] cut_ready;
+  cut_t [NUM_TYPES-1:0] cut;
+  logic [NUM_TYPES-1:0][PATCH_W:0] queued;
+  logic ring_overflow;
+  logic busy;
+
+  rk_window_manager u_dut (
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_evt_valid       (evt_valid),
+      .o_evt_ready       (evt_ready),
+      .i_evt             (evt),
+      .i_active_cfg      (active_cfg),
+      .i_pending_cfg     (pending_cfg),
+      .i_cfg_structural  (structural),
+      .o_seal_valid      (seal_valid),
+      .i_seal_ready      (seal_ready),
+      .o_seal_patch      (seal_patch),
+      .o_seal_seq        (seal_seq),
+      .o_stream_idle     (stream_idle),
+      .o_job_valid       (job_valid),
+      .i_job_ready       (job_ready),
+      .o_job             (job),
+      .o_load_valid      (load_valid),
+      .i_load_ready      (load_ready),
+      .o_load            (load),
+      .i_cut_valid       (cut_valid),
+      .o_cut_ready       (cut_ready),
+      .i_cut             (cut),
+      .o_queued          (queued),
+      .o_ev_ring_overflow(ring_overflow),
+      .o_busy            (busy)
+  );
+
+  always_comb begin
+    for (int p = 0; p < NUM_PATCHES; p++) begin
+      structural[p] = (active_cfg[p].enable != pending_cfg[p].enable) ||
+          (active_cfg[p].distance != pending_cfg[p].distance) ||
+          (active_cfg[p].single_round != pending_cfg[p].single_round);
+    end
+  end
+
+  // CHECK BOOKKEEPING
+  int errors = 0;
+  int cycle = 0;
+  int checked_jobs = 0;
+  int checked_loads = 0;
+  int discard_jobs = 0;
+  int flush_jobs = 0;
+  int folds = 0;
+  int resyncs = 0;
+  int overflows = 0;
+  int merges_cancelled = 0;
+
+  function automatic void fail(input string msg);
+    errors++;
+    $display("ERROR @%0d: %s", cycle, msg);
+    if (errors > 20) begin
+      $display("TEST FAILED (too many errors)");
+      $fatal(1);
+    end
+  endfunction
+
+  // MODEL RECORDS
+  class round_rec;
+    int round;
+    int defects[NUM_TYPES][$];
+    int erasures[$];
+  endclass
+
+  class window_rec;
+    job_t job;
+    int epoch;
+    bit end_stream;
+    bit taken[NUM_TYPES];
+    bit committed[NUM_TYPES];
+    bit tail[NUM_TYPES];
+    bit buffer_released[NUM_TYPES];
+    int defects[NUM_TYPES][$];  // t * 128 + stab, ring order
+    int erasures[$];  // t * 256 + qubit
+    int commit_defects[NUM_TYPES][$];  // stabs of rounds 0 .. C-1
+    int commit_count[NUM_TYPES];
+    int buffer_count[NUM_TYPES];
+    int ecommit_count;
+    int ebuffer_count;
+  endclass
+
+  // MODEL STATE PER PATCH
+  bit m_open[NUM_PATCHES];
+  int m_count[NUM_PATCHES];
+  int m_first[NUM_PATCHES];
+  bit m_bottom[NUM_PATCHES];
+  bit m_overlap[NUM_PATCHES];
+  int m_seq[NUM_PATCHES];
+  int m_epoch[NUM_PATCHES];
+  round_rec m_rounds[NUM_PATCHES][$];  // rounds of the open window
+  round_rec m_cur[NUM_PATCHES];
+  bit m_mid[NUM_PATCHES];
+  bit m_resync_pending[NUM_PATCHES];
+  window_rec m_jobs[NUM_PATCHES][$];  // closed windows and discards, seq order
+  window_rec m_last_closed[NUM_PATCHES];
+  bit [127:0] m_cut[NUM_PATCHES][NUM_TYPES];
+  bit m_fail_prev[NUM_PATCHES][NUM_TYPES];
+  int m_dused[NUM_PATCHES][NUM_TYPES];
+  int m_eused[NUM_PATCHES][NUM_TYPES];
+  int m_unclosed_d[NUM_PATCHES][NUM_TYPES];
+  int m_unclosed_e[NUM_PATCHES];
+  int m_last_stamp;
+  int m_expect_overflow;
+
+  // LANE SIDE STATE
+  window_rec lane_jobs[NUM_TYPES][$];  // accepted, not yet done
+  load_t lane_expect[NUM_TYPES][$];
+  bit [127:0] lane_acc[NUM_TYPES];
+
+  function automatic void model_reset();
+    for (int p = 0; p < NUM_PATCHES; p++) begin
+      m_open[p] = 0;
+      m_count[p] = 0;
+      m_first[p] = 0;
+      m_bottom[p] = 0;
+      m_overlap[p] = 0;
+      m_seq[p] = 0;
+      m_epoch[p] = 0;
+      m_rounds[p].delete();
+      m_cur[p] = new();
+      m_mid[p] = 0;
+      m_resync_pending[p] = 0;
+      m_jobs[p].delete();
+      m_last_closed[p] = null;
+      m_unclosed_e[p]  = 0;
+      for (int t = 0; t < NUM_TYPES; t++) begin
+        m_cut[p][t] = '0;
+        m_fail_prev[p][t] = 0;
+        m_dused[p][t] = 0;
+        m_eused[p][t] = 0;
+        m_unclosed_d[p][t] = 0;
+      end
+    end
+    for (int t = 0; t < NUM_TYPES; t++) begin
+      lane_jobs[t].delete();
+      lane_expect[t].delete();
+      lane_acc[t] = '0;
+    end
+    m_last_stamp = 0;
+    m_expect_overflow = 0;
+  endfunction
+
+  function automatic int outstanding_windows(int p, int t);
+    int n = 0;
+    foreach (m_jobs[p][k]) begin
+      if (!m_jobs[p][k].job.discard && !m_jobs[p][k].committed[t]) n++;
+    end
+    return n;
+  endfunction
+
+  // Spec: resynchronisation drops toggles of closed windows and discards rounds in no closed window
+  function automatic void model_resync(int p, int count, int stamp);
+    window_rec w;
+    resyncs++;
+    if (m_open[p]) begin
+      w = new();
+      w.job = '0;
+      w.job.patch = patch_t'(p);
+      w.job.seq = seq_t'(m_seq[p]);
+      w.job.discard = 1'b1;
+      w.job.close_time = stamp_t'(stamp);
+      if (m_overlap[p]) begin
+        w.job.first_round = round_t'(m_first[p] + int'(active_cfg[p].distance));
+        w.job.length = T_W'(count - int'(active_cfg[p].distance));
+      end else begin
+        w.job.first_round = round_t'(m_first[p]);
+        w.job.length = T_W'(count);
+      end
+      w.job.commit_len = w.job.length;
+      w.epoch = m_epoch[p] + 1;
+      m_jobs[p].push_back(w);
+      m_seq[p]++;
+    end
+    for (int t = 0; t < NUM_TYPES; t++) begin
+      m_dused[p][t] -= m_unclosed_d[p][t];
+      m_eused[p][t] -= m_unclosed_e[p];
+      m_unclosed_d[p][t] = 0;
+      if (m_last_closed[p] != null) begin
+        if (outstanding_windows(p, t) == 0) begin
+          if (!m_last_closed[p].buffer_released[t]) begin
+            m_dused[p][t] -= m_last_closed[p].buffer_count[t];
+            m_eused[p][t] -= m_last_closed[p].ebuffer_count;
+            m_last_closed[p].buffer_released[t] = 1;
+          end
+        end else begin
+          m_last_closed[p].tail[t] = 1;
+        end
+      end
+      m_cut[p][t] = '0;
+      m_fail_prev[p][t] = 0;
+    end
+    m_unclosed_e[p] = 0;
+    m_epoch[p]++;
+    m_open[p] = 0;
+    m_count[p] = 0;
+    m_overlap[p] = 0;
+    m_rounds[p].delete();
+    m_resync_pending[p] = 0;
+  endfunction
+
+  function automatic void model_open(int p, int round);
+    m_open[p] = 1;
+    m_count[p] = 0;
+    m_first[p] = (round + 1) & 16'hffff;
+    m_bottom[p] = 1;
+    m_overlap[p] = 0;
+    m_rounds[p].delete();
+  endfunction
+
+  // Window close at the ROUND_END of its last round, configuration sampled before the seal
+  function automatic void model_close(int p, evt_t e);
+    window_rec w = new();
+    int d = int'(active_cfg[p].distance);
+    bit single = active_cfg[p].single_round;
+    bit final_round = e.final_round;
+    bit str = structural[p];
+    bit restart = (pending_cfg[p].distance != active_cfg[p].distance) ||
+        (pending_cfg[p].enable != active_cfg[p].enable);
+    bit windowed = !single && !final_round && !str;
+    int len;
+    int commit;
+    len = single ? 1 : (final_round ? m_rounds[p].size() : 2 * d);
+    commit = (single || final_round || str) ? len : d;
+    w.job = '0;
+    w.job.patch = patch_t'(p);
+    w.job.seq = seq_t'(m_seq[p]);
+    w.job.first_round = round_t'(m_first[p]);
+    w.job.length = T_W'(len);
+    w.job.commit_len = T_W'(commit);
+    w.job.top_open = !single && !final_round;
+    w.job.bottom_open = !single && m_bottom[p];
+    w.job.flush = final_round || str;
+    w.job.distance = active_cfg[p].distance;
+    w.job.single_round = single;
+    w.job.predecoder_en = pending_cfg[p].predecoder_en;
+    w.job.radius = pending_cfg[p].radius;
+    w.job.close_time = e.stamp;
+    w.epoch = m_epoch[p];
+    w.end_stream = final_round || (str && restart);
+    if (m_rounds[p].size() != len)
+      fail($sformatf("model: window of %0d rounds, %0d stored", len, m_rounds[p].size()));
+    for (int r = 0; r < len; r++) begin
+      round_rec rr = m_rounds[p][r];
+      if (rr.erasures.size() != 0) w.job.erasure_rounds[r] = 1'b1;
+      for (int t = 0; t < NUM_TYPES; t++) begin
+        foreach (rr.defects[t][k]) begin
+          w.defects[t].push_back(r * 128 + rr.defects[t][k]);
+          if (r < commit) begin
+            w.commit_defects[t].push_back(rr.defects[t][k]);
+            w.commit_count[t]++;
+          end else begin
+            w.buffer_count[t]++;
+          end
+        end
+      end
+      foreach (rr.erasures[k]) begin
+        w.erasures.push_back(r * 256 + rr.erasures[k]);
+        if (r < commit) w.ecommit_count++;
+        else w.ebuffer_count++;
+      end
+    end
+    m_jobs[p].push_back(w);
+    m_last_closed[p] = w;
+    m_seq[p]++;
+    for (int t = 0; t < NUM_TYPES; t++) m_unclosed_d[p][t] = 0;
+    m_unclosed_e[p] = 0;
+    if (w.end_stream) begin
+      m_open[p] = 0;
+      m_rounds[p].delete();
+      m_count[p]   = 0;
+      m_overlap[p] = 0;
+    end else if (windowed) begin
+      for (int r = 0; r < d; r++) void'(m_rounds[p].pop_front());
+      m_count[p]   = d;
+      m_first[p]   = (m_first[p] + d) & 16'hffff;
+      m_bottom[p]  = 0;
+      m_overlap[p] = 1;
+    end else begin
+      m_rounds[p].delete();
+      m_count[p]   = 0;
+      m_first[p]   = (int'(e.round) + 1) & 16'hffff;
+      m_bottom[p]  = 0;
+      m_overlap[p] = 0;
+    end
+  endfunction
+
+  // Model of one accepted event
+  function automatic void model_event(evt_t e, bit sealed);
+    int p = int'(e.patch);
+    if (e.kind != EVT_ROUND_END) begin
+      m_mid[p] = 1;
+      if (!m_open[p] || e.first) return;
+      if (e.kind == EVT_ERASURE) begin
+        if (m_eused[p][0] >= ERING_CAP || m_eused[p][1] >= ERING_CAP) begin
+          model_resync(p, m_count[p], int'(e.stamp));
+          m_expect_overflow++;
+          return;
+        end
+        m_cur[p].erasures.push_back(int'(e.index));
+        for (int t = 0; t < NUM_TYPES; t++) m_eused[p][t]++;
+        m_unclosed_e[p]++;
+      end else begin
+        int t = (e.kind == EVT_DEFECT_Z) ? 1 : 0;
+        if (m_dused[p][t] >= DRING_CAP) begin
+          model_resync(p, m_count[p], int'(e.stamp));
+          m_expect_overflow++;
+          return;
+        end
+        m_cur[p].defects[t].push_back(int'(e.index[STAB_W-1:0]));
+        m_dused[p][t]++;
+        m_unclosed_d[p][t]++;
+      end
+      return;
+    end
+
+    // Round end
+    m_mid[p] = 0;
+    m_last_stamp = int'(e.stamp);
+    if (!m_open[p] || e.first) begin
+      if (m_open[p] || m_resync_pending[p]) model_resync(p, m_count[p], int'(e.stamp));
+      if (!e.final_round) model_open(p, int'(e.round));
+    end else if (m_resync_pending[p] && !sealed) begin
+      model_resync(p, m_count[p] + 1, int'(e.stamp));
+    end else begin
+      m_cur[p].round = int'(e.round);
+      m_rounds[p].push_back(m_cur[p]);
+      m_count[p]++;
+      if (e.final_round || active_cfg[p].single_round ||
+          (m_count[p] == 2 * int'(active_cfg[p].distance))) begin
+        if (!sealed) fail($sformatf("patch %0d round %0d closes without a seal", p, e.round));
+        model_close(p, e);
+      end else if (sealed) begin
+        fail($sformatf("patch %0d round %0d sealed without a close", p, e.round));
+      end
+    end
+    m_cur[p] = new();
+  endfunction
+
+  // Expected load of a window accepted by lane t
+  function automatic void expect_load(window_rec w, int t);
+    int p = int'(w.job.patch);
+    bit [127:0] cut_bits;
+    int k = 0;
+    load_t item;
+    lane_expect[t].delete();
+    if (!w.job.discard) begin
+      cut_bits = m_cut[p][t];
+      while (k < w.defects[t].size() && w.defects[t][k] < 128) begin
+        if (cut_bits[w.defects[t][k]]) begin
+          cut_bits[w.defects[t][k]] = 1'b0;
+          merges_cancelled++;
+        end else begin
+          cut_bits[w.defects[t][k]] = 1'b1;
+        end
+        k++;
+      end
+      for (int s = 0; s < 128; s++) begin
+        if (cut_bits[s]) begin
+          item = '0;
+          item.kind = LOAD_DEFECT;
+          item.a = RC_W'(s >> 3);
+          item.b = RC_W'(s & 7);
+          lane_expect[t].push_back(item);
+        end
+      end
+      for (; k < w.defects[t].size(); k++) begin
+        item = '0;
+        item.kind = LOAD_DEFECT;
+        item.t = T_W'(w.defects[t][k] / 128);
+        item.a = RC_W'((w.defects[t][k] % 128) >> 3);
+        item.b = RC_W'(w.defects[t][k] & 7);
+        lane_expect[t].push_back(item);
+      end
+      foreach (w.erasures[e]) begin
+        item = '0;
+        item.kind = LOAD_ERASURE;
+        item.t = T_W'(w.erasures[e] / 256);
+        item.a = RC_W'((w.erasures[e] % 256) >> 4);
+        item.b = RC_W'(w.erasures[e] & 15);
+        lane_expect[t].push_back(item);
+      end
+    end
+    item = '0;
+    item.kind = LOAD_END;
+    lane_expect[t].push_back(item);
+  endfunction
+
+  // Spec: cut update, fold and second failure at CUT_DONE
+  function automatic void model_done(int t, status_e status);
+    window_rec w = lane_jobs[t].pop_front();
+    int p = int'(w.job.patch);
+    bit live = !w.job.discard && (w.epoch == m_epoch[p]);
+    w.committed[t] = 1;
+    if (!w.job.discard) begin
+      m_dused[p][t] -= w.commit_count[t];
+      m_eused[p][t] -= w.ecommit_count;
+      if (w.tail[t] && !w.buffer_released[t]) begin
+        m_dused[p][t] -= w.buffer_count[t];
+        m_eused[p][t] -= w.ebuffer_count;
+        w.buffer_released[t] = 1;
+      end
+    end
+    if (!live) return;
+    if (w.end_stream) begin
+      m_cut[p][t] = '0;
+      m_fail_prev[p][t] = 0;
+    end else if (status != STATUS_FAILED) begin
+      m_cut[p][t] = lane_acc[t];
+      m_fail_prev[p][t] = 0;
+    end else if (m_fail_prev[p][t]) begin
+      m_cut[p][t] = '0;
+      m_fail_prev[p][t] = 0;
+      m_resync_pending[p] = 1;
+    end else begin
+      foreach (w.commit_defects[t][k]) m_cut[p][t][w.commit_defects[t][k]] ^= 1'b1;
+      m_fail_prev[p][t] = 1;
+      folds++;
+    end
+  endfunction
+
+  // Lowest outstanding window of patch p in lane t must be the next one offered
+  function automatic void check_job(int t, job_t got);
+    int p = int'(got.patch);
+    window_rec w = null;
+    foreach (m_jobs[p][k]) begin
+      if (!m_jobs[p][k].taken[t]) begin
+        w = m_jobs[p][k];
+        break;
+      end
+    end
+    if (w == null) begin
+      fail($sformatf("lane %0d: unexpected job patch %0d seq %0d", t, p, got.seq));
+      return;
+    end
+    foreach (lane_jobs[t][k]) begin
+      if (int'(lane_jobs[t][k].job.patch) == p) begin
+        fail($sformatf(
+             "lane %0d: patch %0d seq %0d offered before seq %0d committed",
+             t,
+             p,
+             got.seq,
+             lane_jobs[t][k].job.seq
+             ));
+      end
+    end
+    if (got !== w.job) begin
+      fail($sformatf("lane %0d job mismatch\n  got %p\n  exp %p", t, got, w.job));
+    end
+    checked_jobs++;
+    if (w.job.discard) discard_jobs++;
+    if (w.job.flush) flush_jobs++;
+    w.taken[t] = 1;
+    lane_jobs[t].push_back(w);
+    expect_load(w, t);
+  endfunction
+
+  // STIMULUS STATE
+  evt_t evt_q[$];
+  int src_next[NUM_PATCHES];
+  bit src_open[NUM_PATCHES];
+  int density = 3;  // defects per type per round, average
+  int erasure_rate = 10;  // percent of rounds with erasures
+  int fail_rate = 0;  // percent of windows failed by the lane models
+  int lane_ready_rate[NUM_TYPES] = '{70, 70};
+  int seal_ready_rate = 60;
+  int evt_valid_rate = 80;
+  bit lane_hold[NUM_TYPES] = '{0, 0};
+  stamp_t now = '0;
+
+  function automatic void push_event(evt_kind_e kind, int p, int round, int index, bit first,
+                                     bit final_round, bit gap, int gap_size);
+    evt_t e = '0;
+    e.kind = kind;
+    e.patch = patch_t'(p);
+    e.round = round_t'(round);
+    e.index = QUBIT_W'(index);
+    e.first = first;
+    e.final_round = final_round;
+    e.gap = gap;
+    e.gap_size = round_t'(gap_size);
+    evt_q.push_back(e);
+  endfunction
+
+  function automatic void sorted_unique(ref int values[$], input int count, input int range);
+    bit [255:0] set = '0;
+    for (int k = 0; k < count; k++) set[$urandom_range(range-1)] = 1'b1;
+    values.delete();
+    for (int v = 0; v < range; v++) if (set[v]) values.push_back(v);
+  endfunction
+
+  // One round of patch p as the compressor sends it
+  function automatic void send_round(int p, bit final_round = 0, int skip = 0, int dense = -1);
+    int values[$];
+    bit first = !src_open[p];
+    bit gap = 0;
+    int n = (dense >= 0) ? dense : density;
+    if (skip > 0 && src_open[p]) begin
+      src_next[p] = (src_next[p] + skip) & 16'hffff;
+      first = 1;
+      gap = 1;
+    end
+    if (!first) begin
+      for (int t = 0; t < NUM_TYPES; t++) begin
+        sorted_unique(values, $urandom_range(2 * n), 128);
+        foreach (values[k])
+        push_event(t ? EVT_DEFECT_Z : EVT_DEFECT_X, p, src_next[p], values[k], 0, final_round, 0,
+                   0);
+      end
+      if ($urandom_range(99) < erasure_rate) begin
+        sorted_unique(values, 1 + $urandom_range(3), 256);
+        foreach (values[k])
+        push_event(EVT_ERASURE, p, src_next[p], values[k], 0, final_round, 0, 0);
+      end
+    end
+    push_event(EVT_ROUND_END, p, src_next[p], 0, first, final_round, gap, gap ? skip : 0);
+    src_open[p] = !final_round;
+    src_next[p] = (src_next[p] + 1) & 16'hffff;
+  endfunction
+
+  // EVENT DRIVER
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    now   <= now + 1'b1;
+    if (!rst_n) begin
+      evt_valid <= 1'b0;
+    end else begin
+      if (evt_valid && evt_ready) begin
+        void'(evt_q.pop_front());
+        evt_valid <= 1'b0;
+      end
+      if ((!evt_valid || evt_ready) && evt_q.size() > 0 && $urandom_range(
+              99
+          ) < evt_valid_rate) begin
+        evt_t next;
+        next = evt_q[0];
+        next.stamp = now;
+        evt_valid <= 1'b1;
+        evt <= next;
+      end
+    end
+  end
+
+  // SEAL RESPONDER AND CONFIGURATION
+  always @(posedge clk) begin
+    seal_ready <= ($urandom_range(99) < seal_ready_rate);
+    if (rst_n && seal_valid && seal_ready) begin
+      active_cfg[seal_patch] <= pending_cfg[seal_patch];
+    end
+  end
+
+  // LANE MODELS
+  task automatic send_cut(int t, cut_t c);
+    cut[t] <= c;
+    cut_valid[t] <= 1'b1;
+    do @(posedge clk); while (rst_n && !cut_ready[t]);
+    cut_valid[t] <= 1'b0;
+  endtask
+
+  for (genvar t = 0; t < NUM_TYPES; t++) begin : g_lane
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        job_ready[t]  <= 1'b0;
+        load_ready[t] <= 1'b0;
+      end else begin
+        job_ready[t] <= !lane_hold[t] && (lane_jobs[t].size() < 2) &&
+            (lane_expect[t].size() == 0) && ($urandom_range(
+            99
+        ) < lane_ready_rate[t]);
+        load_ready[t] <= ($urandom_range(99) < lane_ready_rate[t]);
+      end
+    end
+
+    // Commit of the oldest loaded window: toggles, then done
+    initial begin
+      cut_valid[t] = 1'b0;
+      forever begin
+        @(posedge clk);
+        if (rst_n && lane_jobs[t].size() > 0 &&
+            !(lane_jobs[t].size() == 1 && lane_expect[t].size() != 0)) begin
+          window_rec w;
+          int toggles;
+          cut_t c;
+          w = lane_jobs[t][0];
+          toggles = (w.job.discard || !w.job.top_open) ? 0 : $urandom_range(4);
+          c = '0;
+          repeat ($urandom_range(3)) @(posedge clk);
+          for (int k = 0; k < toggles && rst_n; k++) begin
+            c.kind = CUT_TOGGLE;
+            c.stab = stab_t'($urandom_range(127));
+            send_cut(t, c);
+          end
+          c = '0;
+          c.kind = CUT_DONE;
+          if (w.job.discard) c.status = STATUS_DISCARDED;
+          else if ($urandom_range(99) < fail_rate) c.status = STATUS_FAILED;
+          else c.status = STATUS_OK;
+          if (rst_n) send_cut(t, c);
+        end
+      end
+    end
+  end
+
+  // MONITOR AND MODEL UPDATE
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int t = 0; t < NUM_TYPES; t++) begin
+        int waiting;
+        waiting = 0;
+        for (int p = 0; p < NUM_PATCHES; p++) begin
+          foreach (m_jobs[p][k]) if (!m_jobs[p][k].taken[t]) waiting++;
+        end
+        if (int'(queued[t]) > waiting) begin
+          fail($sformatf("lane %0d: queued %0d, model holds %0d", t, queued[t], waiting));
+        end
+      end
+
+      for (int p = 0; p < NUM_PATCHES; p++) begin
+        if (stream_idle[p] == m_open[p]) begin
+          fail($sformatf("patch %0d: stream idle %0d, model open %0d", p, stream_idle[p], m_open[p]
+               ));
+        end
+      end
+
+      // Jobs first, they sample the cut before this cycle's updates
+      for (int t = 0; t < NUM_TYPES; t++) begin
+        if (job_valid[t] && job_ready[t]) check_job(t, job[t]);
+      end
+
+      if (evt_valid && evt_ready) begin
+        model_event(evt, seal_valid && seal_ready);
+      end
+
+      // A resync requested by a second failure is taken once the patch has no round in flight.
+      for (int p = 0; p < NUM_PATCHES; p++) begin
+        if (m_resync_pending[p] && !m_mid[p] && !seal_valid) begin
+          model_resync(p, m_count[p], m_last_stamp);
+        end
+      end
+
+      for (int t = 0; t < NUM_TYPES; t++) begin
+        if (load_valid[t] && load_ready[t]) begin
+          if (lane_expect[t].size() == 0) begin
+            fail($sformatf("lane %0d: load item without a job: %p", t, load[t]));
+          end else begin
+            load_t exp_item;
+            exp_item = lane_expect[t].pop_front();
+            if (load[t] !== exp_item) begin
+              fail($sformatf("lane %0d load mismatch: got %p exp %p", t, load[t], exp_item));
+            end
+            checked_loads++;
+          end
+        end
+        if (cut_valid[t] && cut_ready[t]) begin
+          if (cut[t].kind == CUT_TOGGLE) begin
+            lane_acc[t][cut[t].stab] ^= 1'b1;
+          end else begin
+            model_done(t, cut[t].status);
+            lane_acc[t] = '0;
+          end
+        end
+      end
+
+      if (ring_overflow) begin
+        overflows++;
+        if (m_expect_overflow == 0) fail("ring overflow the model did not expect");
+        else m_expect_overflow--;
+      end
+
+    end
+  end
+
+  // Committed windows leave the model once both lanes are done
+  always @(negedge clk) begin
+    for (int p = 0; p < NUM_PATCHES; p++) begin
+      while (m_jobs[p].size() > 0 && m_jobs[p][0].committed[0] && m_jobs[p][0].committed[1]) begin
+        void'(m_jobs[p].pop_front());
+      end
+    end
+  end
+
+  // SEQUENCES
+  function automatic patch_cfg_t make_cfg(bit enable, int d, bit single, bit pre, int radius);
+    patch_cfg_t c = '0;
+    c.enable = enable;
+    c.distance = dist_t'(d);
+    c.single_round = single;
+    c.predecoder_en = pre;
+    c.radius = radius_t'(radius);
+    return c;
+  endfunction
+
+  task automatic wait_cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic wait_events();
+    do @(posedge clk); while (evt_q.size() != 0 || evt_valid);
+    @(negedge clk);
+  endtask
+
+  task automatic drain(string phase);
+    int guard = 0;
+    bit pending;
+    do begin
+      @(posedge clk);
+      guard++;
+      pending = (evt_q.size() != 0) || evt_valid || busy || (lane_jobs[0].size() != 0) ||
+          (lane_jobs[1].size() != 0);
+      for (int p = 0; p < NUM_PATCHES; p++) if (m_jobs[p].size() != 0) pending = 1;
+    end while (pending && guard < 100000);
+    if (pending) fail($sformatf("%s: did not drain", phase));
+    @(negedge clk);
+    for (int p = 0; p < NUM_PATCHES; p++) begin
+      for (int t = 0; t < NUM_TYPES; t++) begin
+        if (m_dused[p][t] != 0 && !m_open[p]) begin
+          fail($sformatf("%s: model ring %0d/%0d holds %0d after drain", phase, p, t, m_dused[p][t]
+               ));
+        end
+      end
+    end
+    $display("phase %s done at cycle %0d: jobs %0d loads %0d", phase, cycle, checked_jobs,
+             checked_loads);
+  endtask
+
+  task automatic do_reset(int cycles);
+    rst_n <= 1'b0;
+    wait_cycles(cycles);
+    evt_q.delete();
+    model_reset();
+    for (int p = 0; p < NUM_PATCHES; p++) begin
+      src_open[p] = 0;
+    end
+    rst_n <= 1'b1;
+  endtask
+
+  // Close every open stream with a final round
+  task automatic finish_streams(int patches);
+    for (int p = 0; p < patches; p++) begin
+      if (src_open[p]) send_round(p, 1);
+    end
+  endtask
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 7;
+    void'($urandom(seed));
+    evt_valid  = 1'b0;
+    seal_ready = 1'b0;
+    for (int p = 0; p < NUM_PATCHES; p++) begin
+      active_cfg[p] = make_cfg(1, 3, 0, 0, 0);
+      pending_cfg[p] = make_cfg(1, 3, 0, 0, 0);
+      src_next[p] = 100 * p;
+    end
+    do_reset(5);
+
+    // Windowed d = 3, one patch
+    for (int r = 0; r < 20; r++) send_round(0);
+    send_round(0, 1);
+    drain("windowed_d3");
+
+    // Four patches, mixed distances and modes, lanes with backpressure
+    active_cfg[1]  = make_cfg(1, 5, 0, 1, 2);
+    pending_cfg[1] = active_cfg[1];
+    active_cfg[2]  = make_cfg(1, 3, 1, 0, 0);
+    pending_cfg[2] = active_cfg[2];
+    active_cfg[3]  = make_cfg(1, 15, 0, 0, 0);
+    pending_cfg[3] = active_cfg[3];
+    for (int r = 0; r < 70; r++) begin
+      for (int p = 0; p < NUM_PATCHES; p++) send_round(p);
+    end
+    finish_streams(NUM_PATCHES);
+    drain("four_patches");
+
+    // Failed windows fold, a second failure resynchronises
+    fail_rate = 35;
+    for (int r = 0; r < 80; r++) begin
+      for (int p = 0; p < 3; p++) send_round(p);
+    end
+    finish_streams(3);
+    drain("failures");
+    fail_rate = 0;
+
+    // Gaps
+    for (int r = 0; r < 40; r++) begin
+      send_round(0, 0, (r % 9 == 5) ? 3 : 0);
+      send_round(1, 0, (r % 13 == 7) ? 1 : 0);
+    end
+    finish_streams(2);
+    drain("gaps");
+
+    // Structural changes on the fly: distance, mode both ways, disable
+    for (int r = 0; r < 8; r++) send_round(0);
+    wait_events();
+    pending_cfg[0] = make_cfg(1, 5, 0, 1, 3);
+    for (int r = 0; r < 24; r++) send_round(0);
+    drain("distance_change");
+    pending_cfg[0] = make_cfg(1, 5, 1, 1, 3);
+    for (int r = 0; r < 10; r++) send_round(0);
+    drain("to_single_round");
+    pending_cfg[0] = make_cfg(1, 7, 0, 0, 0);
+    for (int r = 0; r < 30; r++) send_round(0);
+    drain("to_windowed");
+    pending_cfg[0] = make_cfg(1, 7, 1, 0, 0);
+    for (int r = 0; r < 14; r++) send_round(0);
+    wait_events();
+    pending_cfg[0] = make_cfg(1, 7, 0, 0, 0);
+    for (int r = 0; r < 30; r++) send_round(0);
+    drain("mode_round_trip");
+    pending_cfg[0] = make_cfg(0, 7, 0, 0, 0);
+    for (int r = 0; r < 14; r++) send_round(0);
+    drain("disable");
+    src_open[0] = 0;
+    wait_cycles(5);
+    pending_cfg[0] = make_cfg(1, 3, 0, 0, 0);
+    active_cfg[0]  = pending_cfg[0];
+    for (int r = 0; r < 12; r++) send_round(0);
+    finish_streams(1);
+    drain("enable_again");
+
+    // Ring overflow: lane X holds its jobs while one patch sends dense rounds
+    lane_hold[TYPE_X] = 1;
+    for (int r = 0; r < 60; r++) send_round(3, 0, 0, 12);
+    wait_cycles(6000);
+    lane_hold[TYPE_X] = 0;
+    finish_streams(NUM_PATCHES);
+    drain("overflow");
+    if (overflows == 0) fail("ring overflow never happened");
+
+    // Reset under traffic, then an event in the first cycle after reset
+    fail_rate = 20;
+    for (int r = 0; r < 40; r++) begin
+      for (int p = 0; p < NUM_PATCHES; p++) send_round(p);
+    end
+    wait_cycles(1500);
+    do_reset(4);
+    fail_rate = 0;
+    for (int p = 0; p < NUM_PATCHES; p++) active_cfg[p] = pending_cfg[p];
+    evt_valid_rate = 100;
+    for (int r = 0; r < 30; r++) begin
+      for (int p = 0; p < NUM_PATCHES; p++) send_round(p);
+    end
+    finish_streams(NUM_PATCHES);
+    drain("after_reset");
+
+    $display(
+        "jobs %0d loads %0d discards %0d flushes %0d folds %0d resyncs %0d overflows %0d cancels %0d",
+        checked_jobs, checked_loads, discard_jobs, flush_jobs, folds, resyncs, overflows,
+        merges_cancelled);
+    if (errors == 0 && discard_jobs > 0 && folds > 0 && flush_jobs > 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("TEST FAILED (%0d errors)", errors);
+      $fatal(1);
+    end
+  end
+
+  // WATCHDOG
+  always @(posedge clk) begin
+    if (cycle > CYCLE_LIMIT) begin
+      $display("TEST FAILED (watchdog at cycle %0d)", cycle);
+      $fatal(1);
+    end
+  end
+
+endmodule
