@@ -2,28 +2,556 @@
 module rk_ingress
   import rk_pkg::*;
 (
-    input  logic                                i_clk,
-    input  logic                                i_rst_n,
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
     // Syndrome stream
-    input  logic                                i_syn_tvalid,
-    output logic                                o_syn_tready,
-    input  logic            [   SYN_DATA_W-1:0] i_syn_tdata,
-    input  logic                                i_syn_tlast,
-    input  logic            [   SYN_USER_W-1:0] i_syn_tuser,
+    input  logic                         i_syn_tvalid,
+    output logic                         o_syn_tready,
+    input  logic       [ SYN_DATA_W-1:0] i_syn_tdata,
+    input  logic                         i_syn_tlast,
+    input  logic       [ SYN_USER_W-1:0] i_syn_tuser,
     // Configuration and time
-    input  patch_cfg_t      [  NUM_PATCHES-1:0] i_active_cfg,
-    input  stamp_t                              i_now,
-    output logic            [  NUM_PATCHES-1:0] o_patch_idle,
+    input  patch_cfg_t [NUM_PATCHES-1:0] i_active_cfg,
+    input  stamp_t                       i_now,
+    output logic       [NUM_PATCHES-1:0] o_patch_idle,
     // Detection beats
-    output logic                                o_det_valid,
-    input  logic                                i_det_ready,
-    output det_beat_t                           o_det_beat,
+    output logic                         o_det_valid,
+    input  logic                         i_det_ready,
+    output det_beat_t                    o_det_beat,
     // Statistics
-    output logic                                o_ev_dropped,
-    output logic                                o_ev_lost,
-    output round_t                              o_ev_lost_count,
-    output logic            [              6:0] o_ev_outside_bits,
-    output logic                                o_busy
+    output logic                         o_ev_dropped,
+    output logic                         o_ev_lost,
+    output round_t                       o_ev_lost_count,
+    output logic       [            6:0] o_ev_outside_bits,
+    output logic                         o_busy
 );
+
+  import rk_lattice_pkg::stab_exists;
+  import rk_lattice_pkg::qubit_exists;
+
+  localparam int NUM_SLOTS = 16;
+  localparam int SLOT_W = 4;
+  localparam int SLOT_COUNT_W = SLOT_W + 1;
+  localparam int BUF_DEPTH = NUM_SLOTS * BEATS_PER_PACKET;
+  localparam int BUF_ADDR_W = SLOT_W + BEAT_W;
+  localparam int OUTCOME_BEATS = 4;
+  localparam int OUT_DEPTH = 4;  // covers the three-cycle read pipeline at one beat per cycle
+  localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int OUTSIDE_W = 7;
+  localparam int DROP_OWED_W = SLOT_COUNT_W + 1;
+  localparam int NUM_DISTANCES = 1 << DIST_W;
+  localparam logic [BEAT_W-1:0] LAST_BEAT = BEAT_W'(BEATS_PER_PACKET - 1);
+
+  typedef struct packed {
+    patch_t patch;
+    round_t round;
+    logic   first;
+    logic   final_round;
+    logic   gap;
+    round_t gap_size;
+  } packet_header_t;
+
+  typedef struct packed {
+    packet_header_t header;
+    stamp_t stamp;
+  } slot_desc_t;
+
+  typedef struct packed {
+    logic [OUTSIDE_W-1:0] outside;
+    det_beat_t beat;
+  } out_entry_t;
+
+  typedef logic [BEATS_PER_PACKET-1:0][SYN_DATA_W-1:0] packet_mask_t;
+
+  // LATTICE MASKS
+  function automatic packet_mask_t lattice_mask(input dist_t d);
+    packet_mask_t mask;
+    for (int beat = 0; beat < BEATS_PER_PACKET; beat++) begin
+      for (int bit_pos = 0; bit_pos < SYN_DATA_W; bit_pos++) begin
+        if (beat < 2) begin
+          mask[beat][bit_pos] = stab_exists(TYPE_X, d, stab_t'(beat * SYN_DATA_W + bit_pos));
+        end else if (beat < OUTCOME_BEATS) begin
+          mask[beat][bit_pos] = stab_exists(TYPE_Z, d, stab_t'((beat - 2) * SYN_DATA_W + bit_pos));
+        end else begin
+          mask[beat][bit_pos] = qubit_exists(d, qubit_t'((beat - 4) * SYN_DATA_W + bit_pos));
+        end
+      end
+    end
+    return mask;
+  endfunction
+
+  function automatic packet_mask_t [NUM_DISTANCES-1:0] all_masks();
+    packet_mask_t [NUM_DISTANCES-1:0] masks;
+    for (int d = 0; d < NUM_DISTANCES; d++) begin
+      masks[d] = lattice_mask(dist_t'(d));
+    end
+    return masks;
+  endfunction
+
+  localparam packet_mask_t [NUM_DISTANCES-1:0] MASKS = all_masks();
+
+  function automatic logic [OUTSIDE_W-1:0] popcount(input logic [SYN_DATA_W-1:0] bits);
+    logic [OUTSIDE_W-1:0] count;
+    count = '0;
+    for (int k = 0; k < SYN_DATA_W; k++) begin
+      count = count + OUTSIDE_W'(bits[k]);
+    end
+    return count;
+  endfunction
+
+  // STATE
+  logic [NUM_PATCHES-1:0] stream_open_r;
+  round_t [NUM_PATCHES-1:0] expected_r;
+  logic [NUM_PATCHES-1:0] skip_r;  // read side drops non-reference rounds after a disable
+  logic [NUM_PATCHES-1:0][SLOT_COUNT_W-1:0] pending_r;  // rounds per patch in buffer or read side
+
+  logic in_packet_r;
+  logic [BEAT_W:0] beat_count_r;  // saturates at 8 for a long packet
+  packet_header_t header_r;
+  logic keep_r;
+
+  slot_desc_t [NUM_SLOTS-1:0] desc_r;
+  logic [SLOT_W-1:0] wr_slot_r;
+  logic [SLOT_W-1:0] rd_slot_r;
+  logic [SLOT_COUNT_W-1:0] slot_count_r;
+
+  logic [BEAT_W-1:0] issue_beat_r;
+  dist_t round_dist_r;
+  logic [OUT_COUNT_W-1:0] in_flight_r;
+
+  logic s1_valid_r;
+  logic [BEAT_W-1:0] s1_beat_r;
+  dist_t s1_dist_r;
+  slot_desc_t s1_desc_r;
+
+  logic s2_valid_r;
+  logic [BEAT_W-1:0] s2_beat_r;
+  slot_desc_t s2_desc_r;
+  logic [SYN_DATA_W-1:0] s2_mask_r;
+  logic [SYN_DATA_W-1:0] s2_raw_r;
+
+  logic [NUM_PATCHES-1:0][OUTCOME_BEATS-1:0][SYN_DATA_W-1:0] prev_r;
+
+  logic ev_dropped_r;
+  logic [DROP_OWED_W-1:0] drop_owed_r;
+  logic ev_lost_r;
+  round_t ev_lost_count_r;
+  logic [OUTSIDE_W-1:0] outside_r;
+
+  logic [NUM_PATCHES-1:0] enabled;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PATCHES; p++) begin
+      enabled[p] = i_active_cfg[p].enable;
+    end
+  end
+
+  // WRITE SIDE
+  patch_t syn_patch;
+  round_t syn_round;
+  logic syn_final;
+  logic syn_fire;
+  logic first_beat;
+  logic [BEAT_W:0] beat_index;
+  round_t round_diff;
+  logic verdict_keep;
+  logic verdict_first;
+  logic verdict_gap;
+  logic packet_keep;
+  logic packet_end;
+  logic commit;
+  logic write_drop;
+
+  assign syn_patch = i_syn_tuser[PATCH_W-1:0];
+  assign syn_round = i_syn_tuser[PATCH_W+:ROUND_W];
+  assign syn_final = i_syn_tuser[SYN_USER_W-1];
+
+  assign o_syn_tready = in_packet_r || (slot_count_r != SLOT_COUNT_W'(NUM_SLOTS));
+  assign syn_fire = i_syn_tvalid && o_syn_tready;
+  assign first_beat = !in_packet_r;
+  assign beat_index = in_packet_r ? beat_count_r : '0;
+
+  // Round order
+  always_comb begin
+    round_diff = syn_round - expected_r[syn_patch];
+    verdict_keep = 1'b1;
+    verdict_first = 1'b0;
+    verdict_gap = 1'b0;
+    if (!enabled[syn_patch]) begin
+      verdict_keep = 1'b0;
+    end else if (!stream_open_r[syn_patch]) begin
+      verdict_first = 1'b1;
+    end else if (round_diff[ROUND_W-1]) begin
+      verdict_keep = 1'b0;  // late or duplicate
+    end else if (round_diff != '0) begin
+      verdict_first = 1'b1;
+      verdict_gap   = 1'b1;
+    end
+  end
+
+  assign packet_keep = first_beat ? verdict_keep : keep_r;
+  assign packet_end = syn_fire && i_syn_tlast;
+  assign commit = packet_end && packet_keep && (beat_index == (BEAT_W + 1)'(LAST_BEAT));
+  assign write_drop = packet_end && !commit;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_packet_r  <= 1'b0;
+      beat_count_r <= '0;
+      keep_r       <= 1'b0;
+    end else if (syn_fire) begin
+      in_packet_r <= !i_syn_tlast;
+      if (first_beat) begin
+        keep_r <= verdict_keep;
+      end
+      if (beat_index != (BEAT_W + 1)'(BEATS_PER_PACKET)) begin
+        beat_count_r <= beat_index + 1'b1;
+      end
+    end
+  end
+
+  // First-beat header
+  always_ff @(posedge i_clk) begin
+    if (syn_fire && first_beat) begin
+      header_r.patch       <= syn_patch;
+      header_r.round       <= syn_round;
+      header_r.first       <= verdict_first;
+      header_r.final_round <= syn_final;
+      header_r.gap         <= verdict_gap;
+      header_r.gap_size    <= verdict_gap ? round_diff : '0;
+    end
+  end
+
+  // Stream state per patch
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stream_open_r <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PATCHES; p++) begin
+        if (!enabled[p]) begin
+          stream_open_r[p] <= 1'b0;
+        end else if (commit && (header_r.patch == patch_t'(p))) begin
+          stream_open_r[p] <= !header_r.final_round;
+        end
+      end
+    end
+  end
+
+  // Expected rounds are only read while the stream is open
+  always_ff @(posedge i_clk) begin
+    if (commit) begin
+      expected_r[header_r.patch] <= header_r.round + 1'b1;
+    end
+  end
+
+  // Slot descriptors
+  always_ff @(posedge i_clk) begin
+    if (commit) begin
+      desc_r[wr_slot_r].header <= header_r;
+      desc_r[wr_slot_r].stamp  <= i_now;
+    end
+  end
+
+  // ROUND BUFFER
+  logic buf_wr_en;
+  logic [BUF_ADDR_W-1:0] buf_wr_addr;
+  logic buf_rd_en;
+  logic [BUF_ADDR_W-1:0] buf_rd_addr;
+  logic [SYN_DATA_W-1:0] buf_rd_data;
+
+  assign buf_wr_en   = syn_fire && !beat_index[BEAT_W];
+  assign buf_wr_addr = {wr_slot_r, beat_index[BEAT_W-1:0]};
+
+  rk_sram_1r1w #(
+      .DEPTH(BUF_DEPTH),
+      .WIDTH(SYN_DATA_W)
+  ) u_round_buffer (
+      .i_clk    (i_clk),
+      .i_rd_en  (buf_rd_en),
+      .i_rd_addr(buf_rd_addr),
+      .o_rd_data(buf_rd_data),
+      .i_wr_en  (buf_wr_en),
+      .i_wr_addr(buf_wr_addr),
+      .i_wr_data(i_syn_tdata),
+      .i_wr_mask('1)
+  );
+
+  // READ SIDE ISSUE
+  slot_desc_t head_desc;
+  patch_t head_patch;
+  logic head_first;
+  logic head_valid;
+  logic head_drop;
+  logic issue;
+  logic read_drop;
+  logic release_slot;
+  dist_t issue_dist;
+  logic out_pop;
+  out_entry_t out_entry;
+  logic out_push_ready;
+  logic [OUT_COUNT_W-1:0] out_count;
+
+  assign head_desc = desc_r[rd_slot_r];
+  assign head_patch = head_desc.header.patch;
+  assign head_first = head_desc.header.first;
+  assign head_valid = (slot_count_r != '0);
+  assign head_drop = (issue_beat_r == '0) &&
+      (!enabled[head_patch] || (skip_r[head_patch] && !head_first));
+  assign issue = head_valid && !head_drop && (in_flight_r != OUT_COUNT_W'(OUT_DEPTH));
+  assign read_drop = head_valid && head_drop;
+  assign release_slot = read_drop || (issue && (issue_beat_r == LAST_BEAT));
+  assign issue_dist = (issue_beat_r == '0) ? i_active_cfg[head_patch].distance : round_dist_r;
+
+  assign buf_rd_en = issue;
+  assign buf_rd_addr = {rd_slot_r, issue_beat_r};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_slot_r    <= '0;
+      rd_slot_r    <= '0;
+      slot_count_r <= '0;
+      issue_beat_r <= '0;
+      in_flight_r  <= '0;
+    end else begin
+      if (commit) begin
+        wr_slot_r <= wr_slot_r + 1'b1;
+      end
+      if (release_slot) begin
+        rd_slot_r <= rd_slot_r + 1'b1;
+      end
+      slot_count_r <= slot_count_r + SLOT_COUNT_W'(commit) - SLOT_COUNT_W'(release_slot);
+      if (issue) begin
+        issue_beat_r <= issue_beat_r + 1'b1;
+      end
+      in_flight_r <= in_flight_r + OUT_COUNT_W'(issue) - OUT_COUNT_W'(out_pop);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (issue && (issue_beat_r == '0)) begin
+      round_dist_r <= issue_dist;
+    end
+  end
+
+  // Reference rounds reopen the read side after a disable
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      skip_r <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PATCHES; p++) begin
+        if (!enabled[p]) begin
+          skip_r[p] <= 1'b1;
+        end else if (issue && (issue_beat_r == '0) && head_first &&
+                     (head_patch == patch_t'(p))) begin
+          skip_r[p] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // READ PIPELINE
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_valid_r <= 1'b0;
+      s2_valid_r <= 1'b0;
+    end else begin
+      s1_valid_r <= issue;
+      s2_valid_r <= s1_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (issue) begin
+      s1_beat_r <= issue_beat_r;
+      s1_dist_r <= issue_dist;
+      s1_desc_r <= head_desc;
+    end
+    if (s1_valid_r) begin
+      s2_beat_r <= s1_beat_r;
+      s2_desc_r <= s1_desc_r;
+      s2_mask_r <= MASKS[s1_dist_r][s1_beat_r];
+      s2_raw_r  <= buf_rd_data;
+    end
+  end
+
+  // Detection XOR and lattice mask
+  patch_t s2_patch;
+  logic s2_outcome;
+  logic [SYN_DATA_W-1:0] s2_prev;
+  logic [SYN_DATA_W-1:0] s2_events;
+  out_entry_t s2_entry;
+
+  assign s2_patch = s2_desc_r.header.patch;
+  assign s2_outcome = !s2_beat_r[BEAT_W-1];
+  assign s2_prev = prev_r[s2_patch][s2_beat_r[BEAT_W-2:0]];
+  assign s2_events = s2_outcome ? (s2_raw_r ^ s2_prev) : s2_raw_r;
+
+  always_comb begin
+    s2_entry.outside          = popcount(s2_raw_r & ~s2_mask_r);
+    s2_entry.beat.patch       = s2_patch;
+    s2_entry.beat.round       = s2_desc_r.header.round;
+    s2_entry.beat.first       = s2_desc_r.header.first;
+    s2_entry.beat.final_round = s2_desc_r.header.final_round;
+    s2_entry.beat.gap         = s2_desc_r.header.gap;
+    s2_entry.beat.gap_size    = s2_desc_r.header.gap_size;
+    s2_entry.beat.stamp       = s2_desc_r.stamp;
+    s2_entry.beat.beat        = s2_beat_r;
+    s2_entry.beat.data        = s2_desc_r.header.first ? '0 : (s2_events & s2_mask_r);
+  end
+
+  // Previous outcomes stay raw so that a later distance change still has a full reference
+  always_ff @(posedge i_clk) begin
+    if (s2_valid_r && s2_outcome) begin
+      prev_r[s2_patch][s2_beat_r[BEAT_W-2:0]] <= s2_raw_r;
+    end
+  end
+
+  // OUTPUT QUEUE
+  rk_fifo #(
+      .WIDTH($bits(out_entry_t)),
+      .DEPTH(OUT_DEPTH)
+  ) u_out_queue (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(s2_valid_r),
+      .o_push_ready(out_push_ready),
+      .i_push_data (s2_entry),
+      .o_pop_valid (o_det_valid),
+      .i_pop_ready (i_det_ready),
+      .o_pop_data  (out_entry),
+      .o_count     (out_count)
+  );
+
+  assign o_det_beat = out_entry.beat;
+  assign out_pop = o_det_valid && i_det_ready;
+
+  // PATCH ACCOUNTING
+  logic round_done;
+
+  assign round_done = out_pop && (out_entry.beat.beat == LAST_BEAT);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pending_r <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PATCHES; p++) begin
+        pending_r[p] <= pending_r[p]
+            + SLOT_COUNT_W'(commit && (header_r.patch == patch_t'(p)))
+            - SLOT_COUNT_W'(read_drop && (head_patch == patch_t'(p)))
+            - SLOT_COUNT_W'(round_done && (out_entry.beat.patch == patch_t'(p)));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NUM_PATCHES; p++) begin
+      o_patch_idle[p] = !stream_open_r[p] && (pending_r[p] == '0) &&
+          !(in_packet_r && (header_r.patch == patch_t'(p))) &&
+          !(syn_fire && first_beat && (syn_patch == patch_t'(p)));
+    end
+  end
+
+  // STATISTICS
+  logic [DROP_OWED_W-1:0] drops_due;
+
+  // A write-side and a read-side drop can meet in one cycle, so drops are queued and paced out.
+  assign drops_due = drop_owed_r + DROP_OWED_W'(write_drop) + DROP_OWED_W'(read_drop);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drop_owed_r  <= '0;
+      ev_dropped_r <= 1'b0;
+      ev_lost_r    <= 1'b0;
+      outside_r    <= '0;
+    end else begin
+      ev_dropped_r <= (drops_due != '0);
+      drop_owed_r  <= (drops_due != '0) ? drops_due - 1'b1 : '0;
+      ev_lost_r    <= commit && header_r.gap;
+      outside_r    <= out_pop ? out_entry.outside : '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (commit && header_r.gap) begin
+      ev_lost_count_r <= header_r.gap_size;
+    end
+  end
+
+  assign o_ev_dropped = ev_dropped_r;
+  assign o_ev_lost = ev_lost_r;
+  assign o_ev_lost_count = ev_lost_count_r;
+  assign o_ev_outside_bits = outside_r;
+
+  assign o_busy = in_packet_r || (slot_count_r != '0) || s1_valid_r || s2_valid_r ||
+      (out_count != '0) || ev_dropped_r || (drop_owed_r != '0) || ev_lost_r ||
+      (outside_r != '0) || |(stream_open_r & ~enabled);
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic [SLOT_COUNT_W+1:0] pending_total;
+  logic [BEAT_W-1:0] out_next_beat_r;
+
+  always_comb begin
+    pending_total = '0;
+    for (int p = 0; p < NUM_PATCHES; p++) begin
+      pending_total = pending_total + (SLOT_COUNT_W + 2)'(pending_r[p]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_next_beat_r <= '0;
+    end else if (out_pop) begin
+      out_next_beat_r <= out_entry.beat.beat + 1'b1;
+    end
+  end
+
+  // verilog_format: off
+  a_syn_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_syn_tvalid && !o_syn_tready |=>
+      i_syn_tvalid && $stable({i_syn_tdata, i_syn_tlast, i_syn_tuser}));
+  a_det_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_det_valid && !i_det_ready |=> o_det_valid && $stable(o_det_beat));
+  // verilog_format: on
+  a_syn_tuser_constant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      syn_fire && in_packet_r |-> (syn_patch == header_r.patch) &&
+      (syn_round == header_r.round) && (syn_final == header_r.final_round));
+  a_det_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_det_valid));
+  a_slot_count_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      slot_count_r <= SLOT_COUNT_W'(NUM_SLOTS));
+  a_slot_pointers :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wr_slot_r == rd_slot_r + SLOT_W'(slot_count_r));
+  a_no_commit_when_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      commit |-> (slot_count_r != SLOT_COUNT_W'(NUM_SLOTS)) || release_slot);
+  a_in_flight_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) in_flight_r <= OUT_COUNT_W'(OUT_DEPTH));
+  a_out_queue_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s2_valid_r |-> out_push_ready);
+  a_in_flight_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      in_flight_r == OUT_COUNT_W'(s1_valid_r) + OUT_COUNT_W'(s2_valid_r) + out_count);
+  a_pending_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (pending_total >= (SLOT_COUNT_W + 2)'(slot_count_r)) &&
+      (pending_total <= (SLOT_COUNT_W + 2)'(slot_count_r) + 2));
+  a_out_beats_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      out_pop |-> out_entry.beat.beat == out_next_beat_r);
+  a_idle_on_first_beat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      syn_fire && first_beat |-> !o_patch_idle[syn_patch]);
+  a_reference_is_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_det_valid && o_det_beat.first |-> o_det_beat.data == '0);
+  a_drop_owed_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) drop_owed_r <= DROP_OWED_W'(NUM_SLOTS + 1));
+`endif
 
 endmodule
