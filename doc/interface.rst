@@ -131,7 +131,8 @@ A packet carries one round of one patch and is exactly 8 beats.
      - erasure flags, bit r * 16 + c of the 256-bit field
 
 Bits of plaquettes or qubits that do not exist at the patch's distance are ignored. Set bits among them
-are added to the outside-bits counter. An erasure flag of round t marks data qubit (r, c) as erased in
+are added to the outside-bits counter, at the distance in force when the round leaves the round buffer.
+Reference rounds count, dropped packets do not. An erasure flag of round t marks data qubit (r, c) as erased in
 round t for both types.
 
 Streams and round order
@@ -166,13 +167,16 @@ diff = (round - e) modulo 2^16.
      - dropped-packet counter, ``IRQ_DROPPED_PACKET``
 
 A dropped packet changes no state besides the counters. A packet longer than 8 beats is consumed up to
-its TLAST. Detection events of a round are its outcomes XOR the previous outcomes of the same patch,
+its TLAST. When a patch is disabled, rounds of it that still wait in the round buffer are dropped and
+counted, even if the patch is enabled again before they are reached, because their reference is gone.
+A round that arrives with the first flag of a new stream while the window manager still holds the old
+stream open is handled as a gap. Detection events of a round are its outcomes XOR the previous outcomes of the same patch,
 after which the outcomes become the previous outcomes.
 
 Backpressure
     ``o_syn_tready`` is low while the round buffer (16 packets) is full and during reset. It may also be
-    low for one cycle while the ingress wakes from idle. Nothing is dropped inside the block because of
-    backpressure.
+    low for one cycle while the ingress wakes from idle. A packet needs a free slot to start, even one
+    that will be dropped. Nothing is dropped inside the block because of backpressure.
 
 Windows
 -------
@@ -205,7 +209,8 @@ Flush window
 
 Single-round mode
     Every round is a window of one round with no time edges, a closed top and a closed bottom. It
-    commits everything. The cut bitmap is merged into its round 0 and then cleared.
+    commits everything. The cut bitmap is merged into its round 0 and then cleared. A pending
+    structural change turns the next single-round window into a flush window with a closed top.
 
 Window sequence
     Each patch numbers its windows with an 8-bit sequence number that counts every window closed and
@@ -342,8 +347,10 @@ commits.
 Host registers
 --------------
 
-Every register is 32 bits. Reads of unmapped addresses return 0 with SLVERR, and writes to them get
-SLVERR and change nothing.
+Every register is 32 bits and address bits [1:0] are ignored. Reads of unmapped addresses return 0 with
+SLVERR, and writes to them get SLVERR and change nothing. Writes to read-only registers and reads of
+write-only registers get OKAY, change nothing and read 0. A write to a mapped register with a strobe
+other than all ones gets OKAY and changes nothing.
 
 .. list-table::
    :header-rows: 1
@@ -450,7 +457,9 @@ committed corrections on the logical support for each of the last 32 committed r
 everything older. The result is the raw outcome XOR the parity of all corrections up to and including
 the named round. If the named round is older than the held history, expired is set and the result uses
 all corrections older than the held rounds. Invalid is set if a window of the patch failed or was
-discarded since the patch's last frame clear.
+discarded since the patch's last frame clear. Round numbers are compared modulo 2^16 against the
+patch's committed-through round. When the committed rounds of a new stream jump backwards or forwards
+by 32 or more, every held round is folded into the older parity.
 
 Requests that meet
 ------------------
@@ -470,15 +479,19 @@ Requests that meet
      - SLVERR, not taken, STATUS weight error and ``IRQ_WEIGHT_ERROR``
    * - LOGICAL_REQ while a request is outstanding
      - SLVERR, not taken
-   * - FRAME_CLEAR while a window of the patch is being committed
-     - the clear waits for the end of that window's update packet and then clears everything committed
-       so far
+   * - FRAME_CLEAR in the same cycle as the end of a window's commit for that patch
+     - the commit is applied first and then cleared. A clear keeps the committed-through round, so a
+       waiting logical request still completes
+   * - STATS_CLEAR in the same cycle as a counted event
+     - the clear wins and the event is not counted
+   * - IRQ_STATUS write of 1 in the same cycle as a new event of that bit
+     - the bit stays set
    * - update packets of both lanes ready at once
      - order free, interleaved at packet boundaries only
    * - a packet of a patch whose disable is pending
      - accepted until the flush window has closed, dropped afterwards
    * - an AXI4-Lite read and write to the same register in the same cycle
-     - the read returns the value before the write
+     - order free, the read returns the old or the new value
 
 Reset
 -----
