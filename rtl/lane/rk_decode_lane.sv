@@ -23,11 +23,11 @@ module rk_decode_lane
     output cut_t                     o_cut,
     // Weight table, engine copy and predecoder copy
     output logic                     o_wt_rd_en,
-    output logic     [WT_ADDR_W-1:0] o_wt_rd_addr,
-    input  logic     [RAM_DATA_W-1:0] i_wt_rd_data,
+    output logic    [ WT_ADDR_W-1:0] o_wt_rd_addr,
+    input  logic    [RAM_DATA_W-1:0] i_wt_rd_data,
     output logic                     o_pwt_rd_en,
-    output logic     [WT_ADDR_W-1:0] o_pwt_rd_addr,
-    input  logic     [RAM_DATA_W-1:0] i_pwt_rd_data,
+    output logic    [ WT_ADDR_W-1:0] o_pwt_rd_addr,
+    input  logic    [RAM_DATA_W-1:0] i_pwt_rd_data,
     output logic                     o_wt_apply_req,
     output patch_t                   o_wt_apply_patch,
     output seq_t                     o_wt_apply_seq,
@@ -43,5 +43,289 @@ module rk_decode_lane
     output logic                     o_ev_overrun,
     output logic                     o_busy
 );
+
+  localparam int NODE_DEPTH = 1 << NODE_WORD_W;
+  localparam int EDGE_DEPTH = 1 << EDGE_WORD_W;
+  localparam int TOUCHED_DEPTH = 1 << TOUCHED_W;
+
+  // ENGINE SIDE
+  logic engine_node_rd_en;
+  logic [NODE_WORD_W-1:0] engine_node_rd_addr;
+  logic engine_node_wr_en;
+  logic [NODE_WORD_W-1:0] engine_node_wr_addr;
+  logic [RAM_DATA_W-1:0] engine_node_wr_data;
+  logic [RAM_DATA_W-1:0] engine_node_wr_mask;
+  logic [NUM_EDGE_BANKS-1:0] engine_edge_rd_en;
+  logic [NUM_EDGE_BANKS-1:0][EDGE_WORD_W-1:0] engine_edge_rd_addr;
+  logic [NUM_EDGE_BANKS-1:0] edge_wr_en;
+  logic [NUM_EDGE_BANKS-1:0][EDGE_WORD_W-1:0] edge_wr_addr;
+  logic [NUM_EDGE_BANKS-1:0][RAM_DATA_W-1:0] edge_wr_data;
+  logic [NUM_EDGE_BANKS-1:0][RAM_DATA_W-1:0] edge_wr_mask;
+  logic touched_wr_en;
+  logic [TOUCHED_W-1:0] touched_wr_addr;
+  node_t touched_wr_data;
+  logic engine_touched_rd_en;
+  logic [TOUCHED_W-1:0] engine_touched_rd_addr;
+  logic [COUNT_W-1:0] touched_count;
+
+  // PEELER SIDE
+  logic peel_start;
+  job_t peel_job;
+  status_e peel_status;
+  logic peel_done;
+  logic peel_active;
+  logic peel_busy;
+  logic engine_busy;
+  logic peel_node_rd_en;
+  logic [NODE_WORD_W-1:0] peel_node_rd_addr;
+  logic peel_node_wr_en;
+  logic [NODE_WORD_W-1:0] peel_node_wr_addr;
+  logic [RAM_DATA_W-1:0] peel_node_wr_data;
+  logic [RAM_DATA_W-1:0] peel_node_wr_mask;
+  logic [NUM_EDGE_BANKS-1:0] peel_edge_rd_en;
+  logic [NUM_EDGE_BANKS-1:0][EDGE_WORD_W-1:0] peel_edge_rd_addr;
+  logic peel_touched_rd_en;
+  logic [TOUCHED_W-1:0] peel_touched_rd_addr;
+
+  // SHARED MEMORY PORTS
+  logic node_rd_en;
+  logic [NODE_WORD_W-1:0] node_rd_addr;
+  logic [RAM_DATA_W-1:0] node_rd_data;
+  logic node_wr_en;
+  logic [NODE_WORD_W-1:0] node_wr_addr;
+  logic [RAM_DATA_W-1:0] node_wr_data;
+  logic [RAM_DATA_W-1:0] node_wr_mask;
+  logic [NUM_EDGE_BANKS-1:0] edge_rd_en;
+  logic [NUM_EDGE_BANKS-1:0][EDGE_WORD_W-1:0] edge_rd_addr;
+  logic [NUM_EDGE_BANKS-1:0][RAM_DATA_W-1:0] edge_rd_data;
+  logic touched_rd_en;
+  logic [TOUCHED_W-1:0] touched_rd_addr;
+  node_t touched_rd_data;
+
+  // PREDECODER SLOT
+  // The load stream goes straight to the engine until the predecoder is fitted, so its weight copy
+  // is never read.
+  assign o_pwt_rd_en   = 1'b0;
+  assign o_pwt_rd_addr = '0;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [RAM_DATA_W-1:0] unused_pwt_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign unused_pwt_data = i_pwt_rd_data;
+
+  // CLOSE TIME
+  stamp_t close_time_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_job_valid && o_job_ready) close_time_r <= i_job.close_time;
+  end
+
+  assign o_job_close_time = (i_job_valid && o_job_ready) ? i_job.close_time : close_time_r;
+
+  // ENGINE
+  rk_cluster_engine #(
+      .TYPE(TYPE)
+  ) u_engine (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_job_valid      (i_job_valid),
+      .o_job_ready      (o_job_ready),
+      .i_job            (i_job),
+      .i_load_valid     (i_load_valid),
+      .o_load_ready     (o_load_ready),
+      .i_load           (i_load),
+      .o_wt_rd_en       (o_wt_rd_en),
+      .o_wt_rd_addr     (o_wt_rd_addr),
+      .i_wt_rd_data     (i_wt_rd_data),
+      .o_wt_apply_req   (o_wt_apply_req),
+      .o_wt_apply_patch (o_wt_apply_patch),
+      .o_wt_apply_seq   (o_wt_apply_seq),
+      .i_wt_apply_done  (i_wt_apply_done),
+      .o_node_rd_en     (engine_node_rd_en),
+      .o_node_rd_addr   (engine_node_rd_addr),
+      .i_node_rd_data   (node_rd_data),
+      .o_node_wr_en     (engine_node_wr_en),
+      .o_node_wr_addr   (engine_node_wr_addr),
+      .o_node_wr_data   (engine_node_wr_data),
+      .o_node_wr_mask   (engine_node_wr_mask),
+      .o_edge_rd_en     (engine_edge_rd_en),
+      .o_edge_rd_addr   (engine_edge_rd_addr),
+      .i_edge_rd_data   (edge_rd_data),
+      .o_edge_wr_en     (edge_wr_en),
+      .o_edge_wr_addr   (edge_wr_addr),
+      .o_edge_wr_data   (edge_wr_data),
+      .o_edge_wr_mask   (edge_wr_mask),
+      .o_touched_wr_en  (touched_wr_en),
+      .o_touched_wr_addr(touched_wr_addr),
+      .o_touched_wr_data(touched_wr_data),
+      .o_touched_rd_en  (engine_touched_rd_en),
+      .o_touched_rd_addr(engine_touched_rd_addr),
+      .i_touched_rd_data(touched_rd_data),
+      .o_touched_count  (touched_count),
+      .o_peel_start     (peel_start),
+      .o_peel_job       (peel_job),
+      .o_peel_status    (peel_status),
+      .i_peel_done      (peel_done),
+      .o_peel_active    (peel_active),
+      .o_job_start      (o_job_start),
+      .o_budget_run     (o_budget_run),
+      .i_overrun        (i_overrun),
+      .o_ready          (o_ready),
+      .o_ev_escalation  (o_ev_escalation),
+      .o_ev_overrun     (o_ev_overrun),
+      .o_busy           (engine_busy)
+  );
+
+  // PEELER
+  rk_peeler #(
+      .TYPE(TYPE)
+  ) u_peeler (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_start          (peel_start),
+      .i_job            (peel_job),
+      .i_status         (peel_status),
+      .i_touched_count  (touched_count),
+      .o_done           (peel_done),
+      .o_node_rd_en     (peel_node_rd_en),
+      .o_node_rd_addr   (peel_node_rd_addr),
+      .i_node_rd_data   (node_rd_data),
+      .o_node_wr_en     (peel_node_wr_en),
+      .o_node_wr_addr   (peel_node_wr_addr),
+      .o_node_wr_data   (peel_node_wr_data),
+      .o_node_wr_mask   (peel_node_wr_mask),
+      .o_edge_rd_en     (peel_edge_rd_en),
+      .o_edge_rd_addr   (peel_edge_rd_addr),
+      .i_edge_rd_data   (edge_rd_data),
+      .o_touched_rd_en  (peel_touched_rd_en),
+      .o_touched_rd_addr(peel_touched_rd_addr),
+      .i_touched_rd_data(touched_rd_data),
+      .o_commit_valid   (o_commit_valid),
+      .i_commit_ready   (i_commit_ready),
+      .o_commit         (o_commit),
+      .o_cut_valid      (o_cut_valid),
+      .i_cut_ready      (i_cut_ready),
+      .o_cut            (o_cut),
+      .o_busy           (peel_busy)
+  );
+
+  assign o_busy = engine_busy || peel_busy;
+
+  // PORT OWNERSHIP
+  always_comb begin
+    if (peel_active) begin
+      node_rd_en = peel_node_rd_en;
+      node_rd_addr = peel_node_rd_addr;
+      node_wr_en = peel_node_wr_en;
+      node_wr_addr = peel_node_wr_addr;
+      node_wr_data = peel_node_wr_data;
+      node_wr_mask = peel_node_wr_mask;
+      edge_rd_en = peel_edge_rd_en;
+      edge_rd_addr = peel_edge_rd_addr;
+      touched_rd_en = peel_touched_rd_en;
+      touched_rd_addr = peel_touched_rd_addr;
+    end else begin
+      node_rd_en = engine_node_rd_en;
+      node_rd_addr = engine_node_rd_addr;
+      node_wr_en = engine_node_wr_en;
+      node_wr_addr = engine_node_wr_addr;
+      node_wr_data = engine_node_wr_data;
+      node_wr_mask = engine_node_wr_mask;
+      edge_rd_en = engine_edge_rd_en;
+      edge_rd_addr = engine_edge_rd_addr;
+      touched_rd_en = engine_touched_rd_en;
+      touched_rd_addr = engine_touched_rd_addr;
+    end
+  end
+
+  // MEMORIES
+  rk_sram_1r1w #(
+      .DEPTH(NODE_DEPTH),
+      .WIDTH(RAM_DATA_W)
+  ) u_node_ram (
+      .i_clk    (i_clk),
+      .i_rd_en  (node_rd_en),
+      .i_rd_addr(node_rd_addr),
+      .o_rd_data(node_rd_data),
+      .i_wr_en  (node_wr_en),
+      .i_wr_addr(node_wr_addr),
+      .i_wr_data(node_wr_data),
+      .i_wr_mask(node_wr_mask)
+  );
+
+  for (genvar bank = 0; bank < NUM_EDGE_BANKS; bank++) begin : g_edge_bank
+    rk_sram_1r1w #(
+        .DEPTH(EDGE_DEPTH),
+        .WIDTH(RAM_DATA_W)
+    ) u_edge_ram (
+        .i_clk    (i_clk),
+        .i_rd_en  (edge_rd_en[bank]),
+        .i_rd_addr(edge_rd_addr[bank]),
+        .o_rd_data(edge_rd_data[bank]),
+        .i_wr_en  (edge_wr_en[bank]),
+        .i_wr_addr(edge_wr_addr[bank]),
+        .i_wr_data(edge_wr_data[bank]),
+        .i_wr_mask(edge_wr_mask[bank])
+    );
+  end
+
+  rk_sram_1r1w #(
+      .DEPTH(TOUCHED_DEPTH),
+      .WIDTH(NODE_W)
+  ) u_touched_ram (
+      .i_clk    (i_clk),
+      .i_rd_en  (touched_rd_en),
+      .i_rd_addr(touched_rd_addr),
+      .o_rd_data(touched_rd_data),
+      .i_wr_en  (touched_wr_en),
+      .i_wr_addr(touched_wr_addr),
+      .i_wr_data(touched_wr_data),
+      .i_wr_mask({NODE_W{1'b1}})
+  );
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_job_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_job_valid && !o_job_ready |=> i_job_valid && $stable(
+      i_job
+  ));
+  a_load_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_load_valid && !o_load_ready |=> i_load_valid && $stable(
+      i_load
+  ));
+  a_commit_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_commit_valid && !i_commit_ready |=> o_commit_valid && $stable(
+      o_commit
+  ));
+  a_cut_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_cut_valid && !i_cut_ready |=> o_cut_valid && $stable(
+      o_cut
+  ));
+  a_apply_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_wt_apply_req && !i_wt_apply_done |=> o_wt_apply_req && $stable(
+      {o_wt_apply_patch, o_wt_apply_seq}
+  ));
+  a_apply_done_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wt_apply_done |-> o_wt_apply_req);
+
+  // While the peeler owns the memories the engine stays off every port.
+  a_engine_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      peel_active |-> !(engine_node_rd_en || engine_node_wr_en || engine_touched_rd_en ||
+      touched_wr_en || (engine_edge_rd_en != '0) || (edge_wr_en != '0)));
+  a_peeler_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !peel_active |-> !(peel_node_rd_en || peel_node_wr_en || peel_touched_rd_en ||
+      (peel_edge_rd_en != '0)));
+  a_peel_start_active :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) peel_start |-> peel_active);
+  a_peel_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) peel_busy |-> peel_active);
+`endif
 
 endmodule
