@@ -9,6 +9,7 @@ rtl/ingress/rk_ingress.sv
 rtl/ingress/rk_defect_compressor.sv
 rtl/window/rk_window_jobs.sv
 rtl/window/rk_window_loader.sv
+rtl/window/rk_window_commit.sv
 rtl/window/rk_window_manager.sv
 rtl/lane/rk_uf_tracker.sv
 rtl/lane/rk_cluster_engine.sv

@@ -48,8 +48,6 @@ module rk_window_manager
   localparam int EPOCH_W = 4;
   localparam int LIST_DEPTH = 8;
   localparam int LIST_COUNT_W = $clog2(LIST_DEPTH + 1);
-  localparam int TRACK_DEPTH = NUM_PATCHES;  // one outstanding window per patch and lane
-  localparam int WJOBS_W = 4;
   localparam int QUEUED_MAX = (1 << (PATCH_W + 1)) - 1;
 
   typedef logic [DPTR_W-1:0] dptr_t;
@@ -118,18 +116,19 @@ module rk_window_manager
   seq_t seq_r[NUM_PATCHES];
   seq_t last_close_seq_r[NUM_PATCHES];
   stamp_t last_stamp_r;
+  logic overflow_r;
 
   // RING POINTERS
   dptr_t dwr_r[NUM_PATCHES][NUM_TYPES];
   dptr_t dwin_r[NUM_PATCHES][NUM_TYPES];  // start of the open window
   dptr_t dnext_r[NUM_PATCHES][NUM_TYPES];  // start of its round d
   dptr_t dclosed_r[NUM_PATCHES][NUM_TYPES];  // end of the last closed window
-  dptr_t drel_r[NUM_PATCHES][NUM_TYPES];
+  dptr_t drel[NUM_PATCHES][NUM_TYPES];  // released by the lanes
   eptr_t ewr_r[NUM_PATCHES];
   eptr_t ewin_r[NUM_PATCHES];
   eptr_t enext_r[NUM_PATCHES];
   eptr_t eclosed_r[NUM_PATCHES];
-  eptr_t erel_r[NUM_PATCHES][NUM_TYPES];  // each lane has its own erasure copy
+  eptr_t erel[NUM_PATCHES][NUM_TYPES];  // each lane has its own erasure copy
 
   // PENDING DISCARD PER PATCH
   logic [NUM_PATCHES-1:0] disc_valid_r;
@@ -139,15 +138,10 @@ module rk_window_manager
   stamp_t disc_stamp_r[NUM_PATCHES];
 
   // COMMIT STATE
-  cut_bits_t cut_r[NUM_PATCHES][NUM_TYPES];
-  epoch_t epoch_r[NUM_PATCHES];
-  logic [NUM_TYPES-1:0][NUM_PATCHES-1:0] blocked_r;
-  logic [NUM_TYPES-1:0][NUM_PATCHES-1:0] fail_prev_r;
-  logic [NUM_TYPES-1:0][NUM_PATCHES-1:0] tail_valid_r;
-  seq_t tail_seq_r[NUM_PATCHES][NUM_TYPES];
-  logic [NUM_PATCHES-1:0] resync_req_r;
-  logic [WJOBS_W-1:0] wjobs_r[NUM_PATCHES][NUM_TYPES];  // closed windows not yet committed
-  logic overflow_r;
+  epoch_t epoch[NUM_PATCHES];
+  logic [NUM_TYPES-1:0][NUM_PATCHES-1:0] blocked;
+  logic [NUM_PATCHES-1:0] resync_req;
+  logic commit_busy;
 
   // EVENT DECODE
   patch_t evt_patch;
@@ -176,11 +170,10 @@ module rk_window_manager
 
   always_comb begin
     if (evt_is_erasure) begin
-      ring_full = ((ewr_r[evt_patch] - erel_r[evt_patch][TYPE_X]) == EPTR_W'(ERING_DEPTH)) ||
-          ((ewr_r[evt_patch] - erel_r[evt_patch][TYPE_Z]) == EPTR_W'(ERING_DEPTH));
+      ring_full = ((ewr_r[evt_patch] - erel[evt_patch][TYPE_X]) == EPTR_W'(ERING_DEPTH)) ||
+          ((ewr_r[evt_patch] - erel[evt_patch][TYPE_Z]) == EPTR_W'(ERING_DEPTH));
     end else begin
-      ring_full = (dwr_r[evt_patch][evt_type] - drel_r[evt_patch][evt_type]) ==
-          DPTR_W'(DRING_DEPTH);
+      ring_full = (dwr_r[evt_patch][evt_type] - drel[evt_patch][evt_type]) == DPTR_W'(DRING_DEPTH);
     end
   end
 
@@ -213,7 +206,7 @@ module rk_window_manager
       .i_insert_data (list_insert_entry),
       .o_has_room    (list_has_room),
       .i_take        (list_take),
-      .i_blocked     (blocked_r),
+      .i_blocked     (blocked),
       .o_pick_valid  (list_pick),
       .o_pick_data   (list_pick_data),
       .o_pending     (list_pending),
@@ -239,7 +232,7 @@ module rk_window_manager
   // Resync requests from a second failed window wait for the patch's round in flight.
   always_comb begin
     for (int p = 0; p < NUM_PATCHES; p++) begin
-      service_candidates[p] = resync_req_r[p] && !(open_r[p] && disc_valid_r[p]) &&
+      service_candidates[p] = resync_req[p] && !(open_r[p] && disc_valid_r[p]) &&
           !(mid_round_r && (mid_patch_r == patch_t'(p)));
     end
     service_patch = '0;
@@ -283,14 +276,14 @@ module rk_window_manager
           evt_write  = 1'b1;
           evt_accept = 1'b1;
         end
-      end else if (open_r[evt_patch] && (resync_req_r[evt_patch] || i_evt.first) &&
+      end else if (open_r[evt_patch] && (resync_req[evt_patch] || i_evt.first) &&
                    disc_valid_r[evt_patch]) begin
         evt_accept = 1'b0;
       end else if (!open_r[evt_patch] || i_evt.first) begin
-        resync = open_r[evt_patch] || resync_req_r[evt_patch];
+        resync = open_r[evt_patch] || resync_req[evt_patch];
         open_reference = 1'b1;
         evt_accept = 1'b1;
-      end else if (resync_req_r[evt_patch]) begin
+      end else if (resync_req[evt_patch]) begin
         resync = 1'b1;
         resync_count = count_new;
         evt_accept = 1'b1;
@@ -355,7 +348,7 @@ module rk_window_manager
     close_entry.job.radius = evt_pending.radius;
     close_entry.job.erasure_rounds = erasure_all;
     close_entry.job.close_time = i_evt.stamp;
-    close_entry.epoch = epoch_r[evt_patch];
+    close_entry.epoch = epoch[evt_patch];
     close_entry.end_stream = close_end_stream;
     for (int t = 0; t < NUM_TYPES; t++) begin
       close_entry.dstart[t] = dwin_r[evt_patch][t];
@@ -386,7 +379,7 @@ module rk_window_manager
     disc_entry.job.commit_len = disc_len_r[disc_patch];
     disc_entry.job.discard = 1'b1;
     disc_entry.job.close_time = disc_stamp_r[disc_patch];
-    disc_entry.epoch = epoch_r[disc_patch];
+    disc_entry.epoch = epoch[disc_patch];
   end
 
   assign list_insert = seal_done || disc_insert;
@@ -611,52 +604,24 @@ module rk_window_manager
   end
 
   // LANES
-  typedef struct packed {
-    patch_t patch;
-    seq_t   seq;
-    epoch_t epoch;
-    logic   discard;
-    logic   end_stream;
-    dptr_t  dstart;
-    dptr_t  dcommit;
-    dptr_t  dend;
-    eptr_t  ecommit;
-    eptr_t  eend;
-  } track_t;
-
-  typedef enum logic {
-    CUT_RUN  = 1'b0,
-    CUT_FOLD = 1'b1
-  } cut_state_e;
-
   logic [NUM_TYPES-1:0] offer_valid_r;
   lane_job_t offer_r[NUM_TYPES];
   logic [NUM_TYPES-1:0] loader_idle;
   logic [NUM_TYPES-1:0] job_accept;
-  logic [NUM_TYPES-1:0] track_push_ready;
-  logic [NUM_TYPES-1:0] track_valid;
-  track_t track_head[NUM_TYPES];
-  cut_state_e cut_state_r[NUM_TYPES];
-  cut_bits_t acc_r[NUM_TYPES];
-  logic [NUM_TYPES-1:0] cut_toggle;
-  logic [NUM_TYPES-1:0] cut_done;
-  logic [NUM_TYPES-1:0] cut_live;
-  logic [NUM_TYPES-1:0] cut_failed;
+  logic [NUM_TYPES-1:0] track_ready;
+  cut_bits_t [NUM_TYPES-1:0] start_cut;
   logic [NUM_TYPES-1:0] fold_start;
+  patch_t [NUM_TYPES-1:0] fold_patch;
+  dptr_t [NUM_TYPES-1:0] fold_begin;
+  dptr_t [NUM_TYPES-1:0] fold_end;
   logic [NUM_TYPES-1:0] fold_toggle;
-  stab_t fold_stab[NUM_TYPES];
+  stab_t [NUM_TYPES-1:0] fold_stab;
   logic [NUM_TYPES-1:0] fold_done;
-  logic [NUM_TYPES-1:0] fold_live;
-  logic [NUM_TYPES-1:0] finish;
-  logic [NUM_TYPES-1:0] second_failure;
 
   assign list_take = ~offer_valid_r;
 
   for (genvar t = 0; t < NUM_TYPES; t++) begin : g_lane
-    patch_t head_patch;
-    track_t track_in;
-
-    assign o_job_valid[t] = offer_valid_r[t] && loader_idle[t] && track_push_ready[t];
+    assign o_job_valid[t] = offer_valid_r[t] && loader_idle[t] && track_ready[t];
     assign o_job[t] = offer_r[t].job;
     assign job_accept[t] = o_job_valid[t] && i_job_ready[t];
 
@@ -689,15 +654,15 @@ module rk_window_manager
         .i_dend         (offer_r[t].dend),
         .i_estart       (offer_r[t].estart),
         .i_eend         (offer_r[t].eend),
-        .i_cut          (offer_r[t].job.discard ? '0 : cut_r[offer_r[t].job.patch][t]),
+        .i_cut          (start_cut[t]),
         .o_idle         (loader_idle[t]),
         .o_load_valid   (o_load_valid[t]),
         .i_load_ready   (i_load_ready[t]),
         .o_load         (o_load[t]),
         .i_fold_start   (fold_start[t]),
-        .i_fold_patch   (track_head[t].patch),
-        .i_fold_begin   (track_head[t].dstart),
-        .i_fold_end     (track_head[t].dcommit),
+        .i_fold_patch   (fold_patch[t]),
+        .i_fold_begin   (fold_begin[t]),
+        .i_fold_end     (fold_end[t]),
         .o_fold_toggle  (fold_toggle[t]),
         .o_fold_stab    (fold_stab[t]),
         .o_fold_done    (fold_done[t]),
@@ -708,182 +673,82 @@ module rk_window_manager
         .o_ering_rd_addr(ering_rd_addr[t]),
         .i_ering_rd_data(ering_rd_data[t])
     );
+  end
 
-    // Windows held by the lane, in the order it commits them
-    always_comb begin
-      track_in = '0;
-      track_in.patch = offer_r[t].job.patch;
-      track_in.seq = offer_r[t].job.seq;
-      track_in.epoch = offer_r[t].epoch;
-      track_in.discard = offer_r[t].job.discard;
-      track_in.end_stream = offer_r[t].end_stream;
-      track_in.dstart = offer_r[t].dstart;
-      track_in.dcommit = offer_r[t].dcommit;
-      track_in.dend = offer_r[t].dend;
-      track_in.ecommit = offer_r[t].ecommit;
-      track_in.eend = offer_r[t].eend;
-    end
+  // COMMIT
+  patch_t [NUM_TYPES-1:0] offer_patch;
+  seq_t   [NUM_TYPES-1:0] offer_seq;
+  epoch_t [NUM_TYPES-1:0] offer_epoch;
+  logic   [NUM_TYPES-1:0] offer_discard;
+  logic   [NUM_TYPES-1:0] offer_end_stream;
+  dptr_t  [NUM_TYPES-1:0] offer_dstart;
+  dptr_t  [NUM_TYPES-1:0] offer_dcommit;
+  dptr_t  [NUM_TYPES-1:0] offer_dend;
+  eptr_t  [NUM_TYPES-1:0] offer_ecommit;
+  eptr_t  [NUM_TYPES-1:0] offer_eend;
+  patch_t [NUM_TYPES-1:0] pick_patch;
 
-    rk_fifo #(
-        .WIDTH($bits(track_t)),
-        .DEPTH(TRACK_DEPTH)
-    ) u_track (
-        .i_clk       (i_clk),
-        .i_rst_n     (i_rst_n),
-        .i_push_valid(job_accept[t]),
-        .o_push_ready(track_push_ready[t]),
-        .i_push_data (track_in),
-        .o_pop_valid (track_valid[t]),
-        .i_pop_ready (finish[t]),
-        .o_pop_data  (track_head[t]),
-        .o_count     ()
-    );
-
-    // Cut stream
-    assign head_patch = track_head[t].patch;
-    assign o_cut_ready[t] = (cut_state_r[t] == CUT_RUN) && track_valid[t];
-    assign cut_toggle[t] = i_cut_valid[t] && o_cut_ready[t] && (i_cut[t].kind == CUT_TOGGLE);
-    assign cut_done[t] = i_cut_valid[t] && o_cut_ready[t] && (i_cut[t].kind == CUT_DONE);
-    assign cut_live[t] = !track_head[t].discard && (track_head[t].epoch == epoch_r[head_patch]) &&
-        !resync_pulse[head_patch];
-    assign cut_failed[t] = (i_cut[t].status == STATUS_FAILED);
-    assign fold_start[t] = cut_done[t] && cut_live[t] && !track_head[t].end_stream &&
-        cut_failed[t] && !fail_prev_r[t][head_patch];
-    assign second_failure[t] = cut_done[t] && cut_live[t] && !track_head[t].end_stream &&
-        cut_failed[t] && fail_prev_r[t][head_patch];
-    assign fold_live[t] = (cut_state_r[t] == CUT_FOLD) &&
-        (track_head[t].epoch == epoch_r[head_patch]) && !resync_pulse[head_patch];
-    assign finish[t] = (cut_done[t] && !fold_start[t]) ||
-        ((cut_state_r[t] == CUT_FOLD) && fold_done[t]);
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        cut_state_r[t] <= CUT_RUN;
-        acc_r[t] <= '0;
-      end else begin
-        if (fold_start[t]) begin
-          cut_state_r[t] <= CUT_FOLD;
-        end else if (fold_done[t]) begin
-          cut_state_r[t] <= CUT_RUN;
-        end
-        if (cut_toggle[t]) begin
-          acc_r[t][i_cut[t].stab] <= !acc_r[t][i_cut[t].stab];
-        end else if (cut_done[t]) begin
-          acc_r[t] <= '0;
-        end
-      end
+  always_comb begin
+    for (int t = 0; t < NUM_TYPES; t++) begin
+      offer_patch[t] = offer_r[t].job.patch;
+      offer_seq[t] = offer_r[t].job.seq;
+      offer_epoch[t] = offer_r[t].epoch;
+      offer_discard[t] = offer_r[t].job.discard;
+      offer_end_stream[t] = offer_r[t].end_stream;
+      offer_dstart[t] = offer_r[t].dstart;
+      offer_dcommit[t] = offer_r[t].dcommit;
+      offer_dend[t] = offer_r[t].dend;
+      offer_ecommit[t] = offer_r[t].ecommit;
+      offer_eend[t] = offer_r[t].eend;
+      pick_patch[t] = pick_entry[t].job.patch;
     end
   end
 
-  // Window (not discard) of patch p leaving lane t
-  function automatic logic window_finish(input patch_t p, input logic t);
-    return finish[t] && !track_head[t].discard && (track_head[t].patch == patch_t'(p));
-  endfunction
-
-  // CUT BITMAPS
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int p = 0; p < NUM_PATCHES; p++) begin
-        for (int t = 0; t < NUM_TYPES; t++) begin
-          cut_r[p][t] <= '0;
-        end
-      end
-    end else begin
-      for (int t = 0; t < NUM_TYPES; t++) begin
-        if (cut_done[t] && cut_live[t]) begin
-          if (track_head[t].end_stream || second_failure[t]) begin
-            cut_r[track_head[t].patch][t] <= '0;
-          end else if (!cut_failed[t]) begin
-            cut_r[track_head[t].patch][t] <= acc_r[t];
-          end
-        end
-        if (fold_toggle[t] && fold_live[t]) begin
-          cut_r[track_head[t].patch][t][fold_stab[t]] <=
-              !cut_r[track_head[t].patch][t][fold_stab[t]];
-        end
-      end
-      for (int p = 0; p < NUM_PATCHES; p++) begin
-        if (resync_pulse[p]) begin
-          for (int t = 0; t < NUM_TYPES; t++) begin
-            cut_r[p][t] <= '0;
-          end
-        end
-      end
-    end
-  end
-
-  // COMMIT ORDER, FAILURES AND RING RELEASE
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      blocked_r <= '0;
-      fail_prev_r <= '0;
-      tail_valid_r <= '0;
-      resync_req_r <= '0;
-      for (int p = 0; p < NUM_PATCHES; p++) begin
-        epoch_r[p] <= '0;
-        for (int t = 0; t < NUM_TYPES; t++) begin
-          tail_seq_r[p][t] <= '0;
-          wjobs_r[p][t] <= '0;
-          drel_r[p][t] <= '0;
-          erel_r[p][t] <= '0;
-        end
-      end
-    end else begin
-      for (int t = 0; t < NUM_TYPES; t++) begin
-        if (list_pick[t]) begin
-          blocked_r[t][pick_entry[t].job.patch] <= 1'b1;
-        end
-        if (cut_done[t] && cut_live[t]) begin
-          fail_prev_r[t][track_head[t].patch] <= !track_head[t].end_stream && cut_failed[t] &&
-              !fail_prev_r[t][track_head[t].patch];
-        end
-        if (second_failure[t]) begin
-          resync_req_r[track_head[t].patch] <= 1'b1;
-        end
-        if (finish[t]) begin
-          blocked_r[t][track_head[t].patch] <= 1'b0;
-          if (!track_head[t].discard) begin
-            if (tail_valid_r[t][track_head[t].patch] &&
-                (tail_seq_r[track_head[t].patch][t] == track_head[t].seq)) begin
-              drel_r[track_head[t].patch][t] <= track_head[t].dend;
-              erel_r[track_head[t].patch][t] <= track_head[t].eend;
-              tail_valid_r[t][track_head[t].patch] <= 1'b0;
-            end else begin
-              drel_r[track_head[t].patch][t] <= track_head[t].dcommit;
-              erel_r[track_head[t].patch][t] <= track_head[t].ecommit;
-            end
-          end
-        end
-      end
-
-      // Closed window counts
-      for (int p = 0; p < NUM_PATCHES; p++) begin
-        for (int t = 0; t < NUM_TYPES; t++) begin
-          wjobs_r[p][t] <= wjobs_r[p][t] + WJOBS_W'(seal_done && (evt_patch == patch_t'(p))) -
-              WJOBS_W'(window_finish(patch_t'(p), 1'(t)));
-        end
-      end
-
-      // The last closed window of a resynchronised patch releases its buffer region too.
-      for (int p = 0; p < NUM_PATCHES; p++) begin
-        if (resync_pulse[p]) begin
-          epoch_r[p] <= epoch_r[p] + 1'b1;
-          resync_req_r[p] <= 1'b0;
-          for (int t = 0; t < NUM_TYPES; t++) begin
-            fail_prev_r[t][p] <= 1'b0;
-            if (wjobs_r[p][t] == WJOBS_W'(window_finish(patch_t'(p), 1'(t)))) begin
-              drel_r[p][t] <= dclosed_r[p][t];
-              erel_r[p][t] <= eclosed_r[p];
-              tail_valid_r[t][p] <= 1'b0;
-            end else begin
-              tail_valid_r[t][p] <= 1'b1;
-              tail_seq_r[p][t]   <= last_close_seq_r[p];
-            end
-          end
-        end
-      end
-    end
-  end
+  rk_window_commit #(
+      .DPTR_W (DPTR_W),
+      .EPTR_W (EPTR_W),
+      .EPOCH_W(EPOCH_W)
+  ) u_commit (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_start_valid     (job_accept),
+      .o_start_ready     (track_ready),
+      .i_start_patch     (offer_patch),
+      .i_start_seq       (offer_seq),
+      .i_start_epoch     (offer_epoch),
+      .i_start_discard   (offer_discard),
+      .i_start_end_stream(offer_end_stream),
+      .i_start_dstart    (offer_dstart),
+      .i_start_dcommit   (offer_dcommit),
+      .i_start_dend      (offer_dend),
+      .i_start_ecommit   (offer_ecommit),
+      .i_start_eend      (offer_eend),
+      .o_start_cut       (start_cut),
+      .i_cut_valid       (i_cut_valid),
+      .o_cut_ready       (o_cut_ready),
+      .i_cut             (i_cut),
+      .o_fold_start      (fold_start),
+      .o_fold_patch      (fold_patch),
+      .o_fold_begin      (fold_begin),
+      .o_fold_end        (fold_end),
+      .i_fold_toggle     (fold_toggle),
+      .i_fold_stab       (fold_stab),
+      .i_fold_done       (fold_done),
+      .i_pick_valid      (list_pick),
+      .i_pick_patch      (pick_patch),
+      .o_blocked         (blocked),
+      .i_close_valid     (seal_done),
+      .i_close_patch     (evt_patch),
+      .i_last_seq        (last_close_seq_r),
+      .i_resync          (resync_pulse),
+      .i_dclosed         (dclosed_r),
+      .i_eclosed         (eclosed_r),
+      .o_epoch           (epoch),
+      .o_resync_req      (resync_req),
+      .o_drel            (drel),
+      .o_erel            (erel),
+      .o_busy            (commit_busy)
+  );
 
   // OUTPUTS
   assign o_ev_ring_overflow = overflow_r;
@@ -898,8 +763,7 @@ module rk_window_manager
   end
 
   assign o_busy = (intake_r == IN_SEAL) || (|disc_valid_r) || !list_empty || (|offer_valid_r) ||
-      !(&loader_idle) || (|resync_req_r) || (cut_state_r[TYPE_X] == CUT_FOLD) ||
-      (cut_state_r[TYPE_Z] == CUT_FOLD) || overflow_r;
+      !(&loader_idle) || commit_busy || overflow_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -922,33 +786,19 @@ module rk_window_manager
         o_job_valid[t] && !i_job_ready[t] |=> o_job_valid[t] && $stable(
         o_job[t]
     ));
-    a_cut_has_window :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_cut_valid[t] && (cut_state_r[t] == CUT_RUN) |-> track_valid[t]);
-    a_cut_stable :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_cut_valid[t] && !o_cut_ready[t] |=> i_cut_valid[t] && $stable(
-        i_cut[t]
-    ));
-    a_track_room :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) job_accept[t] |-> track_push_ready[t]);
     a_pick_unblocked :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        list_pick[t] |-> !blocked_r[t][pick_entry[t].job.patch]);
+        list_pick[t] |-> !blocked[t][pick_entry[t].job.patch]);
   end
 
   for (genvar p = 0; p < NUM_PATCHES; p++) begin : g_assert_patch
     for (genvar t = 0; t < NUM_TYPES; t++) begin : g_type
       a_defect_ring_bound :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          (dwr_r[p][t] - drel_r[p][t]) <= DPTR_W'(DRING_DEPTH));
+          (dwr_r[p][t] - drel[p][t]) <= DPTR_W'(DRING_DEPTH));
       a_erasure_ring_bound :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          (ewr_r[p] - erel_r[p][t]) <= EPTR_W'(ERING_DEPTH));
-      a_wjobs_no_underflow :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n) window_finish(
-          patch_t'(p), 1'(t)
-      ) |-> (wjobs_r[p][t] != '0));
+          (ewr_r[p] - erel[p][t]) <= EPTR_W'(ERING_DEPTH));
     end
     a_closed_stream_ring :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
