@@ -426,11 +426,45 @@ other than all ones gets OKAY and changes nothing.
      - RO
      - saturating 32-bit: defects X, defects Z, escalations X, escalations Z, overruns, failed windows,
        lost rounds, dropped packets, ring overflows, late windows, committed windows, engine-enabled
-       cycles X, engine-enabled cycles Z, total cycles, outside bits
+       cycles X, engine-enabled cycles Z, total cycles, outside bits (see Counters)
    * - 0x180 to 0x1BC
      - HIST
      - RO
      - 16 latency bins of 128 cycles, the last bin holds every latency of 1,920 cycles or more
+
+Counters
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counter
+     - Counts
+   * - defects X, Z
+     - detection events leaving the compressor. A reference round that the block marks itself (the
+       round after a distance-change flush) produces events that are counted although they are never
+       decoded.
+   * - escalations X, Z
+     - defects passed to the engine of that lane
+   * - overruns
+     - windows that a lane ended by overrun, per lane
+   * - committed windows
+     - update packets with status ok
+   * - failed windows
+     - update packets with status failed or discarded
+   * - late windows, histogram
+     - update packets with status ok or failed, by their latency. A discard has no closing round and
+       takes no latency sample.
+   * - lost rounds
+     - the sum of every gap size
+   * - dropped packets
+     - packets dropped at the write side and rounds dropped at the read side of the round buffer
+   * - engine-enabled cycles X, Z
+     - cycles in which the lane's clock enable is high
+   * - total cycles
+     - every cycle after reset
+   * - outside bits
+     - set bits outside the lattice, as stated under Syndrome packets
 
 Configuration and weights
 -------------------------

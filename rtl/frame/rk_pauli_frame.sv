@@ -287,21 +287,30 @@ module rk_pauli_frame
   logic   ev_committed_r;
   logic   ev_failed_r;
   logic   ev_late_r;
+  logic   ev_latency_valid_r;
   stamp_t ev_latency_r;
+
+  logic   packet_discarded;
 
   assign packet_sent = out_valid_r && i_frm_tready && out_last_r;
   assign latency = i_now - out_close_time_r;
+
+  // A discard is sent as a lone header, so its TLAST word carries the status.
+  assign packet_discarded = out_data_r[31] &&
+      (out_data_r[28:27] == STATUS_DISCARDED);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ev_committed_r <= 1'b0;
       ev_failed_r <= 1'b0;
       ev_late_r <= 1'b0;
+      ev_latency_valid_r <= 1'b0;
       ev_latency_r <= '0;
     end else begin
-      ev_committed_r <= packet_sent;
+      ev_committed_r <= packet_sent && !out_failed_r;
       ev_failed_r <= packet_sent && out_failed_r;
-      ev_late_r <= packet_sent && (latency > i_deadline);
+      ev_late_r <= packet_sent && !packet_discarded && (latency > i_deadline);
+      ev_latency_valid_r <= packet_sent && !packet_discarded;
       if (packet_sent) begin
         ev_latency_r <= latency;
       end
@@ -311,10 +320,10 @@ module rk_pauli_frame
   assign o_ev_committed_window = ev_committed_r;
   assign o_ev_failed_window = ev_failed_r;
   assign o_ev_late_window = ev_late_r;
-  assign o_ev_latency_valid = ev_committed_r;
+  assign o_ev_latency_valid = ev_latency_valid_r;
   assign o_ev_latency = ev_latency_r;
 
-  assign o_busy = (|lane_busy) || out_valid_r || check_r || resp_valid_r || ev_committed_r;
+  assign o_busy = (|lane_busy) || out_valid_r || check_r || resp_valid_r || ev_committed_r || ev_failed_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -353,10 +362,10 @@ module rk_pauli_frame
   a_one_word_granted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(word_valid & word_ready));
   a_event_per_packet :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) packet_sent |=> o_ev_committed_window);
-  a_failed_is_committed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_ev_failed_window || o_ev_late_window) |-> o_ev_committed_window);
+      packet_sent |=> o_ev_committed_window != o_ev_failed_window);
+  a_late_has_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ev_late_window |-> o_ev_latency_valid);
 
   // The frame parity on a logical support equals the base parity and every held round.
   for (genvar patch = 0; patch < NUM_PATCHES; patch++) begin : g_check_patch

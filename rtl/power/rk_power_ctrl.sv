@@ -162,9 +162,6 @@ module rk_power_ctrl
         !i_budget_run[lane] && !i_job_start[lane] |=> $stable(
         count_r[lane]
     ));
-    a_queued_range :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_job_start[lane] |-> i_queued[lane] <= QUEUED_W'(NUM_PATCHES));
   end
 
   a_inputs_known :

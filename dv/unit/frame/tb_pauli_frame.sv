@@ -155,6 +155,7 @@ module tb_pauli_frame;
     bit toggles[int];
     stamp_t close_time;
     bit failed;
+    bit discarded;
   } packet_t;
 
   history_c history[NUM_PATCHES][NUM_TYPES];
@@ -238,6 +239,7 @@ module tb_pauli_frame;
   logical_resp_t resp_log[$];
   stamp_t stat_latency;
   bit stat_failed;
+  bit stat_discarded;
   bit stat_late;
 
   always @(posedge clk) begin
@@ -270,17 +272,17 @@ module tb_pauli_frame;
       if (frm_tvalid && !frm_tready) stall_cycles++;
 
       // Statistics pulses belong to the previous TLAST handshake
-      if (ev_committed_raw && en) begin
+      // Committed counts status ok, failed counts failed and discarded, a discard has no latency
+      if (stat_due) begin
         events_seen++;
-        if (!stat_due) fail("committed-window event without a packet");
-        else begin
-          if (!(ev_latency_valid_raw && en) || ev_latency !== stat_latency)
-            fail($sformatf("latency %0d, expected %0d", ev_latency, stat_latency));
-          if ((ev_failed_raw && en) !== stat_failed) fail("failed-window event mismatch");
-          if ((ev_late_raw && en) !== stat_late) fail("late-window event mismatch");
-        end
-      end else if (stat_due) fail("missing committed-window event");
-      else if ((ev_failed_raw || ev_late_raw || ev_latency_valid_raw) && en) fail("stray event");
+        if ((ev_committed_raw && en) !== !stat_failed) fail("committed-window event mismatch");
+        if ((ev_failed_raw && en) !== stat_failed) fail("failed-window event mismatch");
+        if ((ev_latency_valid_raw && en) !== !stat_discarded) fail("latency event mismatch");
+        else if (!stat_discarded && ev_latency !== stat_latency)
+          fail($sformatf("latency %0d, expected %0d", ev_latency, stat_latency));
+        if ((ev_late_raw && en) !== stat_late) fail("late-window event mismatch");
+      end else if ((ev_committed_raw || ev_failed_raw || ev_late_raw || ev_latency_valid_raw) && en)
+        fail("stray event");
       stat_due = 1'b0;
 
       // Logical response, checked against the model as of the previous cycle
@@ -336,6 +338,7 @@ module tb_pauli_frame;
               building[lane].toggles.delete();
               building[lane].close_time = b.close_time;
               building[lane].failed = (b.status == STATUS_FAILED) || (b.status == STATUS_DISCARDED);
+              building[lane].discarded = (b.status == STATUS_DISCARDED);
               foreach (building_parity[lane][t]) building_parity[lane][t] = 1'b0;
             end
             COMMIT_TOGGLE: begin
@@ -410,7 +413,8 @@ module tb_pauli_frame;
     stat_due = 1'b1;
     stat_latency = now - exp.close_time;
     stat_failed = exp.failed;
-    stat_late = (stat_latency > deadline);
+    stat_discarded = exp.discarded;
+    stat_late = !exp.discarded && (stat_latency > deadline);
     if (exp.failed) failed_packets++;
     if (stat_late) late_packets++;
   endtask
