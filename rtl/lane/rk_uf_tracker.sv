@@ -1,9 +1,424 @@
 // Union-find root table in the node RAM: find with path compression, union, parity and boundary contact.
 module rk_uf_tracker
   import rk_pkg::*;
+  import rk_lattice_pkg::*;
 (
-    input logic i_clk,
-    input logic i_rst_n
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    // Job start and defects
+    input  logic                        i_init,
+    input  logic                        i_create_valid,
+    output logic                        o_create_ready,
+    input  node_t                       i_create_node,
+    // Merge requests
+    input  logic                        i_merge_valid,
+    output logic                        o_merge_ready,
+    input  node_t                       i_merge_x,
+    input  node_t                       i_merge_y,
+    input  edge_loc_t                   i_merge_edge,
+    // Nodes that join a cluster for the first time
+    output logic                        o_fresh_valid,
+    output node_t                       o_fresh_node,
+    output node_t                       o_fresh_root,
+    // Tree mark
+    output logic                        o_tree_valid,
+    output edge_loc_t                   o_tree_edge,
+    // Node RAM
+    output logic                        o_node_rd_en,
+    output logic      [NODE_WORD_W-1:0] o_node_rd_addr,
+    input  logic      [ RAM_DATA_W-1:0] i_node_rd_data,
+    output logic                        o_node_wr_en,
+    output logic      [NODE_WORD_W-1:0] o_node_wr_addr,
+    output logic      [ RAM_DATA_W-1:0] o_node_wr_data,
+    output logic      [ RAM_DATA_W-1:0] o_node_wr_mask,
+    // Status
+    output logic      [    COUNT_W-1:0] o_active_count,
+    output logic                        o_idle
 );
+
+  localparam int ENTRY_W = $bits(node_entry_t);
+
+  typedef enum logic [2:0] {
+    T_IDLE,
+    T_FIND_X,
+    T_FIND_Y,
+    T_UNION_LOSER,
+    T_UNION_WINNER
+  } state_e;
+
+  typedef struct packed {
+    logic [COUNT_W-1:0] size;
+    logic parity;
+    logic boundary;
+  } cluster_t;
+
+  // ENTRY HELPERS
+  function automatic node_entry_t parent_mask();
+    node_entry_t m;
+    m = '0;
+    m.parent = '1;
+    return m;
+  endfunction
+
+  function automatic node_entry_t cluster_mask();
+    node_entry_t m;
+    m = '0;
+    m.size = '1;
+    m.parity = 1'b1;
+    m.boundary = 1'b1;
+    return m;
+  endfunction
+
+  function automatic node_entry_t make_entry(input logic defect, input node_t parent,
+                                             input cluster_t cluster);
+    node_entry_t e;
+    e = '0;
+    e.member = 1'b1;
+    e.defect = defect;
+    e.parent = parent;
+    e.size = cluster.size;
+    e.parity = cluster.parity;
+    e.boundary = cluster.boundary;
+    return e;
+  endfunction
+
+  function automatic logic is_active(input logic parity, input logic boundary);
+    return parity && !boundary;
+  endfunction
+
+  localparam cluster_t SINGLE = '{size: COUNT_W'(1), parity: 1'b0, boundary: 1'b0};
+  localparam cluster_t SINGLE_ODD = '{size: COUNT_W'(1), parity: 1'b1, boundary: 1'b0};
+  localparam cluster_t BOUNDARY_CLUSTER = '{size: COUNT_W'(1), parity: 1'b0, boundary: 1'b1};
+
+  // STATE
+  state_e state_r, state_nxt;
+  node_t x_r, x_nxt;
+  node_t y_r, y_nxt;
+  edge_loc_t edge_r, edge_nxt;
+  node_t cand_r, cand_nxt;  // node whose entry is being read
+  logic chain_start_r, chain_start_nxt;
+  logic prev_valid_r, prev_valid_nxt;
+  node_t prev_r, prev_nxt;  // node that points at cand
+  node_t root_x_r, root_x_nxt;
+  cluster_t cluster_x_r, cluster_x_nxt;
+  logic fresh_x_r, fresh_x_nxt;
+  node_t root_y_r, root_y_nxt;
+  cluster_t cluster_y_r, cluster_y_nxt;
+  logic fresh_y_r, fresh_y_nxt;
+  logic cache_valid_r, cache_valid_nxt;  // root_x_r is the root of x_r
+  logic winner_fresh_r, winner_fresh_nxt;
+  logic [COUNT_W-1:0] active_count_r, active_count_nxt;
+
+  // Last write, merged into the read data that was fetched in the same cycle
+  logic wb_valid_r;
+  logic [NODE_WORD_W-1:0] wb_addr_r;
+  logic [RAM_DATA_W-1:0] wb_data_r;
+  logic [RAM_DATA_W-1:0] wb_mask_r;
+
+  // READ DATA
+  logic [RAM_DATA_W-1:0] rd_word;
+  node_entry_t rd_entry;
+  logic unused_entry_bits;
+  logic fresh_hit;
+  logic root_hit;
+  logic resolved;
+  cluster_t rd_cluster;
+
+  always_comb begin
+    rd_word = i_node_rd_data;
+    if (wb_valid_r && (wb_addr_r == node_word(cand_r))) begin
+      rd_word = (i_node_rd_data & ~wb_mask_r) | (wb_data_r & wb_mask_r);
+    end
+    rd_entry = node_entry_t'(rd_word[ENTRY_W*cand_r[0]+:ENTRY_W]);
+    fresh_hit = chain_start_r && !rd_entry.member;
+    root_hit = rd_entry.member && (rd_entry.parent == cand_r);
+    resolved = fresh_hit || root_hit;
+    rd_cluster.size = rd_entry.size;
+    rd_cluster.parity = rd_entry.parity;
+    rd_cluster.boundary = rd_entry.boundary;
+    if (fresh_hit) begin
+      rd_cluster = SINGLE;
+    end
+  end
+
+  assign unused_entry_bits = ^{rd_entry.defect, rd_entry.visited, rd_entry.spare};
+
+  // UNION DECISION
+  logic x_wins;
+  node_t winner;
+  node_t loser;
+  logic loser_fresh;
+  cluster_t merged;
+
+  always_comb begin
+    if (root_x_r == BOUNDARY_NODE) begin
+      x_wins = 1'b1;
+    end else if (root_y_r == BOUNDARY_NODE) begin
+      x_wins = 1'b0;
+    end else if (cluster_x_r.size != cluster_y_r.size) begin
+      x_wins = cluster_x_r.size > cluster_y_r.size;
+    end else begin
+      x_wins = root_x_r < root_y_r;
+    end
+    winner = x_wins ? root_x_r : root_y_r;
+    loser = x_wins ? root_y_r : root_x_r;
+    loser_fresh = x_wins ? fresh_y_r : fresh_x_r;
+    merged.size = cluster_x_r.size + cluster_y_r.size;
+    merged.parity = cluster_x_r.parity ^ cluster_y_r.parity;
+    merged.boundary = cluster_x_r.boundary | cluster_y_r.boundary;
+  end
+
+  // NEXT STATE
+  logic accept;
+  logic wr_en;
+  node_t wr_node;
+  node_entry_t wr_entry;
+  node_entry_t wr_entry_mask;
+
+  assign o_merge_ready = (state_r == T_IDLE && !i_init && !i_create_valid) ||
+      (state_r == T_UNION_WINNER);
+  assign o_create_ready = (state_r == T_IDLE) && !i_init;
+  assign accept = i_merge_valid && o_merge_ready;
+
+  always_comb begin
+    state_nxt = state_r;
+    x_nxt = x_r;
+    y_nxt = y_r;
+    edge_nxt = edge_r;
+    cand_nxt = cand_r;
+    chain_start_nxt = chain_start_r;
+    prev_valid_nxt = prev_valid_r;
+    prev_nxt = prev_r;
+    root_x_nxt = root_x_r;
+    cluster_x_nxt = cluster_x_r;
+    fresh_x_nxt = fresh_x_r;
+    root_y_nxt = root_y_r;
+    cluster_y_nxt = cluster_y_r;
+    fresh_y_nxt = fresh_y_r;
+    cache_valid_nxt = cache_valid_r;
+    winner_fresh_nxt = winner_fresh_r;
+    active_count_nxt = active_count_r;
+
+    o_node_rd_en = 1'b0;
+    o_node_rd_addr = '0;
+    wr_en = 1'b0;
+    wr_node = '0;
+    wr_entry = '0;
+    wr_entry_mask = '1;
+    o_fresh_valid = 1'b0;
+    o_fresh_node = '0;
+    o_fresh_root = '0;
+    o_tree_valid = 1'b0;
+    o_tree_edge = edge_r;
+
+    case (state_r)
+      T_IDLE: begin
+        if (i_init) begin
+          wr_en = 1'b1;
+          wr_node = BOUNDARY_NODE;
+          wr_entry = make_entry(1'b0, BOUNDARY_NODE, BOUNDARY_CLUSTER);
+          active_count_nxt = '0;
+          cache_valid_nxt = 1'b0;
+        end else if (i_create_valid) begin
+          wr_en = 1'b1;
+          wr_node = i_create_node;
+          wr_entry = make_entry(1'b1, i_create_node, SINGLE_ODD);
+          active_count_nxt = active_count_r + 1'b1;
+        end
+      end
+
+      T_FIND_X, T_FIND_Y: begin
+        if (!resolved) begin
+          // Path splitting: the node that pointed here now skips to the grandparent.
+          o_node_rd_en = 1'b1;
+          o_node_rd_addr = node_word(rd_entry.parent);
+          cand_nxt = rd_entry.parent;
+          chain_start_nxt = 1'b0;
+          prev_nxt = cand_r;
+          prev_valid_nxt = 1'b1;
+          if (prev_valid_r) begin
+            wr_en = 1'b1;
+            wr_node = prev_r;
+            wr_entry.parent = rd_entry.parent;
+            wr_entry_mask = parent_mask();
+          end
+        end else if (state_r == T_FIND_X) begin
+          root_x_nxt = cand_r;
+          cluster_x_nxt = rd_cluster;
+          fresh_x_nxt = fresh_hit;
+          cache_valid_nxt = 1'b1;
+          o_node_rd_en = 1'b1;
+          o_node_rd_addr = node_word(y_r);
+          cand_nxt = y_r;
+          chain_start_nxt = 1'b1;
+          prev_valid_nxt = 1'b0;
+          state_nxt = T_FIND_Y;
+        end else begin
+          root_y_nxt = cand_r;
+          cluster_y_nxt = rd_cluster;
+          fresh_y_nxt = fresh_hit;
+          state_nxt = (!fresh_hit && (cand_r == root_x_r)) ? T_IDLE : T_UNION_LOSER;
+        end
+      end
+
+      T_UNION_LOSER: begin
+        wr_en   = 1'b1;
+        wr_node = loser;
+        if (loser_fresh) begin
+          wr_entry = make_entry(1'b0, winner, SINGLE);
+        end else begin
+          wr_entry.parent = winner;
+          wr_entry_mask   = parent_mask();
+        end
+        o_tree_valid = 1'b1;
+        if (fresh_x_r) begin
+          o_fresh_valid = 1'b1;
+          o_fresh_node  = x_r;
+          o_fresh_root  = winner;
+        end
+        active_count_nxt = active_count_r + COUNT_W'(is_active(merged.parity, merged.boundary)) -
+            COUNT_W'(is_active(cluster_x_r.parity, cluster_x_r.boundary)) -
+            COUNT_W'(is_active(cluster_y_r.parity, cluster_y_r.boundary));
+        winner_fresh_nxt = x_wins ? fresh_x_r : fresh_y_r;
+        root_x_nxt = winner;
+        cluster_x_nxt = merged;
+        state_nxt = T_UNION_WINNER;
+      end
+
+      T_UNION_WINNER: begin
+        wr_en   = 1'b1;
+        wr_node = root_x_r;
+        if (winner_fresh_r) begin
+          wr_entry = make_entry(1'b0, root_x_r, cluster_x_r);
+        end else begin
+          wr_entry.size = cluster_x_r.size;
+          wr_entry.parity = cluster_x_r.parity;
+          wr_entry.boundary = cluster_x_r.boundary;
+          wr_entry_mask = cluster_mask();
+        end
+        if (fresh_y_r) begin
+          o_fresh_valid = 1'b1;
+          o_fresh_node  = y_r;
+          o_fresh_root  = root_x_r;
+        end
+        fresh_x_nxt = 1'b0;
+        fresh_y_nxt = 1'b0;
+        state_nxt   = T_IDLE;
+      end
+
+      default: state_nxt = T_IDLE;
+    endcase
+
+    // New request, read x unless its root is still held from the last request
+    if (accept) begin
+      x_nxt = i_merge_x;
+      y_nxt = i_merge_y;
+      edge_nxt = i_merge_edge;
+      chain_start_nxt = 1'b1;
+      prev_valid_nxt = 1'b0;
+      fresh_x_nxt = 1'b0;
+      fresh_y_nxt = 1'b0;
+      o_node_rd_en = 1'b1;
+      if (cache_valid_nxt && (i_merge_x == x_r)) begin
+        o_node_rd_addr = node_word(i_merge_y);
+        cand_nxt = i_merge_y;
+        state_nxt = T_FIND_Y;
+      end else begin
+        o_node_rd_addr = node_word(i_merge_x);
+        cand_nxt = i_merge_x;
+        cache_valid_nxt = 1'b0;
+        state_nxt = T_FIND_X;
+      end
+    end
+  end
+
+  assign o_node_wr_en = wr_en;
+  assign o_node_wr_addr = node_word(wr_node);
+  assign o_node_wr_data = {2{wr_entry}};
+  assign o_node_wr_mask = wr_node[0] ? {wr_entry_mask, ENTRY_W'(0)} : {ENTRY_W'(0), wr_entry_mask};
+  assign o_active_count = active_count_r;
+  assign o_idle = (state_r == T_IDLE);
+
+  // REGISTERS
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= T_IDLE;
+      cache_valid_r <= 1'b0;
+      fresh_x_r <= 1'b0;
+      fresh_y_r <= 1'b0;
+      winner_fresh_r <= 1'b0;
+      active_count_r <= '0;
+      wb_valid_r <= 1'b0;
+    end else begin
+      state_r <= state_nxt;
+      cache_valid_r <= cache_valid_nxt;
+      fresh_x_r <= fresh_x_nxt;
+      fresh_y_r <= fresh_y_nxt;
+      winner_fresh_r <= winner_fresh_nxt;
+      active_count_r <= active_count_nxt;
+      wb_valid_r <= wr_en;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    x_r <= x_nxt;
+    y_r <= y_nxt;
+    edge_r <= edge_nxt;
+    cand_r <= cand_nxt;
+    chain_start_r <= chain_start_nxt;
+    prev_valid_r <= prev_valid_nxt;
+    prev_r <= prev_nxt;
+    root_x_r <= root_x_nxt;
+    cluster_x_r <= cluster_x_nxt;
+    root_y_r <= root_y_nxt;
+    cluster_y_r <= cluster_y_nxt;
+    wb_addr_r <= o_node_wr_addr;
+    wb_data_r <= o_node_wr_data;
+    wb_mask_r <= o_node_wr_mask;
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_merge_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_merge_valid && !o_merge_ready |=> i_merge_valid && $stable(
+      {i_merge_x, i_merge_y, i_merge_edge}
+  ));
+  a_merge_distinct :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_merge_valid |-> i_merge_x != i_merge_y);
+  a_create_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_create_valid |-> o_create_ready && !i_merge_valid);
+  a_chain_member :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == T_FIND_X || state_r == T_FIND_Y) && !chain_start_r |-> rd_entry.member);
+  a_boundary_root :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == T_FIND_X || state_r == T_FIND_Y) && cand_r == BOUNDARY_NODE |-> root_hit);
+  a_boundary_never_loses :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == T_UNION_LOSER |-> loser != BOUNDARY_NODE);
+  a_union_distinct :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == T_UNION_LOSER |-> root_x_r != root_y_r);
+  a_merged_parity :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == T_UNION_LOSER |=> cluster_x_r.parity == ($past(
+      cluster_x_r.parity
+  ) ^ $past(
+      cluster_y_r.parity
+  )));
+  a_count_no_wrap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == T_UNION_LOSER |-> active_count_r >= COUNT_W'(is_active(
+      cluster_x_r.parity, cluster_x_r.boundary
+  )) + COUNT_W'(is_active(
+      cluster_y_r.parity, cluster_y_r.boundary
+  )));
+  a_one_fresh_report :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_fresh_valid |-> o_fresh_node != BOUNDARY_NODE);
+`endif
 
 endmodule

@@ -1,0 +1,1 @@
+dv/common/rk_ref_decoder_pkg.sv
