@@ -1,0 +1,17 @@
+# Planted faults
+
+`mutants.tsv` lists deliberate test bugs: one-line faults planted in the RTL to show that the unit
+tests catch them. They are never switches in the design. `run.sh` applies each one to a copy of the tree
+under the build folder and runs the test named in its row there. A mutant is killed when that test
+fails by a check, an assertion or its cycle watchdog. A build error or a wall-clock time-out is not a
+kill.
+
+`draw.sh` draws the lines with `shuf` from a fixed seed, half from control lines and half from the
+rest, and gives each line the first operator of its fixed list that applies. Rows are added by later
+draws and leave the table only when they no longer build or their line is gone. Only the units listed in
+`enabled_units.txt`, whose own tests pass, run in CI. Survivors are either given a new test or waived
+in `waivers.txt` with a reason, at most two in all.
+
+| Draw | Units | Rows | Seed |
+| --- | --- | --- | --- |
+| 1 | ingress 5, window 6, host 5, frame 3, power 2 | 1 to 21 | unit name |
