@@ -1,1 +1,3 @@
 dv/common/rk_ref_decoder_pkg.sv
+dv/common/rk_ref_model_pkg.sv
+dv/common/rk_tb_env_pkg.sv

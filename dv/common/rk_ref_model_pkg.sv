@@ -1,0 +1,1032 @@
+package rk_ref_model_pkg;
+  import rk_ref_decoder_pkg::*;
+
+  typedef bit [127:0] stab_bits_t;  // bit i * 8 + jj
+  typedef bit [255:0] qubit_bits_t;  // bit r * 16 + c
+
+  localparam int NUM_PATCHES = 4;
+  localparam int NUM_TYPES = 2;
+  localparam int HISTORY_ROUNDS = 32;
+  localparam int PENDING_WEIGHTS = 16;
+
+  localparam int STATUS_OK = 0;
+  localparam int STATUS_FAILED = 1;
+  localparam int STATUS_DISCARDED = 2;
+
+  // LATTICE
+
+  function automatic int plaq_column(int stype, int i, int jj);
+    return 2 * jj + ((stype == 0) ? (i & 1) : ((i + 1) & 1));
+  endfunction
+
+  function automatic bit plaq_exists_ij(int stype, int d, int i, int j);
+    if (i < 0 || j < 0 || i > d || j > d) return 0;
+    if (stype == 0) return ((i + j) % 2 == 0) && j >= 1 && j <= d - 1;
+    return ((i + j) % 2 == 1) && i >= 1 && i <= d - 1;
+  endfunction
+
+  function automatic bit plaq_exists(int stype, int d, int index);
+    int i = index >> 3;
+    int j = plaq_column(stype, i, index & 7);
+    return plaq_exists_ij(stype, d, i, j);
+  endfunction
+
+  function automatic bit qubit_exists(int d, int r, int c);
+    return r >= 0 && c >= 0 && r < d && c < d;
+  endfunction
+
+  function automatic stab_bits_t plaq_mask(int stype, int d);
+    stab_bits_t mask = '0;
+    for (int b = 0; b < 128; b++) mask[b] = plaq_exists(stype, d, b);
+    return mask;
+  endfunction
+
+  function automatic qubit_bits_t qubit_mask(int d);
+    qubit_bits_t mask = '0;
+    for (int q = 0; q < 256; q++) mask[q] = qubit_exists(d, q >> 4, q & 15);
+    return mask;
+  endfunction
+
+  // An X plaquette sees Z errors and a Z plaquette sees X errors.
+  function automatic stab_bits_t syndrome(int stype, int d, qubit_bits_t errors);
+    stab_bits_t syn = '0;
+    for (int b = 0; b < 128; b++) begin
+      int i = b >> 3;
+      int j = plaq_column(stype, i, b & 7);
+      bit parity = 0;
+      if (!plaq_exists_ij(stype, d, i, j)) continue;
+      for (int dr = -1; dr <= 0; dr++)
+      for (int dc = -1; dc <= 0; dc++)
+      if (qubit_exists(d, i + dr, j + dc)) parity ^= errors[(i+dr)*16+(j+dc)];
+      syn[b] = parity;
+    end
+    return syn;
+  endfunction
+
+  // Z-basis readout sees X frame bits on row 0, X-basis readout Z frame bits on column 0.
+  function automatic qubit_bits_t logical_support(int stype, int d);
+    qubit_bits_t support = '0;
+    for (int k = 0; k < d; k++) begin
+      if (stype == 1) support[k] = 1;
+      else support[k*16] = 1;
+    end
+    return support;
+  endfunction
+
+  function automatic int count_bits(bit [255:0] value);
+    int n = 0;
+    for (int b = 0; b < 256; b++) n += value[b];
+    return n;
+  endfunction
+
+  // CONFIGURATION
+
+  class rk_patch_cfg;
+    bit enable;
+    bit single_round;
+    bit predecoder_en;
+    int distance = 3;
+    int radius;
+
+    function void unpack(bit [31:0] value);
+      enable = value[0];
+      single_round = value[1];
+      predecoder_en = value[2];
+      distance = value[7:4];
+      radius = value[11:8];
+    endfunction
+
+    function bit [31:0] pack();
+      bit [31:0] value = '0;
+      value[0] = enable;
+      value[1] = single_round;
+      value[2] = predecoder_en;
+      value[7:4] = distance[3:0];
+      value[11:8] = radius[3:0];
+      return value;
+    endfunction
+
+    function rk_patch_cfg copy();
+      copy = new();
+      copy.unpack(pack());
+    endfunction
+
+    function bit structural_differs(rk_patch_cfg other);
+      return enable != other.enable || single_round != other.single_round ||
+          distance != other.distance;
+    endfunction
+  endclass
+
+  class rk_weight_update;
+    int stype;
+    bit is_time;
+    int location;
+    int weight;
+  endclass
+
+  // TRANSACTIONS
+
+  class rk_syn_packet;
+    int patch;
+    bit [15:0] round;
+    bit final_round;
+    int beats = 8;
+    stab_bits_t outcomes[NUM_TYPES];
+    qubit_bits_t erasures;
+    int tag = -1;  // plant round index
+    longint id;
+    longint accept_cycle;
+
+    function bit [63:0] beat_data(int beat);
+      case (beat)
+        0: return outcomes[0][63:0];
+        1: return outcomes[0][127:64];
+        2: return outcomes[1][63:0];
+        3: return outcomes[1][127:64];
+        default: return erasures[64*(beat-4)+:64];
+      endcase
+    endfunction
+
+    function bit [18:0] user();
+      return {final_round, round, patch[1:0]};
+    endfunction
+  endclass
+
+  class rk_update_exp;
+    int patch;
+    int stype;
+    int seq;
+    bit [15:0] first_round;
+    int status;
+    bit flush;
+    qubit_bits_t toggles;
+    longint close_cycle = -1;  // TLAST handshake of the closing round, -1 for discards
+    int commit_len;
+    bit check_residual;
+    int residual_tag;  // plant round index of the last committed round
+    int distance;
+    stab_bits_t pending;  // residual syndrome the model leaves after this commit
+    bit stream_end;  // closed top, nothing left pending
+
+    function bit [31:0] header();
+      bit [31:0] word = '0;
+      word[15:0] = first_round;
+      word[23:16] = seq[7:0];
+      word[25:24] = patch[1:0];
+      word[26] = stype[0];
+      word[28:27] = status[1:0];
+      word[29] = flush;
+      word[31] = 1'b1;
+      return word;
+    endfunction
+  endclass
+
+  // One closed window of one type, held until its lane result is asked for.
+  class rk_job;
+    int patch;
+    int stype;
+    int seq;
+    bit [15:0] first_round;
+    int length;
+    int commit_len;
+    bit top_open;
+    bit bottom_open;
+    bit flush;
+    bit discard;
+    bit single_round;
+    int distance;
+    bit predecoder_en;
+    int radius;
+    stab_bits_t events[$];
+    qubit_bits_t erasures[$];
+    int tags[$];
+    int weight_space[256];
+    int weight_time[128];
+    longint close_cycle;
+    bit new_stream;  // first window of a stream, cut starts empty
+    stab_bits_t reference;  // outcomes of the stream reference
+    bit keep_cut;  // cut crossings carry into the next window
+  endclass
+
+  // PREDECODER
+
+  class rk_predecoder;
+    rk_ref_window window;
+    int radius;
+    int defects[$];
+    int escalated[$];
+    int toggles[$];  // t * 256 + q
+    int cut[$];
+
+    local function int column(int node);
+      return plaq_column(window.stype, (node >> 3) & 15, node & 7);
+    endfunction
+
+    local function int hops(int a, int b);
+      int dt = (a >> 7) - (b >> 7);
+      int di = ((a >> 3) & 15) - ((b >> 3) & 15);
+      int dj = column(a) - column(b);
+      if (dt < 0) dt = -dt;
+      if (di < 0) di = -di;
+      if (dj < 0) dj = -dj;
+      return dt + ((di > dj) ? di : dj);
+    endfunction
+
+    // Neighbour of a node in a direction: -1 no edge, -2 boundary, else the node.
+    local function int neighbour(int node, int dir, output int qubit);
+      int t = node >> 7;
+      int i = (node >> 3) & 15;
+      int j = column(node);
+      int ni;
+      int nj;
+      int r;
+      int c;
+      qubit = -1;
+      case (dir)
+        0: begin
+          if (window.single_round) return -1;
+          if (t + 1 < window.length) return node + 128;
+          return window.top_open ? -2 : -1;
+        end
+        1: begin
+          if (window.single_round) return -1;
+          if (t > 0) return node - 128;
+          return window.bottom_open ? -2 : -1;
+        end
+        2: begin
+          r  = i;
+          c  = j;
+          ni = i + 1;
+          nj = j + 1;
+        end
+        3: begin
+          r  = i;
+          c  = j - 1;
+          ni = i + 1;
+          nj = j - 1;
+        end
+        4: begin
+          r  = i - 1;
+          c  = j;
+          ni = i - 1;
+          nj = j + 1;
+        end
+        default: begin
+          r  = i - 1;
+          c  = j - 1;
+          ni = i - 1;
+          nj = j - 1;
+        end
+      endcase
+      if (!qubit_exists(window.distance, r, c)) return -1;
+      qubit = r * 16 + c;
+      if (!plaq_exists_ij(window.stype, window.distance, ni, nj)) return -2;
+      return t * 128 + ni * 8 + (nj >> 1);
+    endfunction
+
+    local function bit isolated(int node, int partner);
+      foreach (defects[k])
+      if (defects[k] != node && defects[k] != partner && hops(node, defects[k]) <= radius) return 0;
+      return 1;
+    endfunction
+
+    local function bit erasure_near(int node);
+      int t = node >> 7;
+      foreach (window.erasures[k]) begin
+        int et = window.erasures[k] >> 8;
+        if (et >= t - 1 && et <= t + 1) return 1;
+      end
+      return 0;
+    endfunction
+
+    local function bit weights_uniform();
+      int first = -1;
+      for (int q = 0; q < 256; q++) begin
+        if (!qubit_exists(window.distance, q >> 4, q & 15)) continue;
+        if (first < 0) first = window.weight_space[q];
+        if (window.weight_space[q] != first) return 0;
+      end
+      for (int b = 0; b < 128; b++) begin
+        if (!plaq_exists(window.stype, window.distance, b)) continue;
+        if (window.weight_time[b] != first) return 0;
+      end
+      return 1;
+    endfunction
+
+    local function bit overflows();
+      foreach (defects[k]) begin
+        int n = 0;
+        foreach (defects[m])
+        if ((defects[m] >> 7) >= (defects[k] >> 7) - radius &&
+              (defects[m] >> 7) <= (defects[k] >> 7) + radius)
+          n++;
+        if (n > 32) return 1;
+      end
+      return 0;
+    endfunction
+
+    local function void record(int node, int dir, int qubit);
+      int t = node >> 7;
+      if (dir >= 2) begin
+        if (t < window.commit_len) toggles.push_back(t * 256 + qubit);
+      end else if (dir == 0 && t == window.commit_len - 1) begin
+        cut.push_back(node & 127);
+      end
+    endfunction
+
+    // With uniform weights every edge is equally light, so the first edge in direction order wins.
+    function void run(rk_ref_window w, int patch_radius);
+      bit resolved[int];
+      window  = w;
+      radius  = (patch_radius == 0) ? (w.distance - 1) / 2 : patch_radius;
+      defects = w.defects;
+      escalated.delete();
+      toggles.delete();
+      cut.delete();
+
+      if (!weights_uniform() || overflows()) begin
+        escalated = defects;
+        return;
+      end
+
+      foreach (defects[k]) begin
+        int a = defects[k];
+        int qubit;
+        int partner;
+        if (resolved.exists(a) || erasure_near(a)) continue;
+
+        // Pair joined by one edge
+        for (int dir = 0; dir < 6; dir++) begin
+          partner = neighbour(a, dir, qubit);
+          if (partner < 0) continue;
+          if (!(partner inside {defects}) || resolved.exists(partner)) continue;
+          if (erasure_near(partner)) continue;
+          if (!isolated(a, partner) || !isolated(partner, a)) continue;
+          record(a, dir, qubit);
+          resolved[a] = 1;
+          resolved[partner] = 1;
+          break;
+        end
+        if (resolved.exists(a)) continue;
+
+        // Single next to a boundary
+        if (!isolated(a, -1)) continue;
+        for (int dir = 0; dir < 6; dir++) begin
+          if (neighbour(a, dir, qubit) != -2) continue;
+          record(a, dir, qubit);
+          resolved[a] = 1;
+          break;
+        end
+      end
+
+      foreach (defects[k]) if (!resolved.exists(defects[k])) escalated.push_back(defects[k]);
+    endfunction
+  endclass
+
+  // LOGICAL HISTORY
+
+  // The commit log is replayed up to the moment of the answer. Held rounds are kept by round number
+  // and fold into the older parity once the committed-through round is 32 or more past them.
+  class rk_logical_history;
+    bit [15:0] rounds[$];  // committed rounds in commit order
+    bit parities[$];
+    int window_end[$];  // index of the last round of the same commit
+    bit invalid;
+    bit kept_valid;  // committed-through round left by a frame clear
+    bit [15:0] kept_through;
+
+    function void clear();
+      bit [15:0] through;
+      bit valid;
+      bit older;
+      bit held[bit [15:0]];
+      replay(rounds.size() - 1, through, valid, older, held);
+      kept_valid   = valid;
+      kept_through = through;
+      rounds.delete();
+      parities.delete();
+      window_end.delete();
+      invalid = 0;
+    endfunction
+
+    function void commit(bit [15:0] first_round, int commit_len, bit round_parity[$]);
+      int last = rounds.size() + commit_len - 1;
+      for (int t = 0; t < commit_len; t++) begin
+        rounds.push_back(first_round + t[15:0]);
+        parities.push_back(round_parity[t]);
+        window_end.push_back(last);
+      end
+    endfunction
+
+    local function bit [15:0] age(bit [15:0] through, bit [15:0] round);
+      return through - round;
+    endfunction
+
+    local function bit older_than_history(bit [15:0] distance);
+      return distance >= HISTORY_ROUNDS && distance < 16'h8000;
+    endfunction
+
+    // Committed-through round after entries 0 to last, with held parities and the older parity.
+    function void replay(int last, output bit [15:0] through, output bit valid, output bit older,
+                         output bit held[bit [15:0]]);
+      through = kept_through;
+      valid   = kept_valid;
+      older   = 0;
+      held.delete();
+      for (int k = 0; k <= last; k++) begin
+        bit [15:0] round = rounds[k];
+        if (valid && (older_than_history(
+                round - through
+            ) || older_than_history(
+                through - round
+            ))) begin
+          foreach (held[key]) older ^= held[key];
+          held.delete();
+        end
+        if (!valid || age(round, through) < 16'h8000) through = round;
+        valid = 1;
+        if (held.exists(round)) held[round] ^= parities[k];
+        else held[round] = parities[k];
+        foreach (held[key]) begin
+          if (older_than_history(age(through, key))) begin
+            older ^= held[key];
+            held.delete(key);
+          end
+        end
+      end
+    endfunction
+
+    // Index of the commit that first covers the round, -1 if none yet, -2 if covered before any.
+    function int covering_index(bit [15:0] round);
+      bit [15:0] through;
+      bit valid;
+      bit older;
+      bit held[bit [15:0]];
+      if (kept_valid && age(kept_through, round) < 16'h8000) return -2;
+      for (int k = 0; k < rounds.size(); k++) begin
+        if (k != window_end[k]) continue;
+        replay(k, through, valid, older, held);
+        if (valid && age(through, round) < 16'h8000) return k;
+      end
+      return -1;
+    endfunction
+
+    function void answer(bit [15:0] round, int held_until, output bit result, output bit expired);
+      bit [15:0] through;
+      bit valid;
+      bit older;
+      bit held[bit [15:0]];
+      bit [15:0] named_age;
+      replay(held_until, through, valid, older, held);
+      named_age = age(through, round);
+      expired = older_than_history(named_age);
+      result = older;
+      if (!expired) foreach (held[key]) if (age(through, key) >= named_age) result ^= held[key];
+    endfunction
+  endclass
+
+  // BLOCK MODEL
+
+  typedef enum {
+    CLOSE_NORMAL,
+    CLOSE_FINAL,
+    CLOSE_CHANGE,
+    CLOSE_DISCARD
+  } close_e;
+
+  class rk_block_model;
+    // Per patch stream state
+    rk_patch_cfg cfg_written[NUM_PATCHES];
+    rk_patch_cfg cfg_active[NUM_PATCHES];
+    bit cfg_pending[NUM_PATCHES];
+    bit stream_open[NUM_PATCHES];
+    bit [15:0] expected_round[NUM_PATCHES];
+    stab_bits_t previous[NUM_PATCHES][NUM_TYPES];
+    bit new_stream[NUM_PATCHES];
+    bit marked_reference[NUM_PATCHES];  // next packet follows a distance-change flush
+    bit first_window[NUM_PATCHES];
+    bit [15:0] base_round[NUM_PATCHES];
+    bit [15:0] uncovered_round[NUM_PATCHES];  // first round in no closed window
+    stab_bits_t buffered[NUM_PATCHES][NUM_TYPES][$];
+    qubit_bits_t buffered_erasures[NUM_PATCHES][$];
+    int buffered_tags[NUM_PATCHES][$];
+    int seq[NUM_PATCHES];
+    int weight_space[NUM_PATCHES][NUM_TYPES][256];
+    int weight_time[NUM_PATCHES][NUM_TYPES][128];
+    rk_weight_update weight_pending[NUM_PATCHES][$];
+    stab_bits_t reference_for_residual[NUM_PATCHES][NUM_TYPES];
+
+    // Per patch and type lane state
+    rk_job jobs[NUM_PATCHES][NUM_TYPES][$];
+    stab_bits_t cut[NUM_PATCHES][NUM_TYPES];
+    qubit_bits_t frame[NUM_PATCHES][NUM_TYPES];
+    stab_bits_t offset[NUM_PATCHES][NUM_TYPES];
+    rk_logical_history history[NUM_PATCHES][NUM_TYPES];
+    bit frame_invalid[NUM_PATCHES];
+
+    // Counters
+    longint cnt_defects[NUM_TYPES];
+    longint cnt_escalations[NUM_TYPES];
+    longint cnt_overruns;
+    longint cnt_failed;
+    longint cnt_lost_rounds;
+    longint cnt_dropped;
+    longint cnt_committed;
+    longint cnt_outside_bits;
+
+    bit failures_allowed;  // overload tests take the failed status from the design
+    bit verbose;
+    string errors[$];
+
+    function new();
+      reset();
+    endfunction
+
+    // The frame copy follows the plant, which a block reset does not touch.
+    function void reset();
+      for (int p = 0; p < NUM_PATCHES; p++) begin
+        cfg_written[p] = new();
+        cfg_active[p] = new();
+        cfg_pending[p] = 0;
+        stream_open[p] = 0;
+        marked_reference[p] = 0;
+        seq[p] = 0;
+        frame_invalid[p] = 0;
+        weight_pending[p].delete();
+        clear_buffer(p);
+        for (int s = 0; s < NUM_TYPES; s++) begin
+          jobs[p][s].delete();
+          cut[p][s] = '0;
+          offset[p][s] = '0;
+          history[p][s] = new();
+          for (int q = 0; q < 256; q++) weight_space[p][s][q] = 2;
+          for (int b = 0; b < 128; b++) weight_time[p][s][b] = 2;
+        end
+      end
+      clear_counters();
+    endfunction
+
+    function void clear_counters();
+      for (int s = 0; s < NUM_TYPES; s++) begin
+        cnt_defects[s] = 0;
+        cnt_escalations[s] = 0;
+      end
+      cnt_overruns = 0;
+      cnt_failed = 0;
+      cnt_lost_rounds = 0;
+      cnt_dropped = 0;
+      cnt_committed = 0;
+      cnt_outside_bits = 0;
+    endfunction
+
+    local function void clear_buffer(int p);
+      for (int s = 0; s < NUM_TYPES; s++) buffered[p][s].delete();
+      buffered_erasures[p].delete();
+      buffered_tags[p].delete();
+    endfunction
+
+    function int total_pending_jobs();
+      int n = 0;
+      for (int p = 0; p < NUM_PATCHES; p++)
+      for (int s = 0; s < NUM_TYPES; s++) n += jobs[p][s].size();
+      return n;
+    endfunction
+
+    // HOST WRITES
+
+    // Returns the expected AXI4-Lite response (0 OKAY, 2 SLVERR).
+    function int write_patch_cfg(int p, bit [31:0] value);
+      int d = value[7:4];
+      if (d < 3 || d > 15 || d % 2 == 0) return 2;
+      cfg_written[p].unpack(value);
+      if (!stream_open[p]) begin
+        cfg_active[p].unpack(value);
+        cfg_pending[p] = 0;
+        apply_weights(p);
+      end else begin
+        cfg_pending[p] = 1;
+      end
+      return 0;
+    endfunction
+
+    function int write_weight(bit [31:0] value);
+      rk_weight_update update;
+      int p = value[21:20];
+      if (value[2:0] == 0 || weight_pending[p].size() >= PENDING_WEIGHTS) begin
+        return 2;
+      end
+      update = new();
+      update.stype = value[17];
+      update.is_time = value[16];
+      update.location = value[15:8];
+      update.weight = value[2:0];
+      weight_pending[p].push_back(update);
+      if (!stream_open[p]) apply_weights(p);
+      return 0;
+    endfunction
+
+    local function void apply_weights(int p);
+      foreach (weight_pending[p][k]) begin
+        rk_weight_update u = weight_pending[p][k];
+        if (u.is_time) weight_time[p][u.stype][u.location&127] = u.weight;
+        else weight_space[p][u.stype][u.location] = u.weight;
+      end
+      weight_pending[p].delete();
+    endfunction
+
+    function void frame_clear(bit [3:0] patches);
+      for (int p = 0; p < NUM_PATCHES; p++) begin
+        if (!patches[p]) continue;
+        frame_invalid[p] = 0;
+        for (int s = 0; s < NUM_TYPES; s++) history[p][s].clear();
+      end
+    endfunction
+
+    // INGRESS
+
+    // Called at the TLAST handshake of every packet the block takes.
+    function void accept_packet(rk_syn_packet pkt);
+      int p = pkt.patch;
+      rk_patch_cfg cfg = cfg_active[p];
+      bit [15:0] diff;
+      stab_bits_t events[NUM_TYPES];
+      qubit_bits_t erased;
+      bit gap = 0;
+      bit structural;
+
+      if (pkt.beats != 8 || !cfg.enable) begin
+        cnt_dropped++;
+        return;
+      end
+
+      if (stream_open[p]) begin
+        diff = pkt.round - expected_round[p];
+        if (diff >= 16'h8000) begin
+          cnt_dropped++;
+          return;
+        end
+        if (diff != 0) begin
+          cnt_lost_rounds += diff;
+          gap = 1;
+        end
+      end
+
+      count_outside(pkt, cfg.distance);
+
+      if (gap) resynchronise(p);
+
+      // Reference round
+      if (!stream_open[p]) begin
+        stream_open[p]  = 1;
+        new_stream[p]   = 1;
+        first_window[p] = !cfg.single_round;
+        for (int s = 0; s < NUM_TYPES; s++) begin
+          stab_bits_t outcome = pkt.outcomes[s] & plaq_mask(s, cfg.distance);
+
+          // The reference after a distance-change flush is counted against the old outcomes.
+          if (marked_reference[p])
+            cnt_defects[s] += count_bits(
+                {128'b0, (outcome ^ previous[p][s]) & plaq_mask(s, cfg.distance)}
+            );
+          previous[p][s] = outcome;
+          reference_for_residual[p][s] = outcome;
+        end
+        marked_reference[p] = 0;
+        expected_round[p] = pkt.round + 16'd1;
+        base_round[p] = pkt.round + 16'd1;
+        uncovered_round[p] = pkt.round + 16'd1;
+        clear_buffer(p);
+        if (pkt.final_round) close_stream(p);
+        return;
+      end
+
+      // Detection events
+      for (int s = 0; s < NUM_TYPES; s++) begin
+        stab_bits_t outcome = pkt.outcomes[s] & plaq_mask(s, cfg.distance);
+        events[s] = outcome ^ previous[p][s];
+        previous[p][s] = outcome;
+        cnt_defects[s] += count_bits({128'b0, events[s]});
+        buffered[p][s].push_back(events[s]);
+      end
+      erased = pkt.erasures & qubit_mask(cfg.distance);
+      buffered_erasures[p].push_back(erased);
+      buffered_tags[p].push_back(pkt.tag);
+      expected_round[p] = pkt.round + 16'd1;
+
+      // Window close
+      structural = cfg_pending[p] && cfg_written[p].structural_differs(cfg);
+      if (pkt.final_round) begin
+        close_window(p, pkt.accept_cycle, CLOSE_FINAL);
+        close_stream(p);
+      end else if (cfg.single_round || buffered_tags[p].size() == 2 * cfg.distance) begin
+        close_window(p, pkt.accept_cycle, structural ? CLOSE_CHANGE : CLOSE_NORMAL);
+      end
+    endfunction
+
+    local function void count_outside(rk_syn_packet pkt, int d);
+      for (int s = 0; s < NUM_TYPES; s++)
+      cnt_outside_bits += count_bits({128'b0, pkt.outcomes[s] & ~plaq_mask(s, d)});
+      cnt_outside_bits += count_bits(pkt.erasures & ~qubit_mask(d));
+    endfunction
+
+    local function void close_stream(int p);
+      stream_open[p] = 0;
+      clear_buffer(p);
+      if (cfg_pending[p]) begin
+        cfg_active[p]  = cfg_written[p].copy();
+        cfg_pending[p] = 0;
+      end
+      apply_weights(p);
+    endfunction
+
+    // A flush takes every uncommitted round. A final round closes its top, a pending structural
+    // change leaves it open.
+    local function void close_window(int p, longint close_cycle, close_e kind);
+      rk_patch_cfg cfg = cfg_active[p];
+      int rounds = buffered_tags[p].size();
+      bit structural = cfg_pending[p] && cfg_written[p].structural_differs(cfg);
+      bit mode_change = structural && cfg_written[p].enable == cfg.enable &&
+          cfg_written[p].distance == cfg.distance;
+      bit flush = kind != CLOSE_NORMAL && kind != CLOSE_DISCARD;
+      int commit_len = rounds;
+      bit top_open = 0;
+      bit keep_cut = 0;
+
+      if (kind != CLOSE_DISCARD) apply_weights(p);
+      if (kind == CLOSE_NORMAL && !cfg.single_round) begin
+        commit_len = cfg.distance;
+        top_open   = 1;
+        keep_cut   = 1;
+      end else if (kind == CLOSE_CHANGE && !cfg.single_round) begin
+        top_open = 1;
+        keep_cut = mode_change;
+      end
+
+      for (int s = 0; s < NUM_TYPES; s++) begin
+        rk_job job = new();
+        job.patch = p;
+        job.stype = s;
+        job.seq = seq[p] & 255;
+        job.first_round = (kind == CLOSE_DISCARD) ? uncovered_round[p] : base_round[p];
+        job.length = (kind == CLOSE_DISCARD) ? 0 : rounds;
+        job.commit_len = (kind == CLOSE_DISCARD) ? 0 : commit_len;
+        job.top_open = top_open;
+        job.bottom_open = first_window[p] && !cfg.single_round;
+        job.flush = flush;
+        job.discard = kind == CLOSE_DISCARD;
+        job.single_round = cfg.single_round;
+        job.distance = cfg.distance;
+        job.predecoder_en = cfg_written[p].predecoder_en;
+        job.radius = cfg_written[p].radius;
+        job.close_cycle = close_cycle;
+        job.new_stream = new_stream[p];
+        job.reference = reference_for_residual[p][s];
+        job.keep_cut = keep_cut;
+        if (kind != CLOSE_DISCARD) begin
+          job.events = buffered[p][s];
+          job.erasures = buffered_erasures[p];
+          job.tags = buffered_tags[p];
+          job.weight_space = weight_space[p][s];
+          job.weight_time = weight_time[p][s];
+        end
+        jobs[p][s].push_back(job);
+      end
+
+      // Predecoder settings are sealed to this window even without a structural change.
+      cfg_active[p].predecoder_en = cfg_written[p].predecoder_en;
+      cfg_active[p].radius = cfg_written[p].radius;
+      if (!structural) cfg_pending[p] = 0;
+      seq[p]++;
+      new_stream[p] = 0;
+      if (kind == CLOSE_DISCARD || kind == CLOSE_FINAL) return;
+      uncovered_round[p] = base_round[p] + rounds[15:0];
+
+      // Advance the window sequence
+      if (kind == CLOSE_NORMAL && !cfg.single_round) begin
+        for (int k = 0; k < cfg.distance; k++) begin
+          for (int s = 0; s < NUM_TYPES; s++) void'(buffered[p][s].pop_front());
+          void'(buffered_erasures[p].pop_front());
+          void'(buffered_tags[p].pop_front());
+        end
+        base_round[p] += cfg.distance[15:0];
+        first_window[p] = 0;
+      end else begin
+        base_round[p] += rounds[15:0];
+        clear_buffer(p);
+      end
+
+      // Structural change after its flush window
+      if (kind == CLOSE_CHANGE) begin
+        cfg_active[p]  = cfg_written[p].copy();
+        cfg_pending[p] = 0;
+        if (mode_change) begin
+          first_window[p] = 0;
+        end else begin
+          marked_reference[p] = cfg_active[p].enable && cfg_active[p].distance != cfg.distance;
+          stream_open[p] = 0;
+          clear_buffer(p);
+          apply_weights(p);
+        end
+      end
+    endfunction
+
+    // The packet that showed the gap is the reference of the new stream.
+    local function void resynchronise(int p);
+      close_window(p, -1, CLOSE_DISCARD);
+      frame_invalid[p] = 1;
+      stream_open[p]   = 0;
+      clear_buffer(p);
+    endfunction
+
+    // Overload tests cannot predict when a patch resynchronises, so they close its stream and take
+    // the frame and sequence number from what the design sent.
+    function void restart_patch(int p, int next_seq, qubit_bits_t frames[NUM_TYPES]);
+      stream_open[p] = 0;
+      clear_buffer(p);
+      seq[p] = next_seq;
+      frame_invalid[p] = 1;
+      for (int s = 0; s < NUM_TYPES; s++) begin
+        jobs[p][s].delete();
+        cut[p][s] = '0;
+        frame[p][s] = frames[s];
+        history[p][s].invalid = 1;
+      end
+    endfunction
+
+    // LANE RESULTS
+
+    function bit has_job(int p, int s);
+      return jobs[p][s].size() != 0;
+    endfunction
+
+    function rk_job peek_job(int p, int s);
+      return jobs[p][s][0];
+    endfunction
+
+    // Decodes the oldest closed window of a patch and type. A failed status is taken from the
+    // design only when the test allows overruns.
+    function rk_update_exp next_update(int p, int s, int design_status);
+      rk_job job = jobs[p][s].pop_front();
+      rk_update_exp exp = new();
+      rk_ref_window window;
+      rk_ref_result result;
+      rk_predecoder predecoder;
+      stab_bits_t cut_in;
+      stab_bits_t cut_out = '0;
+      stab_bits_t loaded_sum = '0;
+      stab_bits_t bottom;
+      stab_bits_t loaded[$];
+      int toggle_list[$];
+      bit round_parity[$];
+      qubit_bits_t support;
+      bit failed;
+
+      exp.patch = p;
+      exp.stype = s;
+      exp.seq = job.seq;
+      exp.first_round = job.first_round;
+      exp.flush = job.flush;
+      exp.close_cycle = job.close_cycle;
+      exp.commit_len = job.commit_len;
+      exp.distance = job.distance;
+      exp.toggles = '0;
+
+      if (job.discard) begin
+        exp.status = STATUS_DISCARDED;
+        cnt_failed++;
+        exp.close_cycle = -1;
+        frame_invalid[p] = 1;
+        history[p][s].invalid = 1;
+        cut[p][s] = '0;
+        return exp;
+      end
+
+      // Window graph
+      if (job.new_stream) begin
+        cut_in = '0;
+        offset[p][s] = job.reference ^ syndrome(s, job.distance, frame[p][s]);
+      end else begin
+        cut_in = cut[p][s];
+      end
+      window = new();
+      window.stype = s;
+      window.distance = job.distance;
+      window.length = job.length;
+      window.commit_len = job.commit_len;
+      window.top_open = job.top_open;
+      window.bottom_open = job.bottom_open;
+      window.single_round = job.single_round;
+      for (int t = 0; t < job.length; t++) begin
+        stab_bits_t events = job.events[t];
+        if (t == 0) events ^= cut_in;
+        loaded.push_back(events);
+        for (int b = 0; b < 128; b++) if (events[b]) window.defects.push_back(t * 128 + b);
+        for (int q = 0; q < 256; q++)
+        if (job.erasures[t][q]) window.erasures.push_back(t * 256 + q);
+      end
+      window.weight_space = job.weight_space;
+      window.weight_time  = job.weight_time;
+      for (int t = 0; t < job.commit_len; t++) loaded_sum ^= loaded[t];
+
+      // Predecoder, then the engine on what it escalates
+      if (job.predecoder_en) begin
+        predecoder = new();
+        predecoder.run(window, job.radius);
+        window.defects = predecoder.escalated;
+      end
+      cnt_escalations[s] += window.defects.size();
+      result = rk_ref_decode(window);
+      if (verbose)
+        $display(
+            "model patch %0d type %0d seq %0d W %0d C %0d top %0d bottom %0d defects %p erasures %p toggles %p cut %p",
+            p,
+            s,
+            job.seq,
+            job.length,
+            job.commit_len,
+            job.top_open,
+            job.bottom_open,
+            window.defects,
+            window.erasures,
+            result.toggles,
+            result.cut
+        );
+      toggle_list = result.toggles;
+      foreach (result.cut[k]) cut_out[result.cut[k]] ^= 1;
+      if (job.predecoder_en) begin
+        foreach (predecoder.toggles[k]) toggle_list.push_back(predecoder.toggles[k]);
+        foreach (predecoder.cut[k]) cut_out[predecoder.cut[k]] ^= 1;
+      end
+
+      failed = failures_allowed && design_status == STATUS_FAILED;
+      if (failed) begin
+        toggle_list.delete();
+        cut_out = loaded_sum;
+        exp.status = STATUS_FAILED;
+        cnt_failed++;
+        cnt_overruns++;
+        frame_invalid[p] = 1;
+        history[p][s].invalid = 1;
+      end else begin
+        exp.status = STATUS_OK;
+        cnt_committed++;
+      end
+
+      // Net toggles and per-round logical parity
+      support = logical_support(s, job.distance);
+      for (int t = 0; t < job.commit_len; t++) round_parity.push_back(0);
+      foreach (toggle_list[k]) begin
+        int t = toggle_list[k] >> 8;
+        int q = toggle_list[k] & 255;
+        if (t >= job.commit_len) begin
+          errors.push_back(
+              $sformatf("reference decoder returned toggle round %0d past C=%0d", t, job.commit_len
+              ));
+          continue;
+        end
+        exp.toggles[q] ^= 1;
+        if (support[q]) round_parity[t] ^= 1;
+      end
+      history[p][s].commit(job.first_round, job.commit_len, round_parity);
+
+      // Corrections must account for every committed defect except those matched to the bottom.
+      bottom = loaded_sum ^ syndrome(s, job.distance, exp.toggles) ^ cut_out;
+      if (bottom != 0 && !job.bottom_open)
+        errors.push_back(
+            $sformatf(
+            "patch %0d type %0d seq %0d: corrections leave syndrome %h", p, s, job.seq, bottom));
+      offset[p][s] ^= bottom;
+      frame[p][s] ^= exp.toggles;
+
+      exp.check_residual = 1;
+      exp.residual_tag = job.tags[job.commit_len-1];
+      exp.pending = offset[p][s] ^ cut_out;
+      exp.stream_end = job.flush && !job.top_open;
+      cut[p][s] = job.keep_cut ? cut_out : '0;
+      return exp;
+    endfunction
+
+    // LOGICAL READOUT
+
+    function int history_size(int p, int basis);
+      return history[p][(basis==0)?1 : 0].rounds.size();
+    endfunction
+
+    // Returns 1 and the expected response once the lane has committed through the round. The
+    // history size taken at the request decides how far the held rounds had moved by then.
+    function bit logical_answer(int p, int basis, bit raw, bit [15:0] round, int size_at_request,
+                                output bit result, output bit invalid, output bit expired);
+      rk_logical_history h = history[p][(basis==0)?1 : 0];
+      int index = h.covering_index(round);
+      int held_until;
+      bit parity;
+      if (index == -1) return 0;
+      held_until = (size_at_request - 1 > index) ? size_at_request - 1 : index;
+      h.answer(round, held_until, parity, expired);
+      result  = raw ^ parity;
+      invalid = frame_invalid[p];
+      return 1;
+    endfunction
+  endclass
+
+endpackage

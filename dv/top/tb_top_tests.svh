@@ -1,0 +1,838 @@
+// HELPERS
+
+function automatic int qubit(int r, int c);
+  return r * 16 + c;
+endfunction
+
+function automatic int stab(int i, int j);
+  return i * 8 + (j >> 1);
+endfunction
+
+function automatic rk_syn_packet copy_packet(rk_syn_packet pkt);
+  rk_syn_packet twin = new();
+  twin.patch = pkt.patch;
+  twin.round = pkt.round;
+  twin.final_round = pkt.final_round;
+  twin.beats = pkt.beats;
+  twin.outcomes = pkt.outcomes;
+  twin.erasures = pkt.erasures;
+  twin.tag = pkt.tag;
+  return twin;
+endfunction
+
+function automatic void set_noise(int p, real p_data, real p_meas, real p_erase = 0);
+  plants[p].p_data  = p_data;
+  plants[p].p_meas  = p_meas;
+  plants[p].p_erase = p_erase;
+endfunction
+
+// Stream round of window round s, counted from the reference.
+function automatic int stream_round(int p, int s);
+  return plants[p].round + 1 + s;
+endfunction
+
+task automatic poll_logical(output bit [31:0] resp, input int limit = 20000);
+  repeat (limit / 16) begin
+    read_reg(REG_LOGICAL_RESP, resp);
+    if (resp[LRESP_VALID_BIT]) return;
+    wait_cycles(8);
+  end
+  error("logical response never became valid");
+endtask
+
+// Checks a logical response against the model once the design reports it.
+task automatic logical_request(int p, int basis, bit raw, bit [15:0] round, bit hold_until = 0);
+  bit [31:0] value = '0;
+  bit [31:0] resp;
+  int size_at_request;
+  bit result;
+  bit invalid;
+  bit expired;
+  value[LREQ_PATCH_LSB+:2] = p[1:0];
+  value[LREQ_BASIS_BIT] = basis[0];
+  value[LREQ_RAW_BIT] = raw;
+  value[LREQ_ROUND_LSB+:16] = round;
+  size_at_request = model.history_size(p, basis);
+  write_reg(REG_LOGICAL_REQ, value);
+  poll_logical(resp);
+  logical_outstanding = 0;
+  if (!model.logical_answer(p, basis, raw, round, size_at_request, result, invalid, expired)) begin
+    error($sformatf("logical response for round %0d before the model committed it", round));
+    return;
+  end
+  if (resp[LRESP_RESULT_BIT] != result || resp[LRESP_INVALID_BIT] != invalid ||
+        resp[LRESP_EXPIRED_BIT] != expired || resp[LRESP_BUSY_BIT])
+    error($sformatf(
+          "logical response %h for patch %0d basis %0d round %0d, expected result %0d invalid %0d expired %0d",
+          resp,
+          p,
+          basis,
+          round,
+          result,
+          invalid,
+          expired
+          ));
+endtask
+
+// SMOKE
+
+task automatic test_smoke_d3();
+  int base;
+  configure(0, 1, 0, 3);
+  wait_ready();
+  base = plants[0].round;
+  plants[0].inject_x[base+5] = 256'(1) << qubit(1, 1);
+  plants[0].inject_z[base+12] = 256'(1) << qubit(0, 2);
+  plants[0].inject_meas[0][base+20] = 128'(1) << stab(1, 1);
+  plants[0].inject_x[base+27] = 256'(1) << qubit(2, 0);
+  plants[0].inject_z[base+31] = 256'(1) << qubit(2, 2);
+  run_patch(0, 40);
+  drain();
+endtask
+
+// WINDOWED
+
+task automatic test_window(int d, int rounds);
+  int q;
+  configure(0, 1, 0, d);
+  wait_ready();
+  set_noise(0, 0.001, 0.001);
+
+  // Round numbers wrap in the middle of the stream
+  plants[0].round = 16'hFFFF - 16'(2 * d);
+
+  // Measurement error on the last commit round of window 1, so the pair straddles the boundary
+  plants[0].inject_meas[1][stream_round(0, 2*d-1)] = 128'(1) << stab(2, 1);
+
+  // Time-like chain across the cut of window 2
+  for (int s = 3 * d - 2; s <= 3 * d; s++)
+    plants[0].inject_meas[0][stream_round(0, s)] = 128'(1) << stab(1, 1);
+
+  // Data error on the last commit round of window 3, on a qubit between two buffers
+  q = qubit(d / 2, d / 2);
+  plants[0].inject_x[stream_round(0, 4*d-1)] = 256'(1) << q;
+  plants[0].inject_z[stream_round(0, 4*d-1)] = 256'(1) << q;
+  run_patch(0, rounds);
+  drain();
+endtask
+
+// Every X and every Z error of weight 1 and 2 at d = 5, one case of each type per round.
+task automatic test_exhaustive_d5();
+  qubit_bits_t cases[$];
+  int base;
+  configure(0, 1, 1, 5);
+  wait_ready();
+  frame_check.require_corrected = 1;
+  for (int a = 0; a < 25; a++) cases.push_back(256'(1) << qubit(a / 5, a % 5));
+  for (int a = 0; a < 25; a++)
+    for (int b = a + 1; b < 25; b++)
+      cases.push_back((256'(1) << qubit(a / 5, a % 5)) | (256'(1) << qubit(b / 5, b % 5)));
+  base = plants[0].round;
+  foreach (cases[k]) begin
+    plants[0].inject_x[base+1+k] = cases[k];
+    plants[0].inject_z[base+1+k] = cases[(k+37)%cases.size()];
+  end
+  run_patch(0, cases.size() + 2);
+  drain();
+  if (frame_check.clean_points < 2 * cases.size())
+    error($sformatf("only %0d clean commits for %0d cases", frame_check.clean_points, cases.size()
+          ));
+endtask
+
+// Random weight-7 errors at d = 15, single-round on patch 0 and windowed on patch 1.
+task automatic test_weight7();
+  int base;
+  configure(0, 1, 1, 15);
+  configure(1, 1, 0, 15);
+  wait_ready();
+  frame_check.require_corrected = 1;
+  plants[0].set_distance(15);
+  plants[1].set_distance(15);
+  base = plants[0].round;
+  for (int k = 1; k <= 40; k++) begin
+    plants[0].inject_x[base+k] = plants[0].random_qubits(7);
+    plants[0].inject_z[base+k] = plants[0].random_qubits(7);
+  end
+  base = plants[1].round;
+  for (int k = 0; k < 5; k++) begin
+    int s = 2 * 15 + k * 45 + plants[1].rng.below(15);
+    plants[1].inject_x[base+1+s] = plants[1].random_qubits(7);
+    plants[1].inject_z[base+1+s] = plants[1].random_qubits(7);
+  end
+  fork
+    run_patch(0, 42);
+    run_patch(1, 2 * 15 + 5 * 45 + 2, 1, ROUND_CYCLES / 2);
+  join
+  drain();
+endtask
+
+// Four d = 15 patches at p = 0.1 %, rounds staggered over the round period.
+task automatic test_four_patch(int rounds);
+  for (int p = 0; p < NUM_PATCHES; p++) configure(p, 1, 0, 15);
+  wait_ready();
+  egress_stall_percent = 30;
+  for (int p = 0; p < NUM_PATCHES; p++) set_noise(p, 0.001, 0.001);
+  fork
+    run_patch(0, rounds, 1, 0);
+    run_patch(1, rounds, 1, ROUND_CYCLES / 4);
+    run_patch(2, rounds, 1, ROUND_CYCLES / 2);
+    run_patch(3, rounds, 1, 3 * ROUND_CYCLES / 4);
+  join
+  drain();
+endtask
+
+// Erased data qubits with random errors, at most six in one round, d = 7.
+task automatic test_erasure_d7();
+  int base;
+  configure(0, 1, 0, 7);
+  wait_ready();
+  frame_check.require_corrected = 1;
+  plants[0].set_distance(7);
+  base = plants[0].round;
+  for (int k = 0; k < 8; k++) begin
+    int s = 14 + 21 * k + plants[0].rng.below(7);
+    plants[0].inject_erasure[base+1+s] = plants[0].random_qubits(1 + plants[0].rng.below(6));
+  end
+  run_patch(0, 14 + 21 * 8 + 2);
+  drain();
+endtask
+
+// PREDECODER
+
+// Patch 0 runs the predecoder and patch 1 sees the same noise without it. The DR-1 pattern
+// (Z errors on data (3,1), (3,2) and (3,3) at d = 7) is placed on both.
+task automatic test_predecoder_d7();
+  int base;
+  int radius = 0;
+  void'($value$plusargs("RADIUS=%d", radius));
+  configure(0, 1, 0, 7, 1, radius);
+  configure(1, 1, 0, 7, 0, 0);
+  wait_ready();
+  plants[1].rng = new(seed * 16);
+  for (int p = 0; p < 2; p++) begin
+    set_noise(p, 0.002, 0.002);
+    plants[p].set_distance(7);
+    base = plants[p].round;
+    plants[p].inject_z[base+30] = (256'(1) << qubit(3, 1)) | (256'(1) << qubit(3, 2)) |
+        (256'(1) << qubit(3, 3));
+  end
+  fork
+    run_patch(0, 120, 1, 0);
+    run_patch(1, 120, 1, ROUND_CYCLES / 2);
+  join
+  drain();
+  if (frame_check.stream_flips[0] > frame_check.stream_flips[1])
+    error($sformatf(
+          "predecoder adds logical failures: %0d with, %0d without",
+          frame_check.stream_flips[0],
+          frame_check.stream_flips[1]
+          ));
+  $display("FIGURE defects %0d/%0d, escalated %0d/%0d", model.cnt_defects[0], model.cnt_defects[1],
+           model.cnt_escalations[0], model.cnt_escalations[1]);
+endtask
+
+// MIXED PATCHES
+
+task automatic run_short_streams(int p, int count, int d);
+  for (int k = 0; k < count; k++) run_patch(p, 2 + plants[p].rng.below(2 * d + 3), 1, 0, 0);
+endtask
+
+// Four configurations side by side, with streams on patch 3 that end inside their first window.
+task automatic test_mixed_patches();
+  configure(0, 1, 0, 3);
+  configure(1, 1, 0, 15);
+  configure(2, 1, 1, 9);
+  configure(3, 1, 0, 7);
+  wait_ready();
+  egress_stall_percent = 20;
+  for (int p = 0; p < NUM_PATCHES; p++) set_noise(p, 0.002, 0.002);
+
+  // A measurement error alone in a single-round window is matched across the lattice, which can
+  // overrun the lane budget, so the single-round patch sees data errors only.
+  set_noise(2, 0.002, 0);
+  fork
+    run_patch(0, 200, 1, 0);
+    run_patch(1, 200, 1, ROUND_CYCLES / 4);
+    run_patch(2, 200, 1, ROUND_CYCLES / 2);
+    begin
+      wait_cycles(3 * ROUND_CYCLES / 4);
+      run_short_streams(3, 12, 7);
+    end
+  join
+  drain();
+endtask
+
+// RANDOM WEIGHTS
+
+// Writes up to sixteen random weights of one patch, the size of its pending buffer.
+task automatic write_random_weights(int p, int d, int count);
+  for (int k = 0; k < count; k++) begin
+    int stype = test_rng.below(2);
+    bit is_time = test_rng.below(4) == 0;
+    int location;
+    if (is_time) location = test_rng.below(d + 1) * 8 + test_rng.below((d + 2) / 2);
+    else location = qubit(test_rng.below(d), test_rng.below(d));
+    write_reg(REG_WEIGHT_CMD, weight_word(p, stype, is_time, location, 1 + test_rng.below(7)));
+  end
+endtask
+
+// Weighted growth with uneven tables and erasures, d = 9. One batch is written while the patch is
+// idle and the others between window closes, each no larger than the pending buffer.
+task automatic test_random_weights();
+  configure(0, 1, 0, 9);
+  wait_ready();
+  write_random_weights(0, 9, 16);
+  set_noise(0, 0.003, 0.003, 0.001);
+  fork
+    run_patch(0, 160, 1, 0);
+    begin
+      longint start = cycle;
+      for (int k = 2; k <= 17; k++) begin
+        while (cycle < start + 9 * k * ROUND_CYCLES + 120) @(negedge clk);
+        write_random_weights(0, 9, 16);
+      end
+    end
+  join
+  drain();
+endtask
+
+// RECONFIGURATION
+
+// Patch 0 goes through random distance, mode, enable and weight changes between rounds while the
+// other patches carry normal traffic. Every change is followed by enough rounds for its flush
+// window to close before the next one.
+task automatic test_reconfigure_storm();
+  int d = 5;
+  bit single = 0;
+  configure(0, 1, 0, d);
+  for (int p = 1; p < NUM_PATCHES; p++) configure(p, 1, 0, 7);
+  wait_ready();
+  egress_stall_percent = 30;
+  for (int p = 1; p < NUM_PATCHES; p++) set_noise(p, 0.002, 0.002);
+  set_noise(0, 0.002, 0);
+  fork
+    run_patch(1, 420, 1, ROUND_CYCLES / 4);
+    run_patch(2, 420, 1, ROUND_CYCLES / 2);
+    run_patch(3, 420, 1, 3 * ROUND_CYCLES / 4);
+    begin
+      run_patch(0, 15, 0);
+      for (int k = 0; k < 14; k++) begin
+        case (test_rng.below(
+            4
+        ))
+          0: begin
+            int next = 3 + 2 * test_rng.below(3);
+            if (next == d) next = (d == 7) ? 3 : d + 2;
+            d = next;
+            configure(0, 1, single, d);
+          end
+          1: begin
+            single = !single;
+            configure(0, 1, single, d);
+          end
+          2: begin
+            configure(0, 0, single, d);
+            run_patch(0, 16, 0, 0, 0);
+            configure(0, 1, single, d);
+          end
+          default: write_random_weights(0, d, 1 + test_rng.below(16));
+        endcase
+        run_patch(0, 15 + test_rng.below(10), 0, 0, 0);
+      end
+      run_patch(0, 10, 1, 0, 0);
+    end
+  join
+  drain();
+endtask
+
+// REGISTERS
+
+task automatic test_registers();
+  bit [31:0] value;
+  int resp;
+
+  // First cycle after reset: the AXI4-Lite read is already presented as reset ends
+  @(negedge clk);
+  rst_n = 0;
+  repeat (6) begin
+    @(negedge clk);
+    axil_arvalid = 1;
+    axil_araddr  = REG_ID;
+    syn_tvalid   = 0;
+    sample_point();
+    if (syn_tready || axil_arready || axil_awready || axil_wready)
+      error("a port is ready while i_rst_n is low");
+  end
+  axil_arvalid = 0;
+  @(negedge clk);
+  model.reset();
+  rst_n = 1;
+  stats_clear_cycle = cycle;
+  axil_arvalid = 1;
+  axil_araddr = REG_ID;
+  sample_point();
+  if (!syn_tready) error("o_syn_tready low in the first cycle after reset");
+  if (!axil_arready) error("AR channel not ready in the first cycle after reset");
+  while (!axil_arready) begin
+    @(negedge clk);
+    sample_point();
+  end
+  @(negedge clk);
+  axil_arvalid = 0;
+  axil_rready  = 1;
+  do begin
+    @(negedge clk);
+    sample_point();
+  end while (!axil_rvalid);
+  if (axil_rdata != ID_VALUE || axil_rresp != RESP_OKAY)
+    error($sformatf("first read after reset: %08h resp %0d", axil_rdata, axil_rresp));
+  @(negedge clk);
+  axil_rready = 0;
+
+  // Identity and reset values
+  expect_reg(REG_ID, ID_VALUE);
+  expect_reg(REG_VERSION, VERSION_VALUE);
+  expect_reg(REG_IRQ_ENABLE, 0);
+  expect_reg(REG_IRQ_STATUS, 0);
+  expect_reg(REG_BUDGET_X, 340, 32'hFFFF);
+  expect_reg(REG_BUDGET_Z, 340, 32'hFFFF);
+  expect_reg(REG_DEADLINE, 1440, 32'hFFFF);
+  for (int p = 0; p < NUM_PATCHES; p++) begin
+    expect_reg(REG_PATCH_CFG + 12'(4 * p), cfg_word(0, 0, 3), 32'hFFF);
+    expect_reg(REG_PATCH_ACTIVE + 12'(4 * p), cfg_word(0, 0, 3), 32'hFFF);
+  end
+  expect_reg(REG_LOGICAL_RESP, 0, 32'h1F);
+  wait_ready();
+
+  // Free-running cycle counters
+  begin
+    bit [31:0] total_first;
+    bit [31:0] total_second;
+    bit [31:0] engine;
+    longint first_cycle;
+    longint second_cycle;
+    read_reg(REG_CNT_TOTAL_CYCLES, total_first);
+    first_cycle = cycle;
+    wait_cycles(1000);
+    read_reg(REG_CNT_ENGINE_CYCLES_X, engine);
+    read_reg(REG_CNT_TOTAL_CYCLES, total_second);
+    second_cycle = cycle;
+    $display("FIGURE total cycles %0d at cycle %0d, %0d at cycle %0d, engine X %0d", total_first,
+             first_cycle - stats_clear_cycle, total_second, second_cycle - stats_clear_cycle,
+             engine);
+    if (total_second - total_first + 16 < second_cycle - first_cycle ||
+          total_second - total_first > second_cycle - first_cycle + 16)
+      error($sformatf(
+            "total cycles advanced %0d in %0d cycles",
+            total_second - total_first,
+            second_cycle - first_cycle
+            ));
+    if (engine > total_second)
+      error($sformatf("engine cycles %0d exceed total %0d", engine, total_second));
+  end
+
+  // Read-write registers
+  write_reg(REG_BUDGET_X, 500);
+  expect_reg(REG_BUDGET_X, 500, 32'hFFFF);
+  write_reg(REG_BUDGET_X, 340);
+  write_reg(REG_DEADLINE, 1440);
+
+  // Unmapped addresses
+  axil_read(12'h00C, value, resp);
+  if (resp != RESP_SLVERR || value != 0)
+    error($sformatf("unmapped read: %08h resp %0d", value, resp));
+  axil_read(12'hFFC, value, resp);
+  if (resp != RESP_SLVERR || value != 0)
+    error($sformatf("unmapped read 0xFFC: %08h resp %0d", value, resp));
+  axil_write(12'h200, 32'h1234, resp);
+  axil_write(12'h044 + 12'h100, 32'h1, resp);
+
+  // Configuration errors and the idle patch taking a config at once
+  axil_write(REG_PATCH_CFG, cfg_word(1, 0, 4), resp);
+  axil_write(REG_PATCH_CFG, cfg_word(1, 0, 1), resp);
+  expect_reg(REG_PATCH_CFG, cfg_word(0, 0, 3), 32'hFFF);
+  configure(2, 1, 1, 9, 1, 3);
+  expect_reg(REG_PATCH_CFG + 8, cfg_word(1, 1, 9, 1, 3), 32'hFFF);
+  wait_cycles(8);
+  expect_reg(REG_PATCH_ACTIVE + 8, cfg_word(1, 1, 9, 1, 3), 32'hFFF);
+  axil_write(REG_PATCH_CFG + 4, cfg_word(1, 0, 7), resp, 4'b0011);
+  expect_reg(REG_PATCH_CFG + 4, cfg_word(0, 0, 3), 32'hFFF);
+
+  // Read-only targets, write-only reads and the ignored low address bits
+  write_reg(REG_ID, 32'h0);
+  expect_reg(REG_ID, ID_VALUE);
+  write_reg(REG_CNT_TOTAL_CYCLES, 32'h0);
+  axil_read(REG_WEIGHT_CMD, value, resp);
+  if (resp != RESP_OKAY || value != 0)
+    error($sformatf("WEIGHT_CMD read: %08h resp %0d", value, resp));
+  axil_read(REG_FRAME_CLEAR, value, resp);
+  if (resp != RESP_OKAY || value != 0)
+    error($sformatf("FRAME_CLEAR read: %08h resp %0d", value, resp));
+  expect_reg(REG_VERSION + 3, VERSION_VALUE);
+  write_reg(REG_PATCH_CFG + 4 + 2, cfg_word(1, 0, 11));
+  expect_reg(REG_PATCH_CFG + 4, cfg_word(1, 0, 11), 32'hFFF);
+  configure(1, 0, 0, 3);
+
+  // Weight error is sticky, raises its interrupt and clears on write 1
+  write_reg(REG_IRQ_ENABLE, 32'hFF);
+  axil_write(REG_WEIGHT_CMD, weight_word(0, 0, 0, qubit(1, 1), 0), resp);
+  expect_reg(REG_STATUS, 32'h100, 32'h100);
+  expect_reg(REG_IRQ_STATUS, 32'h40, 32'h40);
+  if (!irq) error("o_irq low with IRQ_STATUS weight error enabled");
+  write_reg(REG_STATUS, 32'h100);
+  expect_reg(REG_STATUS, 0, 32'h100);
+  write_reg(REG_IRQ_ENABLE, 32'h0);
+  wait_cycles(2);
+  if (irq) error("o_irq high with IRQ_ENABLE clear");
+  write_reg(REG_IRQ_STATUS, 32'hFF);
+  expect_reg(REG_IRQ_STATUS, 0, 32'hFF);
+
+  configure(2, 0, 0, 3);
+  drain();
+endtask
+
+// RESET UNDER TRAFFIC
+
+task automatic test_reset_traffic();
+  longint reset_at;
+  configure(0, 1, 0, 7);
+  configure(1, 1, 0, 7);
+  wait_ready();
+  egress_stall_percent = 20;
+  set_noise(0, 0.001, 0.001);
+  set_noise(1, 0.001, 0.001);
+  reset_at = 300 * ROUND_CYCLES + test_rng.below(ROUND_CYCLES);
+  fork
+    run_patch(0, 400, 1, 0);
+    run_patch(1, 400, 1, ROUND_CYCLES / 3);
+    begin
+      wait_cycles(reset_at);
+      apply_reset(6);
+      configure(0, 1, 0, 7);
+      configure(1, 1, 0, 7);
+    end
+  join
+  drain();
+endtask
+
+// INGRESS BACKPRESSURE
+
+task automatic test_backpressure();
+  for (int p = 0; p < NUM_PATCHES; p++) configure(p, 1, 0, 5);
+  wait_ready();
+  back_to_back = 1;
+  egress_stall_percent = 70;
+  for (int p = 0; p < NUM_PATCHES; p++) set_noise(p, 0.002, 0.002);
+  fork
+    run_patch(0, 120);
+    run_patch(1, 120);
+    run_patch(2, 120);
+    run_patch(3, 120);
+  join
+  drain();
+  $display("FIGURE ingress stall cycles %0d", ingress_stall_cycles);
+endtask
+
+// GAPS, LATE, SHORT AND LONG PACKETS
+
+task automatic test_gap_late_short();
+  rk_syn_packet pkt;
+  rk_syn_packet last;
+  configure(0, 1, 0, 5);
+  wait_ready();
+  set_noise(0, 0.002, 0.002);
+  run_patch(0, 20, 0);
+  wait_quiet();
+
+  // Duplicate, late, short and long packets change nothing but the counters
+  plants[0].set_distance(5);
+  pkt = plants[0].next_round();
+  offer(pkt);
+  wait_cycles(ROUND_CYCLES);
+  last = copy_packet(pkt);
+  offer(last);
+  wait_cycles(64);
+  last = copy_packet(pkt);
+  last.round -= 5;
+  offer(last);
+  wait_cycles(64);
+  pkt = plants[0].next_round();
+  last = copy_packet(pkt);
+  last.beats = 5;
+  offer(last);
+  wait_cycles(64);
+  offer(pkt);
+  wait_cycles(ROUND_CYCLES);
+  pkt = plants[0].next_round();
+  last = copy_packet(pkt);
+  last.beats = 11;
+  offer(last);
+  wait_cycles(64);
+  offer(pkt);
+  wait_cycles(ROUND_CYCLES);
+
+  // Packet for a disabled patch
+  pkt = plants[2].next_round();
+  offer(pkt);
+  wait_cycles(64);
+
+  // Outside bits on a normal round
+  pkt = plants[0].next_round();
+  pkt.outcomes[0][127] = 1;
+  pkt.outcomes[1][6] = 1;
+  pkt.erasures[255] = 1;
+  pkt.erasures[qubit(0, 9)] = 1;
+  offer(pkt);
+  wait_cycles(ROUND_CYCLES);
+
+  // Gap of three rounds while a window of the patch waits at egress
+  run_patch(0, 6, 0);
+  egress_hold = 1;
+  run_patch(0, 3, 0);
+  repeat (3) void'(plants[0].next_round());
+  run_patch(0, 12, 0, 0, 0);
+  egress_hold = 0;
+  run_patch(0, 30, 1, 0, 0);
+  drain();
+  expect_reg(REG_IRQ_STATUS, 32'h3, 32'h3);
+  logical_request(0, 0, 0, plants[0].round - 1);
+endtask
+
+// WEIGHT UPDATES
+
+task automatic test_weight_update();
+  int resp;
+  configure(0, 1, 0, 7);
+  configure(1, 1, 0, 7);
+  wait_ready();
+  set_noise(0, 0.002, 0.002);
+  set_noise(1, 0.002, 0.002);
+  fork
+    run_patch(0, 150, 1, 0);
+    run_patch(1, 150, 1, ROUND_CYCLES / 2);
+    begin
+      // Mid-stream updates, placed between rounds
+      wait_cycles(20 * ROUND_CYCLES + 100);
+      for (int r = 0; r < 7; r++) write_reg(REG_WEIGHT_CMD, weight_word(0, 0, 0, qubit(r, 3), 6));
+      write_reg(REG_WEIGHT_CMD, weight_word(0, 1, 1, stab(3, 2), 1));
+      write_reg(REG_WEIGHT_CMD, weight_word(0, 1, 1, stab(4, 3), 7));
+      wait_cycles(30 * ROUND_CYCLES);
+      for (int c = 0; c < 7; c++) write_reg(REG_WEIGHT_CMD, weight_word(1, 1, 0, qubit(2, c), 1));
+      write_reg(REG_WEIGHT_CMD, weight_word(1, 0, 1, stab(2, 2), 5));
+
+      // Sixteen pending updates fill the buffer and the seventeenth is refused
+      wait_cycles(20 * ROUND_CYCLES);
+      for (int k = 0; k < 17; k++)
+      axil_write(REG_WEIGHT_CMD, weight_word(0, k % 2, 0, qubit(k % 7, (k / 7) + 1), 3 + k % 4),
+                 resp);
+      axil_write(REG_WEIGHT_CMD, weight_word(1, 0, 0, qubit(1, 1), 0), resp);
+      expect_reg(REG_STATUS, 32'h100, 32'h100);
+      write_reg(REG_STATUS, 32'h100);
+    end
+  join
+  drain();
+endtask
+
+// DISTANCE CHANGE
+
+task automatic test_distance_change();
+  configure(0, 1, 0, 5);
+  wait_ready();
+  set_noise(0, 0.002, 0.002);
+  run_patch(0, 26, 0);
+  configure(0, 1, 0, 7);
+  run_patch(0, 40, 0, 0, 0);
+
+  // The change lands while a window of the patch is held at egress
+  egress_hold = 1;
+  wait_cycles(100);
+  configure(0, 1, 0, 3);
+  run_patch(0, 20, 0, 0, 0);
+  egress_hold = 0;
+  run_patch(0, 30, 1, 0, 0);
+  drain();
+endtask
+
+// DISABLE AND ENABLE
+
+task automatic test_disable_enable();
+  configure(0, 1, 0, 5);
+  configure(1, 1, 0, 5);
+  wait_ready();
+  set_noise(0, 0.002, 0.002);
+  set_noise(1, 0.002, 0.002);
+  fork
+    run_patch(0, 90, 1, ROUND_CYCLES / 2);
+    begin
+      run_patch(1, 23, 0);
+      configure(1, 0, 0, 5);
+      run_patch(1, 15, 0, 0, 0);
+      configure(1, 1, 0, 5);
+      run_patch(1, 40, 1, 0, 0);
+    end
+  join
+  drain();
+endtask
+
+// LOGICAL READOUT
+
+task automatic test_logical_readout();
+  int resp;
+  bit [15:0] final_round;
+  bit [31:0] value;
+  configure(0, 1, 0, 5);
+  wait_ready();
+  set_noise(0, 0.003, 0.003);
+  run_patch(0, 40, 0);
+  wait_quiet();
+
+  // Request for the final round before it is even sent, with egress held
+  egress_hold = 1;
+  final_round = plants[0].round;
+  value = '0;
+  value[LREQ_ROUND_LSB+:16] = final_round;
+  value[LREQ_RAW_BIT] = 1;
+  write_reg(REG_LOGICAL_REQ, value);
+  expect_reg(REG_LOGICAL_RESP, 32'h10, 32'h11);
+  axil_write(REG_LOGICAL_REQ, value, resp);
+  send_round(0, 0, 1);
+  wait_cycles(2000);
+  egress_hold = 0;
+  begin
+    bit [31:0] resp_value;
+    bit result;
+    bit invalid;
+    bit expired;
+    poll_logical(resp_value);
+    logical_outstanding = 0;
+    drain();
+    if (!model.logical_answer(0, 0, 1, final_round, 0, result, invalid, expired))
+      error("model has not committed the final round");
+    else if (resp_value[LRESP_RESULT_BIT] != result || resp_value[LRESP_INVALID_BIT] != invalid ||
+               resp_value[LRESP_EXPIRED_BIT] != expired)
+      error($sformatf(
+            "logical response %h, expected result %0d invalid %0d expired %0d",
+            resp_value,
+            result,
+            invalid,
+            expired
+            ));
+  end
+
+  // Answered at once: the X basis on a recent round and an expired one
+  logical_request(0, 1, 0, final_round - 3);
+  logical_request(0, 0, 1, final_round - 35);
+  write_reg(REG_FRAME_CLEAR, 32'h1);
+  run_patch(0, 12, 1);
+  drain();
+  logical_request(0, 1, 1, plants[0].round - 1);
+endtask
+
+// MODE CHANGE
+
+task automatic test_mode_change();
+  configure(0, 1, 0, 7);
+  wait_ready();
+  set_noise(0, 0.002, 0.002);
+  run_patch(0, 31, 0);
+  configure(0, 1, 1, 7);
+  run_patch(0, 30, 0, 0, 0);
+  configure(0, 1, 0, 7);
+  run_patch(0, 45, 1, 0, 0);
+  drain();
+endtask
+
+// OVERLOAD
+
+// Half of the stabilizers of patch 0 fire for three rounds. Its windows are checked loosely
+// until the stream ends, and the next stream is compared with the model again.
+task automatic test_overload();
+  bit [31:0] value;
+  qubit_bits_t frames[NUM_TYPES];
+  int base;
+  configure(0, 1, 0, 15);
+  configure(1, 1, 0, 15);
+  wait_ready();
+  write_reg(REG_IRQ_ENABLE, 32'hFF);
+  set_noise(0, 0.001, 0.001);
+  set_noise(1, 0.001, 0.001);
+  frame_check.loose[0] = 1;
+  base = plants[0].round;
+  for (int s = 40; s < 43; s++) plants[0].burst[base+1+s] = 1;
+  fork
+    run_patch(0, 120, 1, 0);
+    run_patch(1, 240, 1, ROUND_CYCLES / 2);
+    begin
+      wait_cycles(125 * ROUND_CYCLES);
+      while (!front_end_idle()) @(negedge clk);
+      wait_cycles(8 * ROUND_CYCLES);
+
+      // Overload outcome
+      for (int s = 0; s < NUM_TYPES; s++) begin
+        int run = 0;
+        int worst = 0;
+        int failed = 0;
+        foreach (frame_check.loose_status[0][s][k]) begin
+          if (frame_check.loose_status[0][s][k] == STATUS_FAILED) begin
+            run++;
+            failed++;
+          end else begin
+            run = 0;
+          end
+          if (run > worst) worst = run;
+        end
+        if (failed == 0) error($sformatf("type %0d: the burst failed no window", s));
+        if (worst > 2) error($sformatf("type %0d: %0d failed windows in a row", s, worst));
+        if (frame_check.loose_status[0][s].size() == 0 ||
+              frame_check.loose_status[0][s][$] != STATUS_OK)
+          error($sformatf("type %0d: the stream did not end with a good window", s));
+        frames[s] = frame_check.frame[0][s];
+      end
+      read_reg(REG_CNT_OVERRUNS, value);
+      if (value == 0) error("burst raised no overrun");
+      read_reg(REG_CNT_FAILED_WINDOWS, value);
+      if (value == 0) error("burst failed no window");
+      expect_reg(REG_IRQ_STATUS, 32'h18, 32'h18);
+      if (!irq) error("o_irq low after the overrun");
+
+      // A fresh stream on the same patch matches the model again
+      model.restart_patch(0, frame_check.last_seq[0][0] + 1, frames);
+      frame_check.loose[0] = 0;
+      run_patch(0, 80, 1, 0);
+    end
+  join
+  drain();
+endtask
+
+// DISPATCH
+
+task automatic run_test(string name);
+  case (name)
+    "smoke_d3": test_smoke_d3();
+    "window_d5": test_window(5, 80);
+    "window_d15": test_window(15, 120);
+    "single_round_d5_exhaustive": test_exhaustive_d5();
+    "weight7_d15": test_weight7();
+    "four_patch_d15": test_four_patch(150);
+    "four_patch_d15_long": test_four_patch(2000);
+    "erasure_d7": test_erasure_d7();
+    "predecoder_d7": test_predecoder_d7();
+    "mixed_patches": test_mixed_patches();
+    "random_weights_d9": test_random_weights();
+    "reconfigure_storm": test_reconfigure_storm();
+    "registers": test_registers();
+    "reset_traffic": test_reset_traffic();
+    "backpressure": test_backpressure();
+    "gap_late_short": test_gap_late_short();
+    "weight_update": test_weight_update();
+    "distance_change": test_distance_change();
+    "disable_enable": test_disable_enable();
+    "logical_readout": test_logical_readout();
+    "mode_change": test_mode_change();
+    "overload_burst": begin
+      test_overload();
+      finish_test(0);
+    end
+    default: error($sformatf("unknown test %s", name));
+  endcase
+endtask
