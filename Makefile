@@ -6,7 +6,9 @@ VERILATOR ?= verilator
 RTL_F := rtl/rk_scd.f
 MACROS := dv/macros/fakeregfile_128x64.sv dv/macros/fakeram7_256x32.sv
 SEED ?= 1
-JOBS ?= $(shell nproc)
+CORES := $(shell nproc)
+JOBS ?= 2
+TEST_JOBS ?= $(shell echo $$(( $(CORES) > 3 ? $(CORES) / 2 : 1 )))
 
 VFLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
           -Wno-MULTIDRIVEN --x-assign unique --x-initial unique
@@ -36,7 +38,7 @@ elab:
 # TESTS
 test:
 	@rm -rf $(BUILD)/results
-	@$(MAKE) --no-print-directory -k unit top || true
+	@$(MAKE) --no-print-directory -k -j $(TEST_JOBS) unit top || true
 	@./dv/summarize.sh $(BUILD)/results dv/known_issues.txt $(UNIT_TESTS) $(TOP_TESTS)
 
 unit: $(UNIT_TESTS:%=run-%)
