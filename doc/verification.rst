@@ -1,0 +1,104 @@
+Verification
+============
+
+The block is checked against one transaction-level reference model written from the interface
+specification. The model and the tests were written without reading the RTL bodies. Where the model and
+the design disagree, the specification decides which one is changed.
+
+Reference model
+---------------
+
+The model has two layers.
+
+- ``rk_ref_decoder_pkg`` decodes one window of one type. It builds the graph of the window from its own
+  lattice code, grows clusters in half-edge units, unites them by size, peels the forest and applies the
+  region filter. It checks itself on every window: the parity of every merge, one root per cluster, an
+  acyclic forest, and that every defect is covered an odd number of times by the corrections.
+- ``rk_ref_model_pkg`` models everything around it: streams and reference rounds, round order, drops,
+  windows and flushes, cut bitmaps, sequence numbers, update packets, resynchronisation, shadowed
+  weights and configuration, the logical history and the counters. The predecoder is modelled and
+  switchable, and is off in every test because it is not built yet.
+
+Testbench
+---------
+
+The top-level testbench (``dv/top/tb_top.sv``) contains:
+
+- a seeded phenomenological plant with data flips, measurement flips and erasures, and directed error
+  injection,
+- a readout front end that formats packets, obeys TREADY and counts the rounds its 8-packet buffer
+  cannot take,
+- a frame consumer with random stalls that checks every update packet against the model (header fields
+  exactly, toggle words as a set, order per patch and type) and keeps its own frame,
+- an AXI4-Lite bus-functional model,
+- a residual check after every commit, logical parity at every stream end, a cycle watchdog and the RTL
+  assertions.
+
+A run can dump errors and corrections (``+DUMP=<file>``), and ``dv/scripts/residual_check.py`` confirms
+zero residual syndrome and reports logical parity from the dump with NumPy.
+
+The hardest units have testbenches of their own with their own models: ingress and compressor
+(``tb_front``, ``tb_defect_compressor``), window manager (``tb_window_manager``), the decode lane
+(``tb_decode_lane`` against ``rk_ref_decoder_pkg``, plus ``tb_cluster_engine`` and ``tb_peeler``), the
+Pauli frame (``tb_pauli_frame``), the power controller (``tb_power_ctrl``), host registers
+(``tb_host_regs``) and the weight tables (``tb_weight_config``). Every unit test runs the unit behind the
+real clock gate with the top's enable rule, so a unit that drops its busy flag too early hangs or loses
+an event.
+
+Top-level tests
+---------------
+
+Every test runs on a fixed seed (``dv/top/tests.list``) and is run by ``make test``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it covers
+   * - ``smoke_d3``
+     - one patch at d = 3, windowed, a few single errors and a final round
+   * - ``registers``
+     - register map, reset values, SLVERR, interrupt
+   * - ``window_d5``, ``window_d15``
+     - one patch windowed at p = 0.1% with a pair across the commit boundary and a time-like chain
+       across the cut
+   * - ``single_round_d5_exhaustive``
+     - every X and Z error of weight 1 and 2 at d = 5 in single-round mode
+   * - ``weight7_d15``
+     - random weight-7 errors at d = 15
+   * - ``four_patch_d15``
+     - four d = 15 patches at p = 0.1% for 150 rounds with egress stalls
+   * - ``erasure_d7``
+     - up to 6 erased data qubits with their errors at d = 7
+   * - ``reset_traffic``
+     - reset in mid-traffic and an access in the first cycle after it
+   * - ``backpressure``
+     - full-rate ingress with 70% egress stalls
+   * - ``gap_late_short``
+     - gaps, late and duplicate rounds, short and long packets
+   * - ``weight_update``
+     - a weight written mid-stream takes effect at that patch's next window close only
+   * - ``distance_change``, ``disable_enable``, ``mode_change``
+     - reconfiguration between windows
+   * - ``logical_readout``
+     - logical requests before and after their round commits
+   * - ``overload_burst``
+     - half of the stabilizers fire for 3 rounds: overrun, failed window, interrupt, resynchronisation
+   * - ``mixed_patches``, ``random_weights_d9``, ``reconfigure_storm``
+     - four patches at mixed distances and modes, calibrated weights, repeated reconfiguration
+
+Two runs are kept out of CI for their length: ``four_patch_d15_long`` (the 2,000-round use-case run) and
+``predecoder_d7`` (needs the predecoder RTL).
+
+Targets
+-------
+
+Figures are measured by the tests named in the README's results table. A target that is missed stays
+in the suite as a failing test listed in ``dv/known_issues.txt``.
+
+Not run yet
+-----------
+
+- Coverage collection, SymbiYosys proofs in CI, gate-level simulation and ``make pnr`` with power.
+- The stratified threshold run of use case 3.
+- Predecoder comparisons against the RTL.
