@@ -479,6 +479,8 @@ cycle as the close belongs to the next window. Other patches never see the chang
 When a patch has no open stream anywhere in the block (after reset, after its final round's window has
 closed, or while disabled), a pending configuration takes effect at once, before the next stream's
 first packet is processed. A write that meets that first packet in the same cycle is treated as pending.
+Weight updates are not applied this way. They stay in the pending buffer, and take its slots, until
+the patch's next window close.
 
 Logical readout
 ---------------
