@@ -535,6 +535,8 @@ package rk_ref_model_pkg;
     longint cnt_outside_bits;
 
     bit failures_allowed;  // overload tests take the failed status from the design
+    bit keep_packets[NUM_PATCHES];
+    rk_syn_packet accepted[NUM_PATCHES][$];
     bit verbose;
     string errors[$];
 
@@ -602,13 +604,13 @@ package rk_ref_model_pkg;
       if (!stream_open[p]) begin
         cfg_active[p].unpack(value);
         cfg_pending[p] = 0;
-        apply_weights(p);
       end else begin
         cfg_pending[p] = 1;
       end
       return 0;
     endfunction
 
+    // Weights stay pending until the next window close even on an idle patch, so they hold a slot.
     function int write_weight(bit [31:0] value);
       rk_weight_update update;
       int p = value[21:20];
@@ -621,7 +623,6 @@ package rk_ref_model_pkg;
       update.location = value[15:8];
       update.weight = value[2:0];
       weight_pending[p].push_back(update);
-      if (!stream_open[p]) apply_weights(p);
       return 0;
     endfunction
 
@@ -654,6 +655,7 @@ package rk_ref_model_pkg;
       bit gap = 0;
       bit structural;
 
+      if (keep_packets[p]) accepted[p].push_back(pkt);
       if (pkt.beats != 8 || !cfg.enable) begin
         cnt_dropped++;
         return;
@@ -736,7 +738,6 @@ package rk_ref_model_pkg;
         cfg_active[p]  = cfg_written[p].copy();
         cfg_pending[p] = 0;
       end
-      apply_weights(p);
     endfunction
 
     // A flush takes every uncommitted round. A final round closes its top, a pending structural
@@ -851,6 +852,30 @@ package rk_ref_model_pkg;
         frame[p][s] = frames[s];
         history[p][s].invalid = 1;
       end
+    endfunction
+
+    // Rebuilds a patch from the packets kept since an overload, taking the round the design chose as
+    // the reference of its new stream. Counters were already charged when the packets arrived.
+    function bit replay_stream(int p, bit [15:0] reference_round, int next_seq,
+                               qubit_bits_t frames[NUM_TYPES]);
+      rk_syn_packet kept[$] = accepted[p];
+      longint saved_defects[NUM_TYPES] = cnt_defects;
+      longint saved_lost = cnt_lost_rounds;
+      longint saved_dropped = cnt_dropped;
+      longint saved_outside = cnt_outside_bits;
+      int start = -1;
+      foreach (kept[k]) if (kept[k].round == reference_round && kept[k].beats == 8) start = k;
+      if (start < 0) return 0;
+
+      restart_patch(p, next_seq, frames);
+      keep_packets[p] = 0;
+      for (int k = start; k < kept.size(); k++) accept_packet(kept[k]);
+
+      cnt_defects = saved_defects;
+      cnt_lost_rounds = saved_lost;
+      cnt_dropped = saved_dropped;
+      cnt_outside_bits = saved_outside;
+      return 1;
     endfunction
 
     // LANE RESULTS

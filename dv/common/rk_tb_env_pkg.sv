@@ -188,11 +188,20 @@ package rk_tb_env_pkg;
     int last_seq[NUM_PATCHES][NUM_TYPES];
     bit loose[NUM_PATCHES];  // header checks only, while an overload plays out
     int loose_status[NUM_PATCHES][NUM_TYPES][$];
+    bit [31:0] loose_header[NUM_PATCHES][NUM_TYPES][$];
+    longint loose_cycle[NUM_PATCHES][NUM_TYPES][$];  // TLAST handshake
+    bit reanchor[NUM_PATCHES];  // go strict again at the first good window after a discard
+    bit resync_seen[NUM_PATCHES][NUM_TYPES];
+    int anchor_round[NUM_PATCHES];
+    stab_bits_t last_residual[NUM_PATCHES][NUM_TYPES];
 
     function new(rk_block_model block_model, rk_plant_log plant_log);
       model = block_model;
       log   = plant_log;
-      for (int p = 0; p < NUM_PATCHES; p++) for (int s = 0; s < NUM_TYPES; s++) last_seq[p][s] = -1;
+      for (int p = 0; p < NUM_PATCHES; p++) begin
+        anchor_round[p] = -1;
+        for (int s = 0; s < NUM_TYPES; s++) last_seq[p][s] = -1;
+      end
     endfunction
 
     function void fail(string message);
@@ -210,6 +219,7 @@ package rk_tb_env_pkg;
       rk_update_exp exp;
       qubit_bits_t seen = '0;
       string where;
+      int previous_seq = last_seq[p][s];
 
       where = $sformatf("patch %0d type %0d seq %0d first %0d", p, s, header[23:16], header[15:0]);
       if (!header[31]) begin
@@ -220,9 +230,15 @@ package rk_tb_env_pkg;
       if (loose[p]) begin
         if (status == STATUS_FAILED && words.size() != 1)
           fail($sformatf("failed window carries %0d toggles (%s)", words.size() - 1, where));
-        loose_status[p][s].push_back(status);
-        for (int k = 1; k < words.size(); k++) frame[p][s][words[k][7:0]] ^= 1;
-        return null;
+        if (status == STATUS_DISCARDED) resync_seen[p][s] = 1;
+        if (!(reanchor[p] && status == STATUS_OK && resync_seen[p][s])) begin
+          loose_status[p][s].push_back(status);
+          loose_header[p][s].push_back(header);
+          loose_cycle[p][s].push_back(tlast_cycle);
+          for (int k = 1; k < words.size(); k++) frame[p][s][words[k][7:0]] ^= 1;
+          return null;
+        end
+        if (!reanchor_patch(p, header, previous_seq)) return null;
       end
       if (!model.has_job(p, s)) begin
         fail($sformatf("unexpected update packet, %s header %h", where, header));
@@ -278,6 +294,26 @@ package rk_tb_env_pkg;
       return exp;
     endfunction
 
+    // The first good window after a resynchronisation names the reference the design took, and the
+    // model is rebuilt from that packet on. This packet and every later one are checked strictly.
+    function bit reanchor_patch(int p, bit [31:0] header, int previous_seq);
+      bit [15:0] reference = header[15:0] - 16'd1;
+      qubit_bits_t frames[NUM_TYPES];
+      if (!resync_seen[p][0] || !resync_seen[p][1]) begin
+        fail($sformatf("patch %0d: good window %h before both lanes sent a discard", p, header));
+        return 0;
+      end
+      for (int s = 0; s < NUM_TYPES; s++) frames[s] = frame[p][s];
+      if (!model.replay_stream(p, reference, previous_seq + 1, frames)) begin
+        fail($sformatf("patch %0d: no accepted packet of round %0d to restart from", p, reference));
+        return 0;
+      end
+      anchor_round[p] = reference;
+      loose[p] = 0;
+      reanchor[p] = 0;
+      return 1;
+    endfunction
+
     // Data errors XOR frame must leave exactly the syndrome the model still holds.
     function void check_residual(rk_update_exp exp, string where);
       int p = exp.patch;
@@ -291,6 +327,7 @@ package rk_tb_env_pkg;
       syn_net = syndrome(s, exp.distance, net);
       residual = syn_net ^ log.meas[s][tag];
       residual_checks++;
+      last_residual[p][s] = residual;
       if (residual != exp.pending)
         fail($sformatf("residual syndrome %h, model pending %h (%s)", residual, exp.pending, where
              ));

@@ -40,6 +40,8 @@ task automatic poll_logical(output bit [31:0] resp, input int limit = 20000);
   error("logical response never became valid");
 endtask
 
+bit [31:0] last_logical_resp;
+
 // Checks a logical response against the model once the design reports it.
 task automatic logical_request(int p, int basis, bit raw, bit [15:0] round, bit hold_until = 0);
   bit [31:0] value = '0;
@@ -56,6 +58,7 @@ task automatic logical_request(int p, int basis, bit raw, bit [15:0] round, bit 
   write_reg(REG_LOGICAL_REQ, value);
   poll_logical(resp);
   logical_outstanding = 0;
+  last_logical_resp   = resp;
   if (!model.logical_answer(p, basis, raw, round, size_at_request, result, invalid, expired)) begin
     error($sformatf("logical response for round %0d before the model committed it", round));
     return;
@@ -804,6 +807,411 @@ task automatic test_overload();
   drain();
 endtask
 
+// DIRECTED CORNER CASES
+
+// A measurement error in the reference round of a d = 15 stream leaves one event at round 0.
+task automatic test_first_packet_error();
+  int base;
+  configure(0, 1, 0, 15);
+  wait_ready();
+  plants[0].set_distance(15);
+  frame_check.require_corrected = 1;
+  base = plants[0].round;
+  plants[0].inject_meas[0][base] = 128'(1) << stab(7, 3);
+  run_patch(0, 61);
+  drain();
+  for (int s = 0; s < NUM_TYPES; s++) begin
+    if (frame_check.frame[0][s] != 0)
+      error($sformatf(
+            "type %0d frame holds %s after a measurement error only",
+            s,
+            frame_check.qubit_list(
+                frame_check.frame[0][s]
+            )
+            ));
+    if (frame_check.last_residual[0][s] != 0)
+      error($sformatf(
+            "type %0d residual %h at the end of the stream", s, frame_check.last_residual[0][s]));
+  end
+  if (frame_check.stream_ends != 2 || frame_check.logical_failures != 0)
+    error($sformatf(
+          "%0d stream ends, %0d logical failures",
+          frame_check.stream_ends,
+          frame_check.logical_failures
+          ));
+endtask
+
+// Z errors whose X syndrome is exactly the target, each plaquette taken along a diagonal chain to
+// the left boundary.
+function automatic qubit_bits_t errors_for_syndrome(int d, stab_bits_t target);
+  qubit_bits_t errors = '0;
+  for (int b = 0; b < 128; b++) begin
+    int i = b >> 3;
+    int j = plaq_column(0, i, b & 7);
+    if (!target[b]) continue;
+    while (j > 0) begin
+      if (i < d) begin
+        errors[qubit(i, j-1)] ^= 1;
+        i++;
+      end else begin
+        errors[qubit(i-1, j-1)] ^= 1;
+        i--;
+      end
+      j--;
+    end
+  end
+  return errors;
+endfunction
+
+function automatic int count_status(int p, int stype, int status);
+  int n = 0;
+  foreach (frame_check.loose_status[p][stype][k])
+  n += frame_check.loose_status[p][stype][k] == status;
+  return n;
+endfunction
+
+// The same 56 X plaquettes change in three rounds of the commit region of window 2, so the net
+// syndrome of that region stays and a fold would carry it on. Patch 0 is checked loosely until the
+// first good window after its resynchronisation and strictly from there. Patch 1 runs alongside.
+// With BURST_START below 15 the burst lies in window 0 only, and the second failure comes from the
+// fold. Some 56-plaquette patterns decode within the budget once folded into one round, so that
+// variant runs on a seed whose pattern does not.
+task automatic test_burst_refail();
+  stab_bits_t target = '0;
+  stab_bits_t x_plaquettes = plaq_mask(0, 15);
+  qubit_bits_t burst;
+  bit [31:0] value;
+  int base;
+  int burst_start = 33;
+  int burst_rounds[3];
+  int failed_total = 0;
+  int discarded_total = 0;
+  int good_total = 0;
+  configure(0, 1, 0, 15);
+  configure(1, 1, 0, 15);
+  wait_ready();
+  write_reg(REG_IRQ_ENABLE, 32'hFF);
+  set_noise(0, 0.001, 0.001);
+  set_noise(1, 0.001, 0.001);
+
+  // Burst pattern
+  while (count_bits(
+      {128'b0, target}
+  ) < 56) begin
+    int b = test_rng.below(128);
+    if (x_plaquettes[b]) target[b] = 1;
+  end
+  burst = errors_for_syndrome(15, target);
+  if (syndrome(0, 15, burst) != target) error("burst errors do not give the target syndrome");
+  void'($value$plusargs("BURST_START=%d", burst_start));
+  base = plants[0].round;
+  foreach (burst_rounds[k]) begin
+    burst_rounds[k] = burst_start + 4 * k;
+    plants[0].inject_z[base+1+burst_rounds[k]] = burst;
+  end
+
+  frame_check.loose[0] = 1;
+  frame_check.reanchor[0] = 1;
+  model.keep_packets[0] = 1;
+  fork
+    run_patch(0, 150, 1, 0);
+    run_patch(1, 150, 1, ROUND_CYCLES / 2);
+  join
+  drain();
+
+  // Failure, resynchronisation and return to good windows
+  if (frame_check.loose[0]) error("patch 0 sent no good window after a discard");
+  for (int s = 0; s < NUM_TYPES; s++) begin
+    int statuses[$] = frame_check.loose_status[0][s];
+    int run = 0;
+    int worst = 0;
+    int last_failed = -1;
+    foreach (statuses[k]) begin
+      run = (statuses[k] == STATUS_FAILED) ? run + 1 : 0;
+      if (run > worst) worst = run;
+      if (statuses[k] == STATUS_FAILED) last_failed = k;
+    end
+    $display("FIGURE type %0d statuses before the new stream %p", s, statuses);
+    failed_total += count_status(0, s, STATUS_FAILED);
+    discarded_total += count_status(0, s, STATUS_DISCARDED);
+    good_total += count_status(0, s, STATUS_OK);
+    if (count_status(0, s, STATUS_DISCARDED) != 1)
+      error($sformatf(
+            "type %0d: %0d discards, expected one", s, count_status(0, s, STATUS_DISCARDED)));
+    if (s == 0 && worst != 2)
+      error($sformatf("type 0: longest run of failed windows %0d, expected 2", worst));
+    if (s == 1 && worst != 0) error($sformatf("type 1: %0d failed windows", worst));
+    if (s == 0 && (last_failed < 0 || last_failed + 1 >= statuses.size() ||
+                   statuses[last_failed+1] != STATUS_DISCARDED))
+      error("type 0: the second failure was not followed by a discard");
+    if (statuses.size() != 0 && statuses[$] != STATUS_DISCARDED)
+      error($sformatf("type %0d: a window closed between the discard and the new stream", s));
+  end
+  $display("FIGURE patch 0 restarted from reference round %0d", frame_check.anchor_round[0]);
+
+  // The discard starts after the second failed window, and the reference is the first round
+  // received after the failure
+  begin
+    int failed_index = -1;
+    bit [15:0] failed_first;
+    bit [15:0] reference = 16'(frame_check.anchor_round[0]);
+    foreach (frame_check.loose_status[0][0][k])
+    if (frame_check.loose_status[0][0][k] == STATUS_FAILED) failed_index = k;
+    if (failed_index >= 0 && failed_index + 1 < frame_check.loose_header[0][0].size() &&
+        frame_check.loose_status[0][0][failed_index+1] == STATUS_DISCARDED) begin
+      failed_first = frame_check.loose_header[0][0][failed_index][15:0];
+      if (frame_check.loose_header[0][0][failed_index+1][15:0] != failed_first + 16'd30)
+        error($sformatf(
+              "discard starts at round %0d, expected %0d",
+              frame_check.loose_header[0][0][failed_index+1][15:0],
+              failed_first + 30
+              ));
+      if (16'(reference - failed_first - 16'd30) >= 16'd30)
+        error($sformatf(
+              "reference round %0d is not after the failed window at round %0d",
+              reference,
+              failed_first
+              ));
+      foreach (model.accepted[0][k])
+      if (model.accepted[0][k].round == reference - 16'd1 &&
+          model.accepted[0][k].accept_cycle >= frame_check.loose_cycle[0][0][failed_index])
+        error($sformatf(
+              "round %0d arrived after the failure but was not the reference", reference - 16'd1));
+    end
+  end
+
+  // Counters and interrupt, against the headers seen on the frame stream
+  expect_reg(REG_CNT_OVERRUNS, 32'(failed_total + model.cnt_overruns));
+  expect_reg(REG_CNT_FAILED_WINDOWS, 32'(failed_total + discarded_total + model.cnt_failed));
+  expect_reg(REG_CNT_COMMITTED_WINDOWS, 32'(good_total + model.cnt_committed));
+  expect_reg(REG_CNT_LOST_ROUNDS, 0);
+  expect_reg(REG_CNT_RING_OVERFLOWS, 0);
+  expect_reg(REG_IRQ_STATUS, 32'h18, 32'h1F);
+  if (!irq) error("o_irq low after the overrun");
+endtask
+
+// A weight-7 chain on row 7 of a d = 15 single-round patch needs more than the budget register
+// allows. The window must still commit because its budget counts the time left to its deadline.
+task automatic test_chain7_single_round();
+  qubit_bits_t chain = '0;
+  int base;
+  configure(0, 1, 1, 15);
+  wait_ready();
+  plants[0].set_distance(15);
+  frame_check.require_corrected = 1;
+  for (int c = 4; c <= 10; c++) chain[qubit(7, c)] = 1;
+  base = plants[0].round;
+  plants[0].inject_z[base+3] = chain;
+  run_patch(0, 8);
+  drain();
+  if (frame_check.clean_points != 2 * 7 || frame_check.logical_failures != 0)
+    error($sformatf(
+          "%0d clean commits, %0d logical failures",
+          frame_check.clean_points,
+          frame_check.logical_failures
+          ));
+endtask
+
+// A Z-basis request for the final round of an old stream, asked after the first window of the
+// next stream has committed an X correction on row 0.
+task automatic test_logical_after_restart();
+  qubit_bits_t row_zero = logical_support(1, 3);
+  configure(0, 1, 0, 3);
+  wait_ready();
+  plants[0].set_distance(3);
+  plants[0].round = 0;
+  run_patch(0, 51);
+  drain();
+
+  // Next stream, reference at round 51 and an X error in its first commit region
+  plants[0].inject_x[53] = 256'(1) << qubit(0, 1);
+  run_patch(0, 7, 0, 0, 0);
+  drain();
+  if (^(frame_check.frame[0][1] & row_zero) != 1)
+    error("the first window of the new stream left row 0 of the X frame even");
+
+  logical_request(0, 0, 1, 16'd50);
+  if (last_logical_resp[LRESP_RESULT_BIT] != 1 || last_logical_resp[LRESP_INVALID_BIT] ||
+      last_logical_resp[LRESP_EXPIRED_BIT])
+    error($sformatf(
+          "round 50 answered %h, expected result 1, valid and not expired", last_logical_resp));
+  run_patch(0, 5, 1, 0, 0);
+  drain();
+endtask
+
+// Distance written to an idle patch between two streams.
+task automatic test_distance_between_streams();
+  int base;
+  configure(0, 1, 0, 15);
+  wait_ready();
+  plants[0].set_distance(15);
+  base = plants[0].round;
+  plants[0].inject_z[base+20] = 256'(1) << qubit(7, 7);
+  plants[0].inject_x[base+26] = 256'(1) << qubit(3, 12);
+  run_patch(0, 40);
+  drain();
+
+  configure(0, 1, 0, 5);
+  expect_reg(REG_PATCH_ACTIVE, cfg_word(1, 0, 5), 32'hFFF);
+  frame_check.require_corrected = 1;
+  base = plants[0].round;
+  plants[0].inject_z[base+2] = 256'(1) << qubit(2, 4);
+  run_patch(0, 30, 1, 0, 0);
+  drain();
+  if (frame_check.stream_ends != 4 || frame_check.logical_failures != 0)
+    error($sformatf(
+          "%0d stream ends, %0d logical failures",
+          frame_check.stream_ends,
+          frame_check.logical_failures
+          ));
+endtask
+
+// True once the ingress has refused a waiting beat for the given number of cycles in a row.
+task automatic wait_ingress_stalled(int cycles, int limit, output bit stalled);
+  int run = 0;
+  stalled = 0;
+  repeat (limit) begin
+    @(negedge clk);
+    sample_point();
+    run = (syn_tvalid && !syn_tready) ? run + 1 : 0;
+    if (run >= cycles) begin
+      stalled = 1;
+      return;
+    end
+  end
+endtask
+
+// Egress is held until the block stops taking packets and the front end has overflowed. Every
+// accepted round must still be decoded, and every round the front end lost shows up as a gap.
+task automatic test_ingress_backpressure();
+  bit stalled;
+  bit [31:0] value;
+  longint held_cycles;
+  for (int p = 0; p < NUM_PATCHES; p++) configure(p, 1, 0, 3);
+  wait_ready();
+  front_end_drops_allowed = 1;
+  for (int p = 0; p < NUM_PATCHES; p++) set_noise(p, 0.002, 0.002);
+  fork
+    run_patch(0, 150, 1, 0);
+    run_patch(1, 150, 1, ROUND_CYCLES / 4);
+    run_patch(2, 150, 1, ROUND_CYCLES / 2);
+    run_patch(3, 150, 1, 3 * ROUND_CYCLES / 4);
+    begin
+      wait_cycles(12 * ROUND_CYCLES);
+      egress_hold = 1;
+      held_cycles = cycle;
+      wait_ingress_stalled(2 * ROUND_CYCLES, 90 * ROUND_CYCLES, stalled);
+      if (!stalled) error("o_syn_tready never stayed low with egress held");
+      while (front_end_dropped < 8 && cycle < held_cycles + 100 * ROUND_CYCLES) @(negedge clk);
+      held_cycles = cycle - held_cycles;
+      egress_hold = 0;
+    end
+  join
+  drain();
+  $display(
+      "FIGURE egress held %0d cycles, %0d ingress stall cycles, %0d rounds lost in the front end",
+      held_cycles, ingress_stall_cycles, front_end_dropped);
+  if (front_end_dropped == 0) error("the front end never overflowed");
+  if (model.cnt_lost_rounds != front_end_dropped)
+    error($sformatf(
+          "gaps add up to %0d rounds, the front end lost %0d",
+          model.cnt_lost_rounds,
+          front_end_dropped
+          ));
+  read_reg(REG_CNT_LOST_ROUNDS, value);
+  if (value != front_end_dropped)
+    error($sformatf("lost-round counter %0d, the front end lost %0d", value, front_end_dropped));
+  expect_reg(REG_IRQ_STATUS, 32'h2, 32'h7);
+endtask
+
+// The final round waits in the front end behind a stalled ingress while its logical request is
+// issued. The answer must wait for the flush window and include its X correction on row 0.
+task automatic test_logical_request_held();
+  rk_syn_packet final_packet;
+  bit [15:0] final_round;
+  bit [31:0] value;
+  bit [31:0] resp;
+  bit stalled = 0;
+  bit result;
+  bit invalid;
+  bit expired;
+  configure(0, 1, 0, 5);
+  wait_ready();
+  plants[0].set_distance(5);
+  run_patch(0, 20, 0);
+  wait_quiet();
+
+  // Fill the block with egress held
+  egress_hold  = 1;
+  back_to_back = 1;
+  for (int k = 0; k < 2000 && !stalled; k++) begin
+    offer(plants[0].next_round());
+    while (front_end.size() > 1) @(negedge clk);
+    if (!syn_tready) wait_ingress_stalled(ROUND_CYCLES, ROUND_CYCLES + 1, stalled);
+  end
+  if (!stalled) error("o_syn_tready never stayed low with egress held");
+
+  // Final round with a late X error on row 0
+  final_round = plants[0].round;
+  plants[0].inject_x[final_round] = 256'(1) << qubit(0, 2);
+  final_packet = plants[0].next_round(0, 1);
+  offer(final_packet);
+  wait_cycles(16);
+
+  value = '0;
+  value[LREQ_RAW_BIT] = 1;
+  value[LREQ_ROUND_LSB+:16] = final_round;
+  if (syn_tready || final_packet.accept_cycle != 0)
+    error("the final packet was not held in the front end when the request was issued");
+  write_reg(REG_LOGICAL_REQ, value);
+  wait_cycles(2000);
+  expect_reg(REG_LOGICAL_RESP, 32'h10, 32'h11);
+  if (final_packet.accept_cycle != 0) error("the final packet was taken while egress was held");
+
+  egress_hold = 0;
+  poll_logical(resp);
+  logical_outstanding = 0;
+  if (final_packet.accept_cycle == 0) error("logical response before the final packet was taken");
+  if (!model.logical_answer(0, 0, 1, final_round, 0, result, invalid, expired))
+    error("model has not committed the final round");
+  else if (resp[LRESP_RESULT_BIT] != result || resp[LRESP_INVALID_BIT] != invalid ||
+           resp[LRESP_EXPIRED_BIT] != expired)
+    error($sformatf(
+          "logical response %h, expected result %0d invalid %0d expired %0d",
+          resp,
+          result,
+          invalid,
+          expired
+          ));
+  if (resp[LRESP_RESULT_BIT] != 0)
+    error($sformatf("logical response %h does not include the flush correction", resp));
+  drain();
+endtask
+
+// Weight updates on an idle patch hold their slots until its first window close.
+task automatic test_idle_weight_buffer();
+  int resp;
+  configure(0, 1, 0, 5);
+  wait_ready();
+  set_noise(0, 0.004, 0.004);
+  write_random_weights(0, 5, 16);
+  axil_write(REG_WEIGHT_CMD, weight_word(0, 0, 0, qubit(1, 1), 5), resp);
+  if (resp != RESP_SLVERR) error($sformatf("17th idle weight update answered %0d", resp));
+  expect_reg(REG_STATUS, 32'h100, 32'h100);
+  write_reg(REG_STATUS, 32'h100);
+  fork
+    run_patch(0, 60);
+    begin
+
+      // After the first close the buffer is free again
+      while (model.seq[0] == 0) @(negedge clk);
+      wait_cycles(100);
+      write_random_weights(0, 5, 16);
+    end
+  join
+  drain();
+endtask
+
 // DISPATCH
 
 task automatic run_test(string name);
@@ -833,6 +1241,17 @@ task automatic run_test(string name);
       test_overload();
       finish_test(0);
     end
+    "first_packet_error_d15": test_first_packet_error();
+    "burst_refail_d15": begin
+      test_burst_refail();
+      finish_test(0);
+    end
+    "chain7_single_round_d15": test_chain7_single_round();
+    "logical_after_restart_d3": test_logical_after_restart();
+    "distance_between_streams": test_distance_between_streams();
+    "ingress_backpressure": test_ingress_backpressure();
+    "logical_request_held": test_logical_request_held();
+    "idle_weight_buffer": test_idle_weight_buffer();
     default: error($sformatf("unknown test %s", name));
   endcase
 endtask
