@@ -27,13 +27,13 @@ R2-1 on.
      - high
      - The request names the round of its raw outcome and waits until the patch has committed through
        it.
-     - ``tb_pauli_frame`` (request before its round commits)
+     - ``tb_pauli_frame``, top ``logical_request_held``
    * - DR-3
      - A reference zeroed at a restart or mode change shows every corrected error again at round 0.
      - high
      - The first packet of a stream is its reference. A mode change keeps the reference and passes the
        open-top crossings through the cut bitmap.
-     - ``tb_window_manager`` (mode change), ``tb_ingress`` (reference rounds)
+     - top ``mode_change`` and ``reset_traffic``, ``tb_front`` (reference rounds)
    * - DR-4
      - A node with two boundary edges of equal weight gives the predecoder two answers.
      - medium
@@ -45,33 +45,33 @@ R2-1 on.
      - low
      - Table weights are 1 to 7 and a write of 0 gets SLVERR. Weight 0 is the per-window erasure
        override.
-     - ``tb_host_regs``, ``tb_weight_config``
+     - ``tb_host_regs``, ``tb_weight_config``, top ``registers``
    * - DR-6
      - A gap arrives while a window of the patch waits at commit. Discarding every uncommitted round
        removes rounds that window still needs, and its cut toggles leak into the new stream.
      - high
      - Closed windows drain and commit with their cut toggles dropped. Only rounds in no closed window
        are discarded, and the frame is flagged invalid.
-     - ``tb_window_manager`` (gap while a window waits)
+     - ``tb_window_manager`` (gap while a window waits), top ``gap_late_short``
    * - DR-7
      - A ring overflow fails one window, but the lost round also lies in the next window, which commits
        with a good header.
      - high
      - A ring overflow resynchronises the patch as a gap does.
-     - ``tb_window_manager`` (ring overflow)
+     - ``tb_window_manager`` (ring overflow). Not reached at the top level.
    * - DR-8
      - Two overrun windows drop their commit regions, and data errors whose only events lay there are
        never corrected.
      - high
      - A failed window folds the incoming cut and every defect of its commit region into the outgoing
        cut.
-     - ``tb_window_manager`` (fold on failure)
+     - ``tb_window_manager`` (fold), top ``overload_burst``
    * - DR-9
      - The egress stalls in a commit, the budget passes, and an overrun would fail a half-committed
        window.
      - medium
      - The budget counter stops when commit starts.
-     - ``tb_power_ctrl``
+     - ``tb_power_ctrl`` (counter stops at commit start)
    * - DR-10
      - Direct sampling at p = 0.1% needs days of simulation to see a failure at d = 7 or 9.
      - high
@@ -89,12 +89,13 @@ R2-1 on.
        cycles.
      - medium
      - Budget register with reset value 340. See R2-3 for how a window's budget is now set.
-     - ``tb_power_ctrl``
+     - ``tb_power_ctrl`` (budget formula). The top-level run of a burst on one patch beside three
+       quiet ones is not built yet.
    * - DR-13
      - Weight tables in flops cost about 37,000 cells with two read sets per lane.
      - low
      - Node-indexed weight table in a 1R1W register file, one copy per reader.
-     - ``make elab`` statistics
+     - ``make synth`` cell count
    * - DR-14
      - The plan gave two rules for the reference of a new stream.
      - medium
@@ -107,33 +108,33 @@ R2-1 on.
      - high
      - The first window of a windowed stream has an open bottom, so round 0 has a down boundary edge.
        Data errors before the first packet are part of the prepared state and are left alone.
-     - ``tb_decode_lane`` (open bottom)
+     - top ``first_packet_error_d15``, ``tb_decode_lane`` (open bottom)
    * - R2-2
      - A burst of 56 X events in one commit region fails a window, the fold passes 56 defects to the
        next window, which fails the same way, forever.
      - high
      - A second failed window of a patch and type in a row resynchronises the patch instead of folding.
-     - ``tb_window_manager`` (second failure)
+     - top ``burst_refail_d15`` and ``burst_refail_first_window_d15``, ``tb_window_manager``
    * - R2-3
      - At d = 15 in single-round mode a weight-7 chain needs about 470 cycles on an idle lane, the flat
        budget of 340 trips, and nothing is committed.
      - high
      - A window's budget is the larger of the register and the time left to its deadline less 80 cycles
        and a budget's share for every job queued behind it.
-     - ``tb_power_ctrl`` (budget formula)
+     - top ``chain7_single_round_d15``, ``tb_power_ctrl``
    * - R2-4
      - A logical request for the final round of a stream is answered with a frame that already holds
        corrections of the next stream.
      - high
      - The frame keeps the logical parity per round for the last 32 committed rounds and answers with the
        corrections up to the named round. An older round is answered with the expired flag.
-     - ``tb_pauli_frame`` (later stream)
+     - top ``logical_after_restart_d3``, ``tb_pauli_frame``
    * - R2-5
      - A distance written between two streams waits for a window close, so the first window of the new
        stream is decoded at the old distance.
      - high
      - A patch with no open stream anywhere in the block takes its pending configuration at once.
-     - ``tb_weight_config`` (idle patch)
+     - top ``distance_between_streams``, ``tb_weight_config`` (idle patch)
    * - R2-6
      - With calibrated weights at d = 7 and R = 3, a defect that looks isolated by hops is resolved to a
        boundary that union-find would not choose, a logical Z.

@@ -292,10 +292,12 @@ Resynchronisation
 
 A gap, a ring overflow and a second failed window in a row resynchronise a patch. Windows already
 closed still commit, but their cut toggles are dropped. The rounds that are in no closed window are
-discarded, and each lane sends one update packet with status discarded for them. The frame of the patch
-is flagged invalid. After a gap, the packet that showed the gap is the reference of the new stream.
-After a ring overflow, the round that did not fit is the reference. After a second failed window, the
-next round received is the reference.
+discarded, and each lane sends one update packet with status discarded for them, whose first round is
+the first discarded round. The packet is sent also when no round is left to discard (its first round
+is then the next round), unless the patch's stream was already closed. The frame of the patch is
+flagged invalid. After a gap, the packet that showed the gap is the reference of the new stream. After
+a ring overflow, the round that did not fit is the reference. After a second failed window, the first
+round that reaches the window manager after the failure is the reference.
 
 Frame update packets
 --------------------
