@@ -19,13 +19,14 @@ RUNFLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 # dv/top/tests.list ("<name> <plusargs>"); lines starting with # are not run.
 UNIT_TESTS := $(basename $(notdir $(wildcard dv/unit/*/tb_*.sv)))
 TOP_TESTS := $(shell sed -n 's/^\([a-z0-9_]\+\).*/\1/p' dv/top/tests.list 2>/dev/null)
+LONG_TESTS := $(shell sed -n 's/^# \([a-z0-9_]\+\) +TEST.*/\1/p' dv/top/tests.list 2>/dev/null)
 
-.PHONY: all lint test elab unit top mutants clean help build-tb_top $(UNIT_TESTS:%=run-%) $(TOP_TESTS:%=top-%)
+.PHONY: all lint test elab unit top long mutants clean help build-tb_top $(UNIT_TESTS:%=run-%) $(TOP_TESTS:%=top-%)
 
 all: lint elab test
 
 help:
-	@echo "targets: lint elab test unit top mutants run-<unit test> top-<top test> clean"
+	@echo "targets: lint elab test unit top long mutants run-<unit test> top-<top test> clean"
 
 # LINT
 lint:
@@ -44,6 +45,9 @@ test:
 unit: $(UNIT_TESTS:%=run-%)
 
 top: $(TOP_TESTS:%=top-%)
+
+# Runs kept out of CI for their length
+long: $(LONG_TESTS:%=top-%)
 
 define build_cmd
 	@mkdir -p $(BUILD)/$(1) $(BUILD)/results
@@ -77,10 +81,10 @@ $(eval $(call top_build_rule))
 
 define top_rule
 top-$(1): build-tb_top
-$(call run_cmd,tb_top,dv/top,$(1),$(shell sed -n 's/^$(1) \(.*\)/\1/p' dv/top/tests.list))
+$(call run_cmd,tb_top,dv/top,$(1),$(shell sed -n 's/^\(# \)\?$(1) \(.*\)/\2/p' dv/top/tests.list))
 endef
 
-$(foreach t,$(TOP_TESTS),$(eval $(call top_rule,$(t))))
+$(foreach t,$(TOP_TESTS) $(LONG_TESTS),$(eval $(call top_rule,$(t))))
 
 # MUTANTS
 mutants:
