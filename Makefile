@@ -21,7 +21,7 @@ UNIT_TESTS := $(basename $(notdir $(wildcard dv/unit/*/tb_*.sv)))
 TOP_TESTS := $(shell sed -n 's/^\([a-z0-9_]\+\).*/\1/p' dv/top/tests.list 2>/dev/null)
 LONG_TESTS := $(shell sed -n 's/^# \([a-z0-9_]\+\) +TEST.*/\1/p' dv/top/tests.list 2>/dev/null)
 
-.PHONY: all lint test elab unit top long mutants clean help build-tb_top $(UNIT_TESTS:%=run-%) $(TOP_TESTS:%=top-%)
+.PHONY: all lint test elab unit top long residual mutants clean help build-tb_top $(UNIT_TESTS:%=run-%) $(TOP_TESTS:%=top-%)
 
 all: lint elab test
 
@@ -45,6 +45,11 @@ test:
 unit: $(UNIT_TESTS:%=run-%)
 
 top: $(TOP_TESTS:%=top-%)
+
+# Residual syndrome and logical parity from a dump of the four-patch run, checked with NumPy
+residual: top-four_patch_d15
+	@cd $(BUILD)/tb_top && ./sim $(RUNFLAGS) +TEST=four_patch_d15 +SEED=5 +DUMP=four_patch_d15.dump > residual_run.log 2>&1
+	@python3 dv/scripts/residual_check.py $(BUILD)/tb_top/four_patch_d15.dump
 
 # Runs kept out of CI for their length
 long: $(LONG_TESTS:%=top-%)
