@@ -46,9 +46,49 @@ The register header for software is `sw/include/rk_scd_regs.h`. The specificatio
 
 ## Measured results
 
-Results are filled in from the runs named in each row.
+Every figure below names the make target that measured it. The targets are the requirements' figures.
+
+| Figure | Target | Measured | Make target |
+| --- | --- | --- | --- |
+| 99.9th-percentile latency, four d = 15 patches, p = 0.1%, 2,000 rounds | <= 1,440 cycles | 1,116 cycles (mean 457, max 1,155, 1,064 windows) | `make long` (`four_patch_d15_long`) |
+| Windows started more than one window late, same run | none | none | `make long` |
+| Engine enable duty, same run | <= 25% | 17.0% (X), 16.9% (Z) | `make long` |
+| Committed windows matching the model bit for bit | all | all, in every top-level test | `make test` |
+| Residual syndrome after corrections (NumPy) | zero | 72 checks, 0 mismatches, 0 logical flips | `make residual` |
+| d = 5 single-round, every X and Z error of weight <= 2 | corrected | 652 windows corrected | `make top-single_round_d5_exhaustive` |
+| Random weight-7 errors at d = 15 | corrected | 116 windows corrected | `make top-weight7_d15` |
+| Up to 6 erased data qubits at d = 7 | corrected | corrected | `make top-erasure_d7` |
+| Lane window time at d = 15, p = 0.1%, mean | <= 150 cycles | 240 (X), 243 (Z) | `make run-tb_lane_targets` |
+| Lane window time, 99.9th percentile | <= 340 cycles | 545 (X), 584 (Z) | `make run-tb_lane_targets` |
+| Growth | 1 frontier node per cycle | 1.19 (X), 1.09 (Z) on heavy windows | `make run-tb_lane_targets` |
+| Fuse | <= 6 cycles per union | 4.9 (X), 5.6 (Z) | `make run-tb_lane_targets` |
+| Peel | 2 cycles per node | 2.95 | `make run-tb_lane_targets` |
+| Clear | 1 node per cycle | 1.0 | `make run-tb_lane_targets` |
+| Planted faults killed | all, at most 2 waived | 21 of 21 (ingress, window, host, frame, power) | `make mutants` |
 
 ## Known issues
 
-The list is kept in `dv/known_issues.txt` for failing tests and below for missed targets and features
-not built yet.
+Failing tests that stay in the suite are listed in `dv/known_issues.txt`. The rest of the list is here.
+
+- The lane misses its window-time, growth and peel targets (figures above). Results are bit-exact, so
+  only the schedule is affected, and the block-level latency target is still met.
+- The local predecoder is not built. The lane passes every defect to the engine, the escalation
+  counters equal the defect counters, and the predecoder rules (isolation radius, direction-order ties,
+  escalation of every defect when a patch's weights are not all equal) exist in the specification and
+  the model only. The predecoder comparison run (`predecoder_d7`) needs it.
+- The stratified threshold run of use case 3 is not built.
+- Coverage, SymbiYosys proofs in CI, the gate-level run from X in Icarus and `make pnr` with
+  `report_power` have not been run. They belong to the later CI stages and to the release.
+- The frame bits are kept but no register reads them, so synthesis removes them. Logical readout uses
+  the per-round parity history, which is kept.
+- A logical response can be returned before the update packet of the window that completed it has
+  left the egress.
+- A defect-ring overflow is tested in the window manager's own test only, and an erasure-ring overflow
+  is not exercised at all.
+- In the top-level tests, host writes never meet a window close in the same cycle, because the model
+  cannot time them. That ordering is tested only in the weight-table test.
+- With d = 15 windows queued on a lane, a lone measurement defect of a d = 9 single-round patch was
+  seen to overrun its budget twice in a row and resynchronise the patch. This follows the budget rule,
+  and the test that showed it runs without measurement noise on that patch.
+- `rk_window_manager.sv` is about 810 lines, over the team's split size.
+- The top-level run of a burst on one patch beside three quiet ones (design review DR-12) is not built.
