@@ -13,6 +13,7 @@ rtl/window/rk_window_commit.sv
 rtl/window/rk_window_manager.sv
 rtl/lane/rk_uf_tracker.sv
 rtl/lane/rk_engine_grow.sv
+rtl/lane/rk_engine_fusion.sv
 rtl/lane/rk_cluster_engine.sv
 rtl/lane/rk_peeler.sv
 rtl/lane/rk_decode_lane.sv

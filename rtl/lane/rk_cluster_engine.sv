@@ -3,7 +3,8 @@ module rk_cluster_engine
   import rk_pkg::*;
   import rk_lattice_pkg::*;
 #(
-    parameter stype_e TYPE = TYPE_X
+    parameter stype_e TYPE = TYPE_X,
+    parameter bit CLEAR_BY_LANE = 1'b0  // i_peel_done also reports the clear
 ) (
     input  logic                                          i_clk,
     input  logic                                          i_rst_n,
@@ -68,9 +69,6 @@ module rk_cluster_engine
   localparam int FRONT_COUNT_W = FRONT_ADDR_W + 1;
   localparam int FRONT_ENTRY_W = 2 * NODE_W;  // {node, root hint}
   localparam int FUSION_DEPTH = 512;
-  localparam int FUSION_ADDR_W = $clog2(FUSION_DEPTH);
-  localparam int FUSION_COUNT_W = FUSION_ADDR_W + 1;
-  localparam int FUSION_ENTRY_W = NODE_W + NUM_DIRS;
   localparam int ENTRY_BITS = $bits(node_entry_t);
   localparam int SLOT_BITS = $bits(edge_slot_t);
   localparam int SCRUB_W = NODE_WORD_W;
@@ -95,8 +93,10 @@ module rk_cluster_engine
 
   // LISTS
   logic sel_r;  // frontier list that holds F(k)
+  logic step_sel;  // list of the pass that would start now
+  logic step_ready;
+  status_e step_status;
   logic [1:0][FRONT_COUNT_W-1:0] front_count_r;
-  logic [FUSION_COUNT_W-1:0] fusion_count_r;
   logic [COUNT_W-1:0] touched_count_r;
   logic append_sel;
 
@@ -107,11 +107,6 @@ module rk_cluster_engine
   logic [FRONT_ADDR_W-1:0] front_wr_addr;
   logic [FRONT_ENTRY_W-1:0] front_wr_data;
 
-  logic fusion_rd_en;
-  logic [FUSION_ADDR_W-1:0] fusion_rd_addr;
-  logic [FUSION_ENTRY_W-1:0] fusion_rd_data;
-  logic fusion_wr_en;
-  logic [FUSION_ENTRY_W-1:0] fusion_wr_data;
 
   for (genvar k = 0; k < 2; k++) begin : g_front
     rk_sram_1r1w #(
@@ -128,20 +123,6 @@ module rk_cluster_engine
         .i_wr_mask('1)
     );
   end
-
-  rk_sram_1r1w #(
-      .DEPTH(FUSION_DEPTH),
-      .WIDTH(FUSION_ENTRY_W)
-  ) u_fusion (
-      .i_clk    (i_clk),
-      .i_rd_en  (fusion_rd_en),
-      .i_rd_addr(fusion_rd_addr),
-      .o_rd_data(fusion_rd_data),
-      .i_wr_en  (fusion_wr_en),
-      .i_wr_addr(fusion_count_r[FUSION_ADDR_W-1:0]),
-      .i_wr_data(fusion_wr_data),
-      .i_wr_mask('1)
-  );
 
   // TRACKER
   logic tracker_init;
@@ -160,6 +141,9 @@ module rk_cluster_engine
   node_t fresh_root;
   logic tree_valid;
   edge_loc_t tree_edge;
+  logic union_valid;
+  node_t union_loser;
+  node_t union_winner;
   logic uf_rd_en;
   logic [NODE_WORD_W-1:0] uf_rd_addr;
   logic uf_wr_en;
@@ -186,6 +170,9 @@ module rk_cluster_engine
       .o_fresh_root  (fresh_root),
       .o_tree_valid  (tree_valid),
       .o_tree_edge   (tree_edge),
+      .o_union_valid (union_valid),
+      .o_union_loser (union_loser),
+      .o_union_winner(union_winner),
       .o_node_rd_en  (uf_rd_en),
       .o_node_rd_addr(uf_rd_addr),
       .i_node_rd_data(i_node_rd_data),
@@ -225,10 +212,14 @@ module rk_cluster_engine
   ) u_grow (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
+      .i_clear        (o_job_start),
       .i_start        (grow_start),
-      .i_count        (front_count_r[sel_r]),
+      .i_count        (front_count_r[step_sel]),
       .i_stop         (overrun_r),
       .o_done         (grow_done),
+      .i_union_valid  (union_valid),
+      .i_union_loser  (union_loser),
+      .i_union_winner (union_winner),
       .i_patch        (job_r.patch),
       .i_distance     (job_r.distance),
       .i_length       (job_r.length),
@@ -261,12 +252,13 @@ module rk_cluster_engine
 
   always_comb begin
     for (int k = 0; k < 2; k++) begin
-      front_rd_en[k]   = grow_front_rd_en && (sel_r == 1'(k));
+      front_rd_en[k]   = grow_front_rd_en && ((grow_start ? step_sel : sel_r) == 1'(k));
       front_rd_addr[k] = grow_front_rd_addr;
     end
   end
 
   // LOAD
+  logic loading;
   logic load_drop;
   logic load_take;
   logic load_defect;
@@ -293,9 +285,12 @@ module rk_cluster_engine
       load_qubit.bi, load_qubit.bj
   )} : BOUNDARY_NODE;
 
+  // Loads do not read the weight table, so the first entry is taken with i_wt_apply_done.
+  assign loading = (state_r == S_LOAD) || ((state_r == S_APPLY) && i_wt_apply_done);
+
   always_comb begin
     o_load_ready = 1'b0;
-    if (state_r == S_LOAD) begin
+    if (loading) begin
       case (i_load.kind)
         LOAD_DEFECT: o_load_ready = load_drop || (create_ready && !req_valid_r);
         LOAD_ERASURE: o_load_ready = load_drop || !req_valid_r;
@@ -311,44 +306,40 @@ module rk_cluster_engine
   assign create_valid = load_defect;
   assign create_node = load_node;
 
-  // FUSION LIST WALK
-  // One entry is held ahead of the one being split into per-direction merge requests.
-  logic [FUSION_COUNT_W-1:0] fusion_idx_r;
-  logic fusion_pending_r;
-  logic ahead_valid_r;
-  node_t ahead_node_r;
-  dir_mask_t ahead_mask_r;
-  logic entry_valid_r;
-  node_t entry_node_r;
-  dir_mask_t entry_mask_r;
-  logic fuse_run;
-  logic req_free;
-  logic gen;
-  dir_mask_t entry_pick;
-  dir_e entry_dir;
-  logic entry_free;
-  logic entry_load;
-  logic ahead_free;
+  // FUSION LIST
+  logic  fusion_clear;
+  logic  fusion_full;
+  logic  fusion_empty;
+  logic  fusion_fetch;
+  logic  fuse_run;
+  logic  req_free;
+  logic  gen;
+  node_t walk_node;
+  dir_e  walk_dir;
 
+  assign fusion_clear = o_job_start || grow_start || (state_r == S_STEP);
+  assign fusion_fetch = ((state_r == S_GROW) || (state_r == S_FUSE)) && !overrun_r;
   assign fuse_run = (state_r == S_FUSE) && !overrun_r;
   assign req_free = !req_valid_r || req_take;
-  assign gen = fuse_run && entry_valid_r && req_free;
-  assign entry_pick = entry_mask_r & ~(entry_mask_r - 1'b1);
-  assign entry_free = !entry_valid_r || (gen && (entry_mask_r == entry_pick));
-  assign entry_load = fuse_run && entry_free && ahead_valid_r;
-  assign ahead_free = !ahead_valid_r || entry_load;
-  assign fusion_rd_en = fuse_run && !fusion_pending_r && ahead_free &&
-      (fusion_idx_r < fusion_count_r);
-  assign fusion_rd_addr = fusion_idx_r[FUSION_ADDR_W-1:0];
 
-  always_comb begin
-    entry_dir = DIR_UP;
-    for (int d = NUM_DIRS - 1; d >= 0; d--) begin
-      if (entry_mask_r[d]) begin
-        entry_dir = dir_e'(d);
-      end
-    end
-  end
+  rk_engine_fusion #(
+      .DEPTH(FUSION_DEPTH)
+  ) u_fusion (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_clear     (fusion_clear),
+      .i_push_valid(fusion_valid),
+      .i_push_node (fusion_node),
+      .i_push_mask (fusion_mask),
+      .o_full      (fusion_full),
+      .i_fetch     (fusion_fetch),
+      .i_run       (fuse_run),
+      .i_req_free  (req_free),
+      .o_gen       (gen),
+      .o_node      (walk_node),
+      .o_dir       (walk_dir),
+      .o_empty     (fusion_empty)
+  );
 
   function automatic node_t neighbour(input node_t n, input dir_e dir);
     logic [T_W-1:0] t;
@@ -375,10 +366,9 @@ module rk_cluster_engine
   node_t clear_node_r;
   logic clear_done;
 
-  assign append_sel = (state_r == S_LOAD) ? sel_r : !sel_r;
+  assign append_sel = loading ? sel_r : !sel_r;
   assign front_full = front_count_r[append_sel] == FRONT_COUNT_W'(FRONT_DEPTH);
-  assign fuse_idle = !req_valid_r && tracker_idle && (overrun_r || (!entry_valid_r &&
-      !ahead_valid_r && !fusion_pending_r && (fusion_idx_r == fusion_count_r)));
+  assign fuse_idle = !req_valid_r && tracker_idle && (overrun_r || fusion_empty);
   assign clear_done = (clear_idx_r == touched_count_r) && !clear_data_valid_r &&
       !clear_node_valid_r;
 
@@ -411,8 +401,7 @@ module rk_cluster_engine
     end
   end
 
-  assign overflow = (front_push && front_full) ||
-      (fusion_valid && (fusion_count_r == FUSION_COUNT_W'(FUSION_DEPTH)));
+  assign overflow = (front_push && front_full) || (fusion_valid && fusion_full);
   assign overrun_set = o_budget_run && !job_r.discard && !overrun_r && (i_overrun || overflow);
 
   always_comb begin
@@ -422,8 +411,6 @@ module rk_cluster_engine
   end
   assign front_wr_addr = front_count_r[append_sel][FRONT_ADDR_W-1:0];
   assign front_wr_data = {front_push_node, front_push_root};
-  assign fusion_wr_en = fusion_valid && (fusion_count_r != FUSION_COUNT_W'(FUSION_DEPTH));
-  assign fusion_wr_data = {fusion_node, fusion_mask};
 
   assign o_touched_wr_en = touch;
   assign o_touched_wr_addr = touched_count_r[TOUCHED_W-1:0];
@@ -436,8 +423,23 @@ module rk_cluster_engine
   assign tracker_init = o_job_start;
   assign o_budget_run = (state_r == S_APPLY) || (state_r == S_LOAD) || (state_r == S_STEP) ||
       (state_r == S_GROW) || (state_r == S_FUSE);
-  assign grow_start = (state_r == S_STEP) && !overrun_r && !overrun_set && !job_r.discard &&
-      (active_count != '0) && (front_count_r[sel_r] != '0);
+  // A pass may start straight from the end of the load or of a fuse, and the commit straight from
+  // the end of a fuse, without a step cycle.
+  assign step_sel = (state_r == S_FUSE) ? !sel_r : sel_r;
+  assign step_ready = (state_r == S_STEP) || (loading && load_end) ||
+      ((state_r == S_FUSE) && fuse_idle);
+  assign grow_start = step_ready && !overrun_r && !overrun_set && !job_r.discard &&
+      (active_count != '0) && (front_count_r[step_sel] != '0);
+
+  always_comb begin
+    if (job_r.discard) begin
+      step_status = STATUS_DISCARDED;
+    end else if (overrun_r || overrun_set || (active_count != '0)) begin
+      step_status = STATUS_FAILED;
+    end else begin
+      step_status = STATUS_OK;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -447,7 +449,6 @@ module rk_cluster_engine
       overrun_r <= 1'b0;
       sel_r <= 1'b0;
       front_count_r <= '0;
-      fusion_count_r <= '0;
       touched_count_r <= '0;
       peel_start_r <= 1'b0;
       status_r <= STATUS_OK;
@@ -463,9 +464,6 @@ module rk_cluster_engine
       end
       if (front_wr_en[1]) begin
         front_count_r[1] <= front_count_r[1] + 1'b1;
-      end
-      if (fusion_wr_en) begin
-        fusion_count_r <= fusion_count_r + 1'b1;
       end
       if (touch) begin
         touched_count_r <= touched_count_r + 1'b1;
@@ -485,37 +483,28 @@ module rk_cluster_engine
             overrun_r <= 1'b0;
             sel_r <= 1'b0;
             front_count_r <= '0;
-            fusion_count_r <= '0;
             touched_count_r <= '0;
             state_r <= S_APPLY;
           end
         end
 
-        S_APPLY: begin
-          if (i_wt_apply_done) begin
-            state_r <= S_LOAD;
-          end
-        end
-
-        S_LOAD: begin
-          if (load_end) begin
+        S_APPLY, S_LOAD: begin
+          if (grow_start) begin
+            front_count_r[!sel_r] <= '0;
+            state_r <= S_GROW;
+          end else if (load_end) begin
             state_r <= S_STEP;
+          end else if (loading) begin
+            state_r <= S_LOAD;
           end
         end
 
         S_STEP: begin
           if (grow_start) begin
             front_count_r[!sel_r] <= '0;
-            fusion_count_r <= '0;
             state_r <= S_GROW;
           end else begin
-            if (job_r.discard) begin
-              status_r <= STATUS_DISCARDED;
-            end else if (overrun_r || overrun_set || (active_count != '0)) begin
-              status_r <= STATUS_FAILED;
-            end else begin
-              status_r <= STATUS_OK;
-            end
+            status_r <= step_status;
             peel_start_r <= 1'b1;
             state_r <= S_COMMIT;
           end
@@ -528,16 +517,21 @@ module rk_cluster_engine
         end
 
         S_FUSE: begin
-          if (fuse_idle) begin
-            sel_r   <= !sel_r;
-            state_r <= S_STEP;
+          if (grow_start) begin
+            sel_r <= !sel_r;
+            front_count_r[sel_r] <= '0;
+            state_r <= S_GROW;
+          end else if (fuse_idle) begin
+            status_r <= step_status;
+            peel_start_r <= 1'b1;
+            state_r <= S_COMMIT;
           end
         end
 
         S_COMMIT: begin
           if (i_peel_done) begin
             clear_idx_r <= '0;
-            state_r <= S_CLEAR;
+            state_r <= CLEAR_BY_LANE ? S_IDLE : S_CLEAR;
           end
         end
 
@@ -565,57 +559,25 @@ module rk_cluster_engine
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       req_valid_r <= 1'b0;
-      fusion_pending_r <= 1'b0;
-      ahead_valid_r <= 1'b0;
-      entry_valid_r <= 1'b0;
-      fusion_idx_r <= '0;
     end else begin
-      fusion_pending_r <= fusion_rd_en;
-      if (fusion_rd_en) begin
-        fusion_idx_r <= fusion_idx_r + 1'b1;
-      end
-      if (fusion_pending_r) begin
-        ahead_valid_r <= 1'b1;
-      end else if (entry_load) begin
-        ahead_valid_r <= 1'b0;
-      end
-      if (entry_load) begin
-        entry_valid_r <= 1'b1;
-      end else if (entry_free) begin
-        entry_valid_r <= 1'b0;
-      end
       if (load_erasure || gen) begin
         req_valid_r <= 1'b1;
       end else if (req_take) begin
         req_valid_r <= 1'b0;
       end
-      if (state_r == S_STEP) begin
-        fusion_idx_r  <= '0;
-        ahead_valid_r <= 1'b0;
-        entry_valid_r <= 1'b0;
-      end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (fusion_pending_r) begin
-      {ahead_node_r, ahead_mask_r} <= fusion_rd_data;
-    end
-    if (entry_load) begin
-      entry_node_r <= ahead_node_r;
-      entry_mask_r <= ahead_mask_r;
-    end else if (gen) begin
-      entry_mask_r <= entry_mask_r & ~entry_pick;
-    end
     if (load_erasure) begin
       req_x_r <= load_end_a;
       req_y_r <= load_end_b;
       req_edge_r <= space_edge_loc(i_load.t, i_load.a, i_load.b);
       req_erasure_r <= 1'b1;
     end else if (gen) begin
-      req_x_r <= entry_node_r;
-      req_y_r <= neighbour(entry_node_r, entry_dir);
-      req_edge_r <= node_edge_loc(TYPE, entry_node_r, entry_dir);
+      req_x_r <= walk_node;
+      req_y_r <= neighbour(walk_node, walk_dir);
+      req_edge_r <= node_edge_loc(TYPE, walk_node, walk_dir);
       req_erasure_r <= 1'b0;
     end
   end
@@ -671,9 +633,24 @@ module rk_cluster_engine
   end
 
   // EDGE BANK PORTS
+  // An erased edge is written in the cycle after its request is taken, because the tracker may mark
+  // a tree edge in the cycle that takes it.
   logic erasure_growth;
+  edge_loc_t erasure_loc_r;
 
-  assign erasure_growth = req_take && req_erasure_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      erasure_growth <= 1'b0;
+    end else begin
+      erasure_growth <= req_take && req_erasure_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (req_take) begin
+      erasure_loc_r <= req_edge_r;
+    end
+  end
 
   always_comb begin
     edge_loc_t loc;
@@ -720,7 +697,7 @@ module rk_cluster_engine
           o_edge_wr_mask[loc.bank] = RAM_DATA_W'(1 << WEIGHT_W) <<
               (SLOT_BITS * edge_slot(loc.addr));
         end else if (erasure_growth) begin
-          loc = req_edge_r;
+          loc = erasure_loc_r;
           o_edge_wr_en[loc.bank] = 1'b1;
           o_edge_wr_addr[loc.bank] = edge_word(loc.addr);
           o_edge_wr_data[loc.bank] = RAM_DATA_W'(ERASED_GROWTH) <<
@@ -801,10 +778,12 @@ module rk_cluster_engine
   ));
   a_tree_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(tree_valid && erasure_growth));
+  a_erasure_in_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) erasure_growth |-> state_r == S_LOAD);
   a_frontier_not_stuck :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r == S_STEP && !overrun_r && !job_r.discard && active_count != '0 |->
-      front_count_r[sel_r] != '0);
+      step_ready && !overrun_r && !job_r.discard && active_count != '0 |->
+      front_count_r[step_sel] != '0);
   a_touched_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) touched_count_r <= COUNT_W'(NUM_NODES));
   a_ready_stays :

@@ -11,10 +11,15 @@ module rk_engine_grow
     input  logic                                            i_clk,
     input  logic                                            i_rst_n,
     // Pass control
+    input  logic                                            i_clear,
     input  logic                                            i_start,
     input  logic      [  LIST_COUNT_W-1:0]                  i_count,
     input  logic                                            i_stop,
     output logic                                            o_done,
+    // Unions of the fuse, kept as root hints
+    input  logic                                            i_union_valid,
+    input  node_t                                           i_union_loser,
+    input  node_t                                           i_union_winner,
     // Window of the job
     input  patch_t                                          i_patch,
     input  dist_t                                           i_distance,
@@ -56,7 +61,7 @@ module rk_engine_grow
   localparam int SLOT_BITS = $bits(edge_slot_t);
   localparam int FIFO_DEPTH = 4;
   localparam int FIFO_COUNT_W = $clog2(FIFO_DEPTH + 1);
-  localparam int CACHE_DEPTH = 4;  // resolved stale hints
+  localparam int CACHE_DEPTH = 8;  // stale hints and a newer ancestor
   localparam int CACHE_PTR_W = $clog2(CACHE_DEPTH);
 
   typedef logic [NUM_EDGE_BANKS-1:0][EDGE_ADDR_W-1:0] bank_addr_t;
@@ -79,9 +84,10 @@ module rk_engine_grow
   node_t head_node;
   node_t head_root;
 
-  assign o_front_rd_en = running_r && !i_stop && (rd_idx_r < count_r) &&
-      (32'(fifo_count) + 32'(front_pending_r) < FIFO_DEPTH - 1);
-  assign o_front_rd_addr = rd_idx_r[LIST_ADDR_W-1:0];
+  // The first entry is read in the start cycle.
+  assign o_front_rd_en = ((running_r && (rd_idx_r < count_r)) || (i_start && (i_count != '0))) &&
+      !i_stop && (32'(fifo_count) + 32'(front_pending_r) < FIFO_DEPTH - 1);
+  assign o_front_rd_addr = i_start ? '0 : rd_idx_r[LIST_ADDR_W-1:0];
 
   rk_fifo #(
       .WIDTH(ENTRY_W),
@@ -134,8 +140,10 @@ module rk_engine_grow
 
   // ROOT STAGE
   // The root hint of a frontier entry is the root from the step that wrote it. A merge since then
-  // leaves a chain, which is followed one read a cycle while the stages before stall. The last few
-  // chains resolved are kept so that the rest of those clusters' nodes go straight to the new root.
+  // leaves a chain, which is followed one read a cycle while the stages before stall. The cache maps
+  // stale hints to a node further up the chain: the losers of the last unions and the last chains
+  // resolved. An entry stays an ancestor of its hint for the whole job, because parents are only
+  // moved up, so the cache is cleared at job start only and a hit is still checked by the read.
   logic root_valid_r;
   node_t root_node_r;
   node_t root_hint_r;
@@ -149,6 +157,9 @@ module rk_engine_grow
   node_t [CACHE_DEPTH-1:0] cache_root_r;
   logic [CACHE_PTR_W-1:0] cache_next_r;
 
+  logic cache_write;
+  node_t cache_write_hint;
+  node_t cache_write_root;
   node_entry_t root_entry;
   logic root_resolved;
   logic root_go;
@@ -162,6 +173,9 @@ module rk_engine_grow
   assign root_resolved = root_entry.parent == root_cand_r;
   assign root_go = root_valid_r && root_resolved;
   assign fifo_pop = fifo_valid && (!root_valid_r || root_resolved);
+  assign cache_write = i_union_valid || (root_go && root_chain_r);
+  assign cache_write_hint = i_union_valid ? i_union_loser : root_hint_r;
+  assign cache_write_root = i_union_valid ? i_union_winner : root_cand_r;
 
   always_comb begin
     head_cand = head_root;
@@ -200,9 +214,9 @@ module rk_engine_grow
       end else if (root_go) begin
         root_valid_r <= 1'b0;
       end
-      if (i_start) begin
+      if (i_clear) begin
         cache_valid_r <= '0;
-      end else if (root_go && root_chain_r) begin
+      end else if (cache_write) begin
         cache_valid_r[cache_next_r] <= 1'b1;
         cache_next_r <= cache_next_r + 1'b1;
       end
@@ -222,9 +236,17 @@ module rk_engine_grow
       root_cand_r  <= root_entry.parent;
       root_chain_r <= 1'b1;
     end
-    if (root_go && root_chain_r) begin
-      cache_hint_r[cache_next_r] <= root_hint_r;
-      cache_root_r[cache_next_r] <= root_cand_r;
+    if (cache_write) begin
+      cache_hint_r[cache_next_r] <= cache_write_hint;
+      cache_root_r[cache_next_r] <= cache_write_root;
+    end
+
+    // A loser that is the ancestor in other entries passes them on to its winner.
+    for (int c = 0; c < CACHE_DEPTH; c++) begin
+      if (i_union_valid && (cache_root_r[c] == i_union_loser) &&
+          !(cache_write && (CACHE_PTR_W'(c) == cache_next_r))) begin
+        cache_root_r[c] <= i_union_winner;
+      end
     end
   end
 
@@ -364,9 +386,11 @@ module rk_engine_grow
   end
 
   // PASS SEQUENCE
+  // Done is given while the last node is in the grow stage, whose writes go out in that cycle.
   assign pipe_empty = !front_pending_r && !fifo_valid && !root_valid_r && !slot_valid_r &&
       !grow_valid_r;
-  assign o_done = running_r && !i_start && pipe_empty && (i_stop || (rd_idx_r == count_r));
+  assign o_done = running_r && !i_start && !front_pending_r && !fifo_valid && !root_valid_r &&
+      !slot_valid_r && (i_stop || (rd_idx_r == count_r));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -378,7 +402,7 @@ module rk_engine_grow
       front_pending_r <= o_front_rd_en;
       if (i_start) begin
         running_r <= 1'b1;
-        rd_idx_r  <= '0;
+        rd_idx_r  <= LIST_COUNT_W'(o_front_rd_en);
         count_r   <= i_count;
       end else if (o_done) begin
         running_r <= 1'b0;
@@ -390,6 +414,9 @@ module rk_engine_grow
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  a_union_outside_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_union_valid |-> !(root_go && root_chain_r));
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !running_r && pipe_empty);
   a_fifo_room :

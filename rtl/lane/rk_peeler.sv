@@ -92,11 +92,9 @@ module rk_peeler
 
   typedef enum logic [2:0] {
     ST_IDLE,
-    ST_HEADER,
     ST_SCAN,
     ST_FINISH,
-    ST_DRAIN,
-    ST_DONE
+    ST_DRAIN
   } state_e;
 
   // LATTICE HELPERS
@@ -187,7 +185,6 @@ module rk_peeler
   /* verilator lint_on UNUSEDSIGNAL */
   status_e status_r;
   logic [COUNT_W-1:0] count_r;
-  logic done_r;
 
   // SCAN PIPELINE
   logic [COUNT_W-1:0] scan_index_r;
@@ -282,6 +279,7 @@ module rk_peeler
   end
 
   // WALK STEP
+  logic tree_start;
   logic fresh;
   logic out_room;
   logic walk_go;
@@ -290,6 +288,7 @@ module rk_peeler
   logic do_push;
   logic do_pop;
   logic root_pop;
+  logic last_leaf_pop;
   logic exit_here;
   logic on_path;
   logic path_pop;
@@ -306,14 +305,20 @@ module rk_peeler
   frame_t under_frame;
   logic [SP_W-1:0] sp_nxt;
 
-  assign fresh = fetch_valid_r && fetch_walk_r;
+  // The cycle that starts a tree is also the first step of its walk, on the data the scan fetched.
+  assign fresh = (fetch_valid_r && fetch_walk_r) || tree_start;
   assign out_room = commit_push_ready && cut_push_ready;
-  assign walk_go = walk_r && !replay_r && out_room;
+  assign walk_go = (walk_r && !replay_r && out_room) || tree_start;
   assign step_mask = fresh ? (arrival_children & ~dir_bit(top_pdir_r)) : top_mask_r;
   assign step_parity = fresh ? arrival_entry.defect : top_parity_r;
   assign do_push = walk_go && (step_mask != '0);
   assign do_pop = walk_go && (step_mask == '0);
   assign root_pop = do_pop && (sp_r == '0);
+
+  // A leaf under a root with no child left ends the walk at once, unless the tree has a boundary
+  // edge to replay. Only the frame just pushed is looked at, so the stack RAM is not on this path.
+  assign last_leaf_pop = do_pop && (sp_r == SP_W'(1)) && bypass_r && (bypass_frame_r.mask == '0) &&
+      !exit_found_r && !exit_here;
   assign push_dir = lowest_dir(step_mask);
 
   // A tree is walked from the first listed node it holds. If its boundary edge turns up at another
@@ -397,16 +402,15 @@ module rk_peeler
   logic scanning;
   logic scan_go;
   logic scan_arrival;
-  logic tree_start;
   logic list_read;
   logic plan_fetch;
   logic scan_empty;
   fetch_plan_t scan_plan;
 
-  // The scan also moves in the cycle that pops a root, because that pop reads nothing. A fetch
-  // issued then waits on the RAM outputs until the replay of the held-back path is over.
+  // The scan also moves in the cycle that ends a walk, because that pop reads nothing. It waits
+  // for a replay, which needs the top registers that a scan fetch loads.
   assign scanning = (state_r == ST_SCAN) && !walk_r && !replay_r;
-  assign scan_go = scanning || root_pop;
+  assign scan_go = scanning || (root_pop && !replay_start) || last_leaf_pop;
   assign scan_arrival = scanning && fetch_valid_r && !fetch_walk_r;
   assign tree_start = scan_arrival && !arrival_entry.visited;
   assign list_read = scan_go && !tree_start && (scan_index_r < count_r);
@@ -429,14 +433,35 @@ module rk_peeler
   assign o_edge_rd_en = {NUM_EDGE_BANKS{fetch_issue}};
   assign o_edge_rd_addr = fetch_plan_sel.word;
 
-  // Visited marks: the child as it is pushed, a root as its walk starts.
+  // Visited marks: the child as it is pushed, a root as its walk starts. A root that pushes at once
+  // is marked in the next cycle without a push, which comes before the walk ends.
+  logic  root_mark_r;
+  node_t root_mark_node_r;
+  logic  root_mark;
+
+  assign root_mark = (tree_start || root_mark_r) && !do_push;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      root_mark_r <= 1'b0;
+    end else if (tree_start && do_push) begin
+      root_mark_r <= 1'b1;
+    end else if (root_mark) begin
+      root_mark_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (tree_start) root_mark_node_r <= fetch_node_r;
+  end
+
   always_comb begin
     node_entry_t mark;
     node_t marked;
     mark = '0;
     mark.visited = 1'b1;
-    marked = do_push ? child_node : fetch_node_r;
-    o_node_wr_en = do_push || tree_start;
+    marked = do_push ? child_node : root_mark_r ? root_mark_node_r : fetch_node_r;
+    o_node_wr_en = do_push || root_mark;
     o_node_wr_addr = node_word(marked);
     o_node_wr_data = marked[0] ? {mark, ENTRY_W'(0)} : {ENTRY_W'(0), mark};
     o_node_wr_mask = o_node_wr_data;
@@ -486,23 +511,21 @@ module rk_peeler
 
   // SEQUENCE
   logic header_push;
+  status_e start_status;
   logic finish_push;
 
-  assign header_push = (state_r == ST_HEADER);
-  assign finish_push = (state_r == ST_FINISH) && out_room;
+  assign header_push  = (state_r == ST_IDLE) && i_start;
+  assign start_status = i_job.discard ? STATUS_DISCARDED : i_status;
+  assign finish_push  = (state_r == ST_FINISH) && out_room;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= ST_IDLE;
-      done_r  <= 1'b0;
     end else begin
-      done_r <= 1'b0;
       case (state_r)
         ST_IDLE: begin
-          if (i_start) state_r <= ST_HEADER;
-        end
-        ST_HEADER: begin
-          state_r <= ((status_r == STATUS_OK) && (count_r != '0)) ? ST_SCAN : ST_FINISH;
+          if (i_start)
+            state_r <= (start_status == STATUS_OK) && (i_touched_count != '0) ? ST_SCAN : ST_FINISH;
         end
         ST_SCAN: begin
           if (scan_empty) state_r <= ST_FINISH;
@@ -511,10 +534,7 @@ module rk_peeler
           if (finish_push) state_r <= ST_DRAIN;
         end
         ST_DRAIN: begin
-          if ((commit_count == '0) && (cut_count == '0)) begin
-            state_r <= ST_DONE;
-            done_r  <= 1'b1;
-          end
+          if (o_done) state_r <= ST_IDLE;
         end
         default: state_r <= ST_IDLE;
       endcase
@@ -524,7 +544,7 @@ module rk_peeler
   always_ff @(posedge i_clk) begin
     if (state_r == ST_IDLE && i_start) begin
       job_r <= i_job;
-      status_r <= i_job.discard ? STATUS_DISCARDED : i_status;
+      status_r <= start_status;
       count_r <= i_touched_count;
     end
   end
@@ -536,7 +556,7 @@ module rk_peeler
       scan_index_r <= '0;
       list_valid_r <= 1'b0;
       plan_valid_r <= 1'b0;
-    end else if (state_r == ST_HEADER) begin
+    end else if (state_r == ST_IDLE) begin
       scan_index_r <= '0;
       list_valid_r <= 1'b0;
       plan_valid_r <= 1'b0;
@@ -561,9 +581,6 @@ module rk_peeler
     end else if (fetch_issue) begin
       fetch_valid_r <= 1'b1;
       fetch_walk_r  <= do_push;
-    end else if (tree_start) begin
-      fetch_valid_r <= 1'b1;
-      fetch_walk_r  <= 1'b1;
     end else if (walk_go || scan_arrival) begin
       fetch_valid_r <= 1'b0;
     end
@@ -586,25 +603,25 @@ module rk_peeler
       exit_found_r <= 1'b0;
       path_count_r <= '0;
       replay_r <= 1'b0;
-    end else if (tree_start) begin
-      walk_r <= 1'b1;
-      sp_r <= '0;
-      bypass_r <= 1'b0;
-      exit_found_r <= 1'b0;
-      path_count_r <= '0;
     end else if (replay_r) begin
       if (replay_end) begin
         replay_r <= 1'b0;
-        walk_r   <= 1'b0;
+        walk_r <= 1'b0;
+        exit_found_r <= 1'b0;
+        path_count_r <= '0;
       end
     end else if (walk_go) begin
       sp_r <= sp_nxt;
       bypass_r <= do_push;
+      if (tree_start) walk_r <= 1'b1;
       if (exit_here) exit_found_r <= 1'b1;
       if (path_pop) path_count_r <= path_count_r + 1'b1;
       if (root_pop) begin
         walk_r   <= replay_start;
         replay_r <= replay_start;
+      end
+      if (last_leaf_pop) begin
+        walk_r <= 1'b0;
       end
     end
   end
@@ -620,9 +637,10 @@ module rk_peeler
     end
   end
 
+  // Every scan fetch loads the top registers, so that a tree can start on its arrival.
   always_ff @(posedge i_clk) begin
-    if (tree_start) begin
-      top_node_r <= fetch_node_r;
+    if (plan_fetch) begin
+      top_node_r <= plan_node_r;
       top_pdir_r <= NO_DIR;
     end else if (replay_start) begin
       top_node_r <= exit_found_r ? exit_node_r : top_node_r;
@@ -710,7 +728,7 @@ module rk_peeler
   assign o_commit_valid = commit_pop_valid;
   assign o_cut_valid = cut_pop_valid;
   assign o_cut = '{kind: cut_pop_data.kind, stab: cut_pop_data.stab, status: status_r};
-  assign o_done = done_r;
+  assign o_done = (state_r == ST_DRAIN) && (commit_count == '0) && (cut_count == '0);
   assign o_busy = (state_r != ST_IDLE);
 
   // ASSERTIONS
@@ -760,6 +778,12 @@ module rk_peeler
   a_status_walk :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (state_r == ST_SCAN) |-> status_r == STATUS_OK);
+  a_tree_start_clean :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      tree_start |-> (sp_r == '0) && !exit_found_r && (path_count_r == '0) && !root_mark_r &&
+      (top_node_r == fetch_node_r) && (top_pdir_r == NO_DIR));
+  a_root_marked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) root_mark_r |-> walk_r);
   a_child_real :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) do_push |-> child_node != BOUNDARY_NODE);
 `endif

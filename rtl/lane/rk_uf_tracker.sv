@@ -23,6 +23,10 @@ module rk_uf_tracker
     // Tree mark
     output logic                        o_tree_valid,
     output edge_loc_t                   o_tree_edge,
+    // Root that lost a union and its new parent
+    output logic                        o_union_valid,
+    output node_t                       o_union_loser,
+    output node_t                       o_union_winner,
     // Node RAM
     output logic                        o_node_rd_en,
     output logic      [NODE_WORD_W-1:0] o_node_rd_addr,
@@ -42,8 +46,7 @@ module rk_uf_tracker
     T_IDLE,
     T_FIND_X,
     T_FIND_Y,
-    T_UNION_LOSER,
-    T_UNION_WINNER
+    T_UNION_LOSER
   } state_e;
 
   typedef struct packed {
@@ -106,8 +109,16 @@ module rk_uf_tracker
   cluster_t cluster_y_r, cluster_y_nxt;
   logic fresh_y_r, fresh_y_nxt;
   logic cache_valid_r, cache_valid_nxt;  // root_x_r is the root of x_r
-  logic winner_fresh_r, winner_fresh_nxt;
   logic [COUNT_W-1:0] active_count_r, active_count_nxt;
+
+  // The winner of a union is written in the cycle after the loser, while the next request makes
+  // its first read. That read and the entry being examined in that cycle both see it merged in.
+  logic win_valid_r, win_valid_nxt;
+  node_t win_node_r, win_node_nxt;
+  node_entry_t win_entry_r, win_entry_nxt;
+  node_entry_t win_mask_r, win_mask_nxt;
+  logic win_fresh_r, win_fresh_nxt;  // y joined with this union
+  node_t win_fresh_node_r, win_fresh_node_nxt;
 
   // Last write, merged into the read data that was fetched in the same cycle
   logic wb_valid_r;
@@ -125,9 +136,14 @@ module rk_uf_tracker
   cluster_t rd_cluster;
 
   always_comb begin
+    logic [RAM_DATA_W-1:0] win_word_mask;
     rd_word = i_node_rd_data;
     if (wb_valid_r && (wb_addr_r == node_word(cand_r))) begin
       rd_word = (i_node_rd_data & ~wb_mask_r) | (wb_data_r & wb_mask_r);
+    end
+    win_word_mask = win_node_r[0] ? {win_mask_r, ENTRY_W'(0)} : {ENTRY_W'(0), win_mask_r};
+    if (win_valid_r && (node_word(win_node_r) == node_word(cand_r))) begin
+      rd_word = (rd_word & ~win_word_mask) | ({2{win_entry_r}} & win_word_mask);
     end
     rd_entry = node_entry_t'(rd_word[ENTRY_W*cand_r[0]+:ENTRY_W]);
     fresh_hit = chain_start_r && !rd_entry.member;
@@ -176,8 +192,8 @@ module rk_uf_tracker
   node_entry_t wr_entry_mask;
 
   assign o_merge_ready = (state_r == T_IDLE && !i_init && !i_create_valid) ||
-      (state_r == T_UNION_WINNER);
-  assign o_create_ready = (state_r == T_IDLE) && !i_init;
+      (state_r == T_UNION_LOSER);
+  assign o_create_ready = (state_r == T_IDLE) && !i_init && !win_valid_r;
   assign accept = i_merge_valid && o_merge_ready;
 
   always_comb begin
@@ -196,7 +212,12 @@ module rk_uf_tracker
     cluster_y_nxt = cluster_y_r;
     fresh_y_nxt = fresh_y_r;
     cache_valid_nxt = cache_valid_r;
-    winner_fresh_nxt = winner_fresh_r;
+    win_valid_nxt = 1'b0;
+    win_node_nxt = win_node_r;
+    win_entry_nxt = win_entry_r;
+    win_mask_nxt = win_mask_r;
+    win_fresh_nxt = 1'b0;
+    win_fresh_node_nxt = win_fresh_node_r;
     active_count_nxt = active_count_r;
 
     o_node_rd_en = 1'b0;
@@ -279,35 +300,39 @@ module rk_uf_tracker
         active_count_nxt = active_count_r + COUNT_W'(is_active(merged.parity, merged.boundary)) -
             COUNT_W'(is_active(cluster_x_r.parity, cluster_x_r.boundary)) -
             COUNT_W'(is_active(cluster_y_r.parity, cluster_y_r.boundary));
-        winner_fresh_nxt = x_wins ? fresh_x_r : fresh_y_r;
         root_x_nxt = winner;
         cluster_x_nxt = merged;
-        state_nxt = T_UNION_WINNER;
-      end
-
-      T_UNION_WINNER: begin
-        wr_en   = 1'b1;
-        wr_node = root_x_r;
-        if (winner_fresh_r) begin
-          wr_entry = make_entry(1'b0, root_x_r, cluster_x_r);
-        end else begin
-          wr_entry.size = cluster_x_r.size;
-          wr_entry.parity = cluster_x_r.parity;
-          wr_entry.boundary = cluster_x_r.boundary;
-          wr_entry_mask = cluster_mask();
+        win_valid_nxt = 1'b1;
+        win_node_nxt = winner;
+        win_entry_nxt = '0;
+        win_mask_nxt = cluster_mask();
+        win_entry_nxt.size = merged.size;
+        win_entry_nxt.parity = merged.parity;
+        win_entry_nxt.boundary = merged.boundary;
+        if (x_wins ? fresh_x_r : fresh_y_r) begin
+          win_entry_nxt = make_entry(1'b0, winner, merged);
+          win_mask_nxt  = '1;
         end
-        if (fresh_y_r) begin
-          o_fresh_valid = 1'b1;
-          o_fresh_node  = y_r;
-          o_fresh_root  = root_x_r;
-        end
+        win_fresh_nxt = fresh_y_r;
+        win_fresh_node_nxt = y_r;
         fresh_x_nxt = 1'b0;
         fresh_y_nxt = 1'b0;
-        state_nxt   = T_IDLE;
+        state_nxt = T_IDLE;
       end
 
       default: state_nxt = T_IDLE;
     endcase
+
+    // Winner write of the last union, in a cycle that has no other write
+    if (win_valid_r) begin
+      wr_en = 1'b1;
+      wr_node = win_node_r;
+      wr_entry = win_entry_r;
+      wr_entry_mask = win_mask_r;
+      o_fresh_valid = win_fresh_r;
+      o_fresh_node = win_fresh_node_r;
+      o_fresh_root = win_node_r;
+    end
 
     // New request, read x unless its root is still held from the last request
     if (accept) begin
@@ -336,8 +361,12 @@ module rk_uf_tracker
   assign o_node_wr_addr = node_word(wr_node);
   assign o_node_wr_data = {2{wr_entry}};
   assign o_node_wr_mask = wr_node[0] ? {wr_entry_mask, ENTRY_W'(0)} : {ENTRY_W'(0), wr_entry_mask};
+  assign o_union_valid = (state_r == T_UNION_LOSER) && !loser_fresh;
+  assign o_union_loser = loser;
+  assign o_union_winner = winner;
   assign o_active_count = active_count_r;
-  assign o_idle = (state_r == T_IDLE);
+  // A winner write that reports no fresh node does not hold the engine, whose next reads come later.
+  assign o_idle = (state_r == T_IDLE) && !(win_valid_r && win_fresh_r);
 
   // REGISTERS
   always_ff @(posedge i_clk) begin
@@ -346,7 +375,8 @@ module rk_uf_tracker
       cache_valid_r <= 1'b0;
       fresh_x_r <= 1'b0;
       fresh_y_r <= 1'b0;
-      winner_fresh_r <= 1'b0;
+      win_valid_r <= 1'b0;
+      win_fresh_r <= 1'b0;
       active_count_r <= '0;
       wb_valid_r <= 1'b0;
     end else begin
@@ -354,7 +384,8 @@ module rk_uf_tracker
       cache_valid_r <= cache_valid_nxt;
       fresh_x_r <= fresh_x_nxt;
       fresh_y_r <= fresh_y_nxt;
-      winner_fresh_r <= winner_fresh_nxt;
+      win_valid_r <= win_valid_nxt;
+      win_fresh_r <= win_fresh_nxt;
       active_count_r <= active_count_nxt;
       wb_valid_r <= wr_en;
     end
@@ -372,6 +403,10 @@ module rk_uf_tracker
     cluster_x_r <= cluster_x_nxt;
     root_y_r <= root_y_nxt;
     cluster_y_r <= cluster_y_nxt;
+    win_node_r <= win_node_nxt;
+    win_entry_r <= win_entry_nxt;
+    win_mask_r <= win_mask_nxt;
+    win_fresh_node_r <= win_fresh_node_nxt;
     wb_addr_r <= o_node_wr_addr;
     wb_data_r <= o_node_wr_data;
     wb_mask_r <= o_node_wr_mask;
@@ -416,6 +451,10 @@ module rk_uf_tracker
   )) + COUNT_W'(is_active(
       cluster_y_r.parity, cluster_y_r.boundary
   )));
+  a_winner_write_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      win_valid_r |-> !i_init && !i_create_valid && (state_r != T_UNION_LOSER) &&
+      !(((state_r == T_FIND_X) || (state_r == T_FIND_Y)) && prev_valid_r));
   a_one_fresh_report :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_fresh_valid |-> o_fresh_node != BOUNDARY_NODE);
