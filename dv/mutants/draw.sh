@@ -12,14 +12,14 @@ table=$(dirname "$0")/mutants.tsv
 next=$(($(tail -n +2 "$table" | wc -l) + 1))
 
 # Operators, in order: name, sed pattern on the line, replacement. A <= only counts as a compare
-# after an opening parenthesis, so that non-blocking assignments are left alone.
+# inside an open parenthesis, so that non-blocking assignments are left alone.
 operators=(
   "eq_to_ne#==#!="
   "ne_to_eq#!=#=="
   "and_to_or#&&#||"
   "or_to_and#||#\\&\\&"
   "lt_to_le# < # <= "
-  "le_to_lt#(\\(.*\\) <= #(\\1 < "
+  "le_to_lt#(\\([^)]*\\) <= #(\\1 < "
   "gt_to_ge# > # >= "
   "one_to_zero#1'b1#1'b0"
   "zero_to_one#1'b0#1'b1"
