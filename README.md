@@ -58,11 +58,11 @@ Every figure below names the make target that measured it. The targets are the r
 | d = 5 single-round, every X and Z error of weight <= 2 | corrected | 652 windows corrected | `make top-single_round_d5_exhaustive` |
 | Random weight-7 errors at d = 15 | corrected | 116 windows corrected | `make top-weight7_d15` |
 | Up to 6 erased data qubits at d = 7 | corrected | corrected | `make top-erasure_d7` |
-| Lane window time at d = 15, p = 0.1%, mean | <= 150 cycles | 240 (X), 243 (Z) | `make run-tb_lane_targets` |
-| Lane window time, 99.9th percentile | <= 340 cycles | 545 (X), 584 (Z) | `make run-tb_lane_targets` |
-| Growth | 1 frontier node per cycle | 1.19 (X), 1.09 (Z) on heavy windows | `make run-tb_lane_targets` |
-| Fuse | <= 6 cycles per union | 4.9 (X), 5.6 (Z) | `make run-tb_lane_targets` |
-| Peel | 2 cycles per node | 2.95 | `make run-tb_lane_targets` |
+| Lane window time at d = 15, p = 0.1%, mean | <= 150 cycles | 170 (X), 172 (Z) | `make run-tb_lane_targets` |
+| Lane window time, 99.9th percentile | <= 340 cycles | 415 (X), 451 (Z) | `make run-tb_lane_targets` |
+| Growth | 1 frontier node per cycle | 1.19 (X), 1.08 (Z) on heavy windows | `make run-tb_lane_targets` |
+| Fuse | <= 6 cycles per union | 3.9 (X), 4.5 (Z) | `make run-tb_lane_targets` |
+| Peel | 2 cycles per node | 2.81 on heavy windows, about 2.1 at p = 0.1% | `make run-tb_lane_targets` |
 | Clear | 1 node per cycle | 1.0 | `make run-tb_lane_targets` |
 | Planted faults killed | all, at most 2 waived | 21 of 21 (ingress, window, host, frame, power) | `make mutants` |
 
@@ -70,8 +70,11 @@ Every figure below names the make target that measured it. The targets are the r
 
 Failing tests that stay in the suite are listed in `dv/known_issues.txt`. The rest of the list is here.
 
-- The lane misses its window-time, growth and peel targets (figures above). Results are bit-exact, so
-  only the schedule is affected, and the block-level latency target is still met.
+- The lane misses its window-time, growth and peel targets (figures above) after two rounds of work on
+  its schedule. Results are bit-exact, so only the schedule is affected, and the block-level latency
+  target is still met. What is left: the peeler's scan still spends a cycle on every visited entry,
+  the next frontier is not prefetched during the fuse, and a union takes 3 cycles on the one node-RAM
+  read port.
 - The local predecoder is not built. The lane passes every defect to the engine, the escalation
   counters equal the defect counters, and the predecoder rules (isolation radius, direction-order ties,
   escalation of every defect when a patch's weights are not all equal) exist in the specification and
