@@ -1,0 +1,81 @@
+Microarchitecture
+=================
+
+The block runs in one clock domain. Syndrome packets are buffered as they arrive, turned into sparse
+detection events, and grouped per patch and stabilizer type into windows. A closed window becomes a job
+for the decode lane of its type. Each lane decodes one job at a time and hands its corrections to the
+Pauli frame, which sends the update packets.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Modules
+     - Holds
+   * - Ingress
+     - ``rk_ingress``
+     - round-order state per patch, a 16-packet round buffer (one ``fakeregfile_128x64``), the previous
+       outcomes of every patch, the distance masks
+   * - Defect compressor
+     - ``rk_defect_compressor``
+     - one beat at a time and a 64-bit find-first-set
+   * - Window manager
+     - ``rk_window_manager``, ``rk_window_jobs``, ``rk_window_loader``, ``rk_window_commit``
+     - per-patch stream and window state, defect rings per patch and type, erasure rings, an 8-entry
+       job list shared by both types, one loader per lane, the cut bitmaps
+   * - Decode lane (x2)
+     - ``rk_decode_lane``, ``rk_cluster_engine``, ``rk_engine_grow``, ``rk_engine_fusion``,
+       ``rk_uf_tracker``, ``rk_peeler``
+     - node RAM, six edge banks, touched list, frontier and fusion lists, peel stack
+   * - Pauli frame
+     - ``rk_pauli_frame``, ``rk_frame_lane``
+     - frame bits, a toggle bitmap and drain buffer per lane, per-round logical parity history
+   * - Weight table and patch configuration
+     - ``rk_weight_config``, ``rk_weight_table``
+     - two weight-table copies per lane, 16 pending entries per patch, active and pending configuration
+   * - Host registers
+     - ``rk_host_regs``, ``rk_host_stats``
+     - AXI4-Lite slave, registers, counters, latency histogram
+   * - Power and deadline controller
+     - ``rk_power_ctrl``
+     - unit enables, the cycle stamp, per-lane budget counters
+
+Every RAM sits behind ``rk_sram_1r1w`` or ``rk_sram_1rw``. Arrays over 4,096 bits are tiled onto the
+ASAP7 ``fakeregfile_128x64`` and ``fakeram7_256x32`` macros, smaller ones stay in flops. A macro's read
+data comes from a clocked output, and we treat it as a registered output.
+
+Clocking and power
+------------------
+
+Every unit except the host registers and the power controller runs on its own gated clock from
+``rk_clock_gate``. A unit reports busy while it holds any work, and the power controller raises its
+enable one cycle after a wake (an input valid) or while it is busy. The top ANDs every input ready and
+every statistics pulse of a unit with its enable, so that nothing is accepted or counted while its clock
+is stopped. The weight tables stay clocked while either lane is busy, because the lanes read them. All
+enables are forced high during reset.
+
+Decode lane
+-----------
+
+A lane takes a job, asks the weight table to apply the updates sealed to that window, and loads the
+window's defects and erasures. The engine then repeats a growth pass over the frontier list and a fuse
+pass over the fusion list until no cluster is odd without boundary contact.
+
+- Growth reads a node's six edges in one cycle from six banks (four space banks by the parity of the
+  data qubit's row and column, two time banks by the parity of the round) and its weights from the
+  node-indexed table. Each frontier entry carries a root hint, so the cluster's activity comes from one
+  node-RAM read. A small cache of recent unions keeps hints fresh.
+- The tracker takes the recorded full edges in order, finds both roots with path splitting, and unites
+  them by size in about 3 cycles a union on the one read port of the node RAM. Writes that are still in
+  flight are forwarded to reads of the same entry.
+- The peeler scans the touched list once, walks every tree from its first listed node with a RAM stack,
+  and emits the corrections that pass the region filter. Edges between a tree's start and its boundary
+  edge are held back until the tree's parity is known, so the result equals a walk rooted at the
+  boundary.
+- The lane wrapper clears every touched node and its six edges behind the peeler's scan, so the clear
+  mostly overlaps the peel.
+
+Nothing sweeps the node RAM or the edge banks except the scrub after reset, which takes 2,048 cycles.
