@@ -26,7 +26,7 @@ LONG_TESTS := $(shell sed -n 's/^# \([a-z0-9_]\+\) +TEST.*/\1/p' dv/top/tests.li
 all: lint elab test
 
 help:
-	@echo "targets: lint elab test unit top long mutants run-<unit test> top-<top test> clean"
+	@echo "targets: lint elab test unit top long residual mutants formal synth pnr run-<unit test> top-<top test> clean"
 
 # LINT
 lint:
@@ -94,6 +94,11 @@ $(foreach t,$(TOP_TESTS) $(LONG_TESTS),$(eval $(call top_rule,$(t))))
 # MUTANTS
 mutants:
 	@./dv/mutants/run.sh $(CURDIR)/$(BUILD)/mutants
+
+# FORMAL, SYNTHESIS AND LAYOUT (outside CI)
+FORMAL_BUILD := $(BUILD)/formal
+include formal/formal.mk
+include syn/flow.mk
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,64 @@
+# FORMAL
+# A proof passes only when sby returns 0, so a failed, undecided or broken proof fails the target.
+# The same properties also run as concurrent assertions in a Verilator simulation of each harness.
+FORMAL_BUILD ?= build_formal
+VERILATOR ?= verilator
+FORMAL_TASKS := window_order.one_patch window_order.two_patches window_order.cover \
+                uf_merge.three_rounds uf_merge.one_round uf_merge.cover
+FORMAL_SIMS := window_order uf_merge
+FORMAL_RESULTS := $(FORMAL_TASKS) $(FORMAL_SIMS:%=%.sim)
+
+.PHONY: formal formal-sim $(FORMAL_TASKS:%=formal-%) $(FORMAL_SIMS:%=formal-sim-%)
+
+formal:
+	@rm -rf $(FORMAL_BUILD)/results
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k $(FORMAL_TASKS:%=formal-%) \
+	  formal-sim || true
+	@status=0; for name in $(FORMAL_RESULTS); do \
+	  result=$$(cat $(FORMAL_BUILD)/results/$$name 2>/dev/null || echo MISSING); \
+	  printf '%-26s %s\n' "$$name" "$$result"; \
+	  [ "$$result" = PASS ] || status=1; \
+	done; exit $$status
+
+# PROOFS
+define formal_rule
+formal-$(1).$(2):
+	@mkdir -p $(FORMAL_BUILD)/results
+	@start=$$$$(date +%s); \
+	  if sby -f formal/$(1)/$(1).sby -d $(FORMAL_BUILD)/$(1)_$(2) $(2) \
+	    > $(FORMAL_BUILD)/$(1)_$(2).log 2>&1; then result=PASS; \
+	  else result=$$$$(sed -n 's/.*DONE (\([A-Z]*\).*/\1/p' $(FORMAL_BUILD)/$(1)_$(2).log); fi; \
+	  result=$$$${result:-ERROR}; \
+	  echo "$$$$result" > $(FORMAL_BUILD)/results/$(1).$(2); \
+	  echo "formal $(1) $(2): $$$$result in $$$$(( $$$$(date +%s) - start )) s"; \
+	  [ "$$$$result" = PASS ]
+endef
+
+$(foreach task,$(FORMAL_TASKS),$(eval $(call formal_rule,$(word 1,$(subst ., ,$(task))),$(word 2,$(subst ., ,$(task))))))
+
+# SIMULATION OF THE SAME PROPERTIES
+FORMAL_SIM_FLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+                    -Wno-MULTIDRIVEN --x-assign unique --x-initial unique
+FORMAL_SIM_FILES_window_order := rtl/pkg/rk_pkg.sv rtl/common/rk_fifo.sv rtl/lib/rk_sram_1r1w.sv \
+    dv/macros/fakeregfile_128x64.sv rtl/window/rk_window_jobs.sv rtl/window/rk_window_loader.sv \
+    rtl/window/rk_window_commit.sv rtl/window/rk_window_manager.sv
+FORMAL_SIM_FILES_uf_merge := rtl/pkg/rk_pkg.sv rtl/pkg/rk_lattice_pkg.sv rtl/lane/rk_uf_tracker.sv
+
+formal-sim: $(FORMAL_SIMS:%=formal-sim-%)
+
+define formal_sim_rule
+formal-sim-$(1):
+	@mkdir -p $(FORMAL_BUILD)/sim_$(1) $(FORMAL_BUILD)/results
+	@echo FAIL > $(FORMAL_BUILD)/results/$(1).sim
+	@$(VERILATOR) $(FORMAL_SIM_FLAGS) --top-module $(1)_sim -Mdir $(FORMAL_BUILD)/sim_$(1) -o sim \
+	  $(FORMAL_SIM_FILES_$(1)) formal/$(1)/$(1)_harness.sv formal/$(1)/$(1)_sim.sv \
+	  > $(FORMAL_BUILD)/sim_$(1)/build.log 2>&1 \
+	  || { echo "formal-sim $(1): BUILD FAILED (see $(FORMAL_BUILD)/sim_$(1)/build.log)"; exit 1; }
+	@cd $(FORMAL_BUILD)/sim_$(1) && ./sim +verilator+rand+reset+2 +verilator+seed+1 > run.log 2>&1; \
+	  rc=$$$$?; \
+	  if [ $$$$rc -eq 0 ] && grep -q "^TEST PASSED" run.log && ! grep -q "%Error\|Assertion failed" run.log; \
+	  then echo PASS > ../results/$(1).sim; echo "formal-sim $(1): PASS"; \
+	  else echo "formal-sim $(1): FAIL (see $(FORMAL_BUILD)/sim_$(1)/run.log)"; tail -5 run.log; exit 1; fi
+endef
+
+$(foreach sim,$(FORMAL_SIMS),$(eval $(call formal_sim_rule,$(sim))))

@@ -1,0 +1,56 @@
+# The full design is over 40,000 cells, and make pnr lays it out unit by unit. Each unit below the
+# top is its own DESIGN_NAME with this config and the same SDC. A unit sees a plain i_clk because
+# the clock gates sit in the top. The top adds only the clock gates and the port gating and is not
+# laid out on its own. make synth always takes rk_scd_top whole.
+
+# DESIGN
+export PLATFORM = asap7
+export DESIGN_NAME ?= rk_scd_top
+export DESIGN_NICKNAME = $(DESIGN_NAME)
+export RK_FILE_LIST ?= $(RK_ROOT)/rtl/rk_scd.f
+export VERILOG_FILES = $(addprefix $(RK_ROOT)/,$(shell grep -v '^[[:space:]]*$$' $(RK_FILE_LIST)))
+export VERILOG_DEFINES = -D RK_ASAP7_CELLS
+export SDC_FILE = $(RK_ROOT)/syn/constraints.sdc
+
+# SYNTHESIS
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+
+# The memory check counts the ingress lattice mask table (16 x 512 constant bits) as a memory, and
+# the limit is raised to 8,192 bits for it. RAM arrays above 4,096 bits never reach this check
+# because the RAM wrappers map them to macros.
+export SYNTH_MEMORY_MAX_BITS = 8192
+
+# Adders are left to abc
+export ADDER_MAP_FILE =
+
+# MACROS
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef \
+                         $(PLATFORM_DIR)/lef/fakeram7_256x32.lef
+export ADDITIONAL_LIBS = $(LIB_DIR)/fakeregfile_128x64.lib \
+                         $(LIB_DIR)/fakeram7_256x32.lib
+export MACRO_PLACE_HALO = 2 2
+
+# The fake macros have no layout and their GDS cells stay empty.
+export GDS_ALLOW_EMPTY = fake.*
+
+# CORNERS
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOORPLAN AND PLACEMENT
+# Timing repair at floorplan can only resize, and it stalls on the RAM write-mask nets that fan out
+# to every macro of a RAM. We remove the abc buffers instead and leave those nets to placement,
+# which buffers them before the first timing repair.
+export REMOVE_ABC_BUFFERS = 1
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.60
+
+# TIMING REPAIR
+# Hold is repaired on estimated parasitics and signed off on extracted ones. A 20 ps margin covers
+# the difference.
+export HOLD_SLACK_MARGIN = 20
