@@ -65,6 +65,10 @@ Every figure below names the make target that measured it. The targets are the r
 | Peel | 2 cycles per node | 2.81 on heavy windows, about 2.1 at p = 0.1% | `make run-tb_lane_targets` |
 | Clear | 1 node per cycle | 1.0 | `make run-tb_lane_targets` |
 | Planted faults killed | all, at most 2 waived | 21 of 21 (ingress, window, host, frame, power) | `make mutants` |
+| Window manager commits in order, union-find keeps one root and every merge | proved | bounded proofs pass at depths 11 to 17 | `make formal` |
+| Cells and area of the full design, ASAP7 | | 126,957 cells, 52,175 µm² of which macros 36,050 µm², 131 macros, 16,405 flops | `make synth` |
+| Setup slack at 384 MHz, slow corner, before placement | >= 0 | +219 ps on timed paths, -6,140 ps through 176 unbuffered nets | `make synth` |
+| Hold slack, fast corner, before clock-tree synthesis | >= 0 | -1.9 ps at macro address pins | `make synth` |
 
 ## Known issues
 
@@ -80,8 +84,21 @@ Failing tests that stay in the suite are listed in `dv/known_issues.txt`. The re
   escalation of every defect when a patch's weights are not all equal) exist in the specification and
   the model only. The predecoder comparison run (`predecoder_d7`) needs it.
 - The stratified threshold run of use case 3 is not built.
-- Coverage, SymbiYosys proofs in CI, the gate-level run from X in Icarus and `make pnr` with
-  `report_power` have not been run. They belong to the later CI stages and to the release.
+- Coverage and the gate-level run from X in Icarus have not been run, and the formal proofs are not
+  in CI yet. `make formal` passes, but its proofs are bounded at depths of 11 to 17 cycles and reach
+  two or three unions and about two windowed closes.
+- `make pnr` does not pass. It lays the design out unit by unit because the whole is over 40,000
+  cells. Only `rk_power_ctrl` routes clean with timing met. The lane does not route at 40%
+  utilization, the compressor stops in clock-tree synthesis at the buffer limit because every input
+  path needs hold buffers when port delays are taken from an ideal clock, and `report_power` has no
+  VCD from a gate-level test yet.
+- Timing before placement fails through the write-mask and write-data nets of the lane node RAM and
+  the window manager's rings, which fan out to about 200 macro pins (-6.1 ns before buffering).
+  Registering those write ports before the macros is the planned fix and is not done. Lane outputs
+  `o_job_close_time`, `o_wt_rd_en` and `o_load_ready` are combinational from inputs or RAM data.
+- The union-find tracker reports idle in the cycle its last size, parity and boundary write is still
+  being made. The engine never reads the node RAM in that cycle, so results are right, but the formal
+  harness checks one cycle later for this reason.
 - The frame bits are kept but no register reads them, so synthesis removes them. Logical readout uses
   the per-round parity history, which is kept.
 - A logical response can be returned before the update packet of the window that completed it has
