@@ -86,6 +86,19 @@ Every test runs on a fixed seed (``dv/top/tests.list``) and is run by ``make tes
      - half of the stabilizers fire for 3 rounds: overrun, failed window, interrupt, resynchronisation
    * - ``mixed_patches``, ``random_weights_d9``, ``reconfigure_storm``
      - four patches at mixed distances and modes, calibrated weights, repeated reconfiguration
+   * - ``first_packet_error_d15``
+     - a measurement error in the first packet of a stream is absorbed by the open bottom
+   * - ``burst_refail_d15``, ``burst_refail_first_window_d15``
+     - a second failed window in a row resynchronises the patch instead of folding again
+   * - ``chain7_single_round_d15``
+     - a weight-7 chain on an idle lane commits within the budget set from its deadline
+   * - ``logical_after_restart_d3``, ``logical_request_held``
+     - logical readout excludes corrections of later rounds and waits for a final round held by
+       backpressure
+   * - ``distance_between_streams``, ``idle_weight_buffer``
+     - configuration of an idle patch takes effect at once, its weight updates wait for the next close
+   * - ``ingress_backpressure``
+     - egress held until the round buffer fills and TREADY stays low, nothing accepted is lost
 
 Two runs are kept out of CI for their length: ``four_patch_d15_long`` (the 2,000-round use-case run) and
 ``predecoder_d7`` (needs the predecoder RTL).
@@ -99,6 +112,7 @@ in the suite as a failing test listed in ``dv/known_issues.txt``.
 Not run yet
 -----------
 
-- Coverage collection, SymbiYosys proofs in CI, gate-level simulation and ``make pnr`` with power.
+- Coverage collection, gate-level simulation and ``make pnr`` with power. The SymbiYosys proofs run
+  with ``make formal`` (see ``formal/README.rst``) and are not in CI yet.
 - The stratified threshold run of use case 3.
 - Predecoder comparisons against the RTL.
