@@ -9,7 +9,7 @@ seed=$2
 shift 2
 table=$(dirname "$0")/mutants.tsv
 [ -f "$table" ] || printf 'id\tfile\tline\tclass\toperator\told\tnew\ttest\n' > "$table"
-next=$(($(tail -n +2 "$table" | wc -l) + 1))
+next=$(($(tail -n +2 "$table" | cut -f1 | sort -n | tail -1) + 1))
 
 # Operators, in order: name, sed pattern on the line, replacement. A <= only counts as a compare
 # inside an open parenthesis, so that non-blocking assignments are left alone.
@@ -73,7 +73,7 @@ add_rows() {
   done < <(shuf --random-source=<(random_source) "$list")
 }
 
-half=$((count / 2))
+half=$(((count + 1) / 2))
 add_rows "$control" control "$half"
 add_rows "$data" data $((count - half))
 rm -f "$candidates" "$control" "$data"

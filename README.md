@@ -64,7 +64,7 @@ Every figure below names the make target that measured it. The targets are the r
 | Fuse | <= 6 cycles per union | 3.9 (X), 4.5 (Z) | `make run-tb_lane_targets` |
 | Peel | 2 cycles per node | 2.81 on heavy windows, about 2.1 at p = 0.1% | `make run-tb_lane_targets` |
 | Clear | 1 node per cycle | 1.0 | `make run-tb_lane_targets` |
-| Planted faults killed | all, at most 2 waived | 21 of 21 (ingress, window, host, frame, power) | `make mutants` |
+| Planted faults killed | all, at most 2 waived | 29 of 30 killed, 1 waived as equivalent (lane, row 22) | `make mutants` |
 | Window manager commits in order, union-find keeps one root and every merge | proved | bounded proofs pass at depths 11 to 17 | `make formal` |
 | Cells and area of the full design, ASAP7 | | 126,957 cells, 52,175 µm² of which macros 36,050 µm², 131 macros, 16,405 flops | `make synth` |
 | Setup slack at 384 MHz, slow corner, before placement | >= 0 | +219 ps on timed paths, -6,140 ps through 176 unbuffered nets | `make synth` |
