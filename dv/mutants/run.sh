@@ -17,7 +17,7 @@ run_one() {
   local work=$out/m$id
   rm -rf "$work"
   mkdir -p "$work"
-  cp -r "$root/rtl" "$root/dv" "$root/syn" "$root/Makefile" "$work/"
+  cp -r "$root/rtl" "$root/dv" "$root/syn" "$root/formal" "$root/Makefile" "$work/"
   local current
   current=$(sed -n "${line}p" "$work/$file" | sed 's/^\s*//')
   if [ "$current" != "$old" ]; then
@@ -29,12 +29,16 @@ run_one() {
   NEW_LINE="$indent$new" LINE_NO=$line perl -i -pe 'if ($. == $ENV{LINE_NO}) { $_ = "$ENV{NEW_LINE}\n" }' "$work/$file"
   local target="run-$test"
   case $test in top-*) target=$test ;; esac
+  # Only a failing test run is a kill. A build error or a broken run of make is reported as such.
+  local name=${test#top-}
   if (cd "$work" && make --no-print-directory BUILD=build JOBS=2 "$target" > make.log 2>&1); then
     printf '%s\tSURVIVED\n' "$id" >> "$out/results.tsv"
   elif grep -q "BUILD FAILED" "$work/make.log"; then
     printf '%s\tBUILD_ERROR\n' "$id" >> "$out/results.tsv"
-  else
+  elif grep -q "^$name: FAIL" "$work/make.log"; then
     printf '%s\tKILLED\n' "$id" >> "$out/results.tsv"
+  else
+    printf '%s\tRUN_ERROR\n' "$id" >> "$out/results.tsv"
   fi
   rm -rf "$work/build/"*/obj_dir 2> /dev/null || true
 }
