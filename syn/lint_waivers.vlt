@@ -13,3 +13,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/window/rk_window_manager.sv" -match "*'e
 lint_off -rule UNUSEDSIGNAL -file "*rtl/window/rk_window_manager.sv" -match "*'evt_eptr'*"
 // Only the low bits of the first round are needed to turn ring stamps into window rounds.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/window/rk_window_loader.sv" -match "*'ld_first_r'*"
+// Only the marker and status of the last egress word are needed to spot a discard.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/frame/rk_pauli_frame.sv" -match "*'out_header'*"

@@ -108,17 +108,17 @@ module rk_frame_lane
   stamp_t close_time_r;
   logic load_drain;
   logic pop;
-  logic [FRM_DATA_W-1:0] header_word;
+  frame_header_t header_word;
 
   always_comb begin
     header_word = '0;
-    header_word[15:0] = header_r.first_round;
-    header_word[23:16] = header_r.seq;
-    header_word[25:24] = header_r.patch;
-    header_word[26] = TYPE;
-    header_word[28:27] = header_r.status;
-    header_word[29] = header_r.flush;
-    header_word[31] = 1'b1;
+    header_word.first_round = header_r.first_round;
+    header_word.seq = header_r.seq;
+    header_word.patch = header_r.patch;
+    header_word.stype = TYPE;
+    header_word.status = header_r.status;
+    header_word.flush = header_r.flush;
+    header_word.marker = 1'b1;
   end
 
   assign load_drain = !drain_busy_r && ((state_r == LANE_HOLD) || take_end);

@@ -282,22 +282,23 @@ module rk_pauli_frame
   assign o_frm_tlast  = out_last_r;
 
   // STATISTICS
-  logic   packet_sent;
+  logic packet_sent;
   stamp_t latency;
-  logic   ev_committed_r;
-  logic   ev_failed_r;
-  logic   ev_late_r;
-  logic   ev_latency_valid_r;
+  logic ev_committed_r;
+  logic ev_failed_r;
+  logic ev_late_r;
+  logic ev_latency_valid_r;
   stamp_t ev_latency_r;
 
-  logic   packet_discarded;
+  frame_header_t out_header;
+  logic packet_discarded;
 
   assign packet_sent = out_valid_r && i_frm_tready && out_last_r;
   assign latency = i_now - out_close_time_r;
 
   // A discard is sent as a lone header, so its TLAST word carries the status.
-  assign packet_discarded = out_data_r[31] &&
-      (out_data_r[28:27] == STATUS_DISCARDED);
+  assign out_header = frame_header_t'(out_data_r);
+  assign packet_discarded = out_header.marker && (out_header.status == STATUS_DISCARDED);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

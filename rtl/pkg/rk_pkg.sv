@@ -61,12 +61,12 @@ package rk_pkg;
 
   // Direction order is fixed: it sets fusion order and predecoder tie-breaks.
   typedef enum logic [2:0] {
-    DIR_UP = 3'd0,
+    DIR_UP   = 3'd0,
     DIR_DOWN = 3'd1,
-    DIR_PP = 3'd2,  // (+1,+1), data (i, j)
-    DIR_PM = 3'd3,  // (+1,-1), data (i, j-1)
-    DIR_MP = 3'd4,  // (-1,+1), data (i-1, j)
-    DIR_MM = 3'd5  // (-1,-1), data (i-1, j-1)
+    DIR_PP   = 3'd2,  // (+1,+1), data (i, j)
+    DIR_PM   = 3'd3,  // (+1,-1), data (i, j-1)
+    DIR_MP   = 3'd4,  // (-1,+1), data (i-1, j)
+    DIR_MM   = 3'd5   // (-1,-1), data (i-1, j-1)
   } dir_e;
 
   typedef logic [NUM_DIRS-1:0] dir_mask_t;  // bit n is dir_e n
@@ -136,9 +136,9 @@ package rk_pkg;
 
   // SPARSE EVENTS (compressor to window manager)
   typedef enum logic [1:0] {
-    EVT_DEFECT_X = 2'd0,
-    EVT_DEFECT_Z = 2'd1,
-    EVT_ERASURE = 2'd2,
+    EVT_DEFECT_X  = 2'd0,
+    EVT_DEFECT_Z  = 2'd1,
+    EVT_ERASURE   = 2'd2,
     EVT_ROUND_END = 2'd3
   } evt_kind_e;
 
@@ -174,10 +174,22 @@ package rk_pkg;
     qubit_t qubit;  // toggle data qubit r * 16 + c
   } commit_t;
 
+  // FRAME UPDATE HEADER WORD
+  typedef struct packed {
+    logic marker;  // 1 for a header, 0 for a toggle word
+    logic reserved;
+    logic flush;
+    status_e status;
+    logic stype;
+    patch_t patch;
+    seq_t seq;
+    round_t first_round;
+  } frame_header_t;
+
   // CUT STREAM (lane to window manager)
   typedef enum logic {
     CUT_TOGGLE = 1'b0,
-    CUT_DONE = 1'b1
+    CUT_DONE   = 1'b1
   } cut_kind_e;
 
   typedef struct packed {
@@ -188,9 +200,9 @@ package rk_pkg;
 
   // WEIGHT AND CONFIGURATION COMMANDS (host registers to weight table)
   typedef enum logic [1:0] {
-    WCMD_SPACE = 2'd0,  // one data qubit, one type
-    WCMD_TIME = 2'd1,  // one stabilizer, one type
-    WCMD_CONFIG = 2'd2  // patch configuration
+    WCMD_SPACE  = 2'd0,  // one data qubit, one type
+    WCMD_TIME   = 2'd1,  // one stabilizer, one type
+    WCMD_CONFIG = 2'd2   // patch configuration
   } wcmd_kind_e;
 
   typedef struct packed {
@@ -227,8 +239,8 @@ package rk_pkg;
   // LOGICAL READOUT
   typedef struct packed {
     patch_t patch;
-    logic basis;  // 0: Z basis (X frame on row 0), 1: X basis (Z frame on column 0)
-    logic raw;
+    logic   basis;  // 0: Z basis (X frame on row 0), 1: X basis (Z frame on column 0)
+    logic   raw;
     round_t round;
   } logical_req_t;
 

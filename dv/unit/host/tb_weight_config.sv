@@ -307,6 +307,29 @@ module tb_weight_config;
     seal_seq   = 'x;
   endtask
 
+  // A command and a seal of the same patch offered together, taken on one edge
+  task automatic send_command_and_seal(input int patch, input wcmd_t cmd);
+    int seq;
+    seq = next_seq[patch];
+    next_seq[patch] = (seq + 1) % 256;
+    wcmd_valid = 1'b1;
+    wcmd = cmd;
+    seal_valid = 1'b1;
+    seal_patch = patch_t'(patch);
+    seal_seq = seq_t'(seq);
+    #1;
+    while (!(wcmd_ready && seal_ready)) begin
+      @(negedge clk);
+      #1;
+    end
+    model_seal(patch, seq);
+    void'(model_command(cmd));
+    @(negedge clk);
+    wcmd_valid = 1'b0;
+    seal_valid = 1'b0;
+    wait_cycles(3);
+  endtask
+
   // The lane holds its request until done and drops it in the cycle after.
   task automatic run_apply(input int lane, input int patch, input string what);
     int seq;
@@ -491,31 +514,11 @@ module tb_weight_config;
   // A command and a seal of the same patch accepted on one edge
   task automatic test_same_cycle();
     int patch;
-    int seq;
-    wcmd_t cmd;
     patch = 0;
     send_command(weight_command(patch, 0, 1, 8'h19, 6), "old value");
     send_command(config_command(patch, '{1'b1, 1'b0, 1'b1, 4'd7, 4'd2}), "pending config");
     @(negedge clk);
-    seq = next_seq[patch];
-    next_seq[patch] = (seq + 1) % 256;
-    cmd = weight_command(patch, 0, 1, 8'h19, 3);
-    wcmd_valid = 1'b1;
-    wcmd = cmd;
-    seal_valid = 1'b1;
-    seal_patch = patch_t'(patch);
-    seal_seq = seq_t'(seq);
-    #1;
-    while (!(wcmd_ready && seal_ready)) begin
-      @(negedge clk);
-      #1;
-    end
-    model_seal(patch, seq);
-    void'(model_command(cmd));
-    @(negedge clk);
-    wcmd_valid = 1'b0;
-    seal_valid = 1'b0;
-    wait_cycles(3);
+    send_command_and_seal(patch, weight_command(patch, 0, 1, 8'h19, 3));
     check_config("seal and command");
     run_apply(0, patch, "apply old value");
     check_tables("old value written");
@@ -527,26 +530,8 @@ module tb_weight_config;
 
     // Config and seal on one edge: active takes the old pending value
     send_command(config_command(patch, '{1'b1, 1'b1, 1'b0, 4'd9, 4'd0}), "config a");
-    seq = next_seq[patch];
-    next_seq[patch] = (seq + 1) % 256;
-    cmd = config_command(patch, '{1'b0, 1'b0, 1'b0, 4'd15, 4'd7});
     @(negedge clk);
-    wcmd_valid = 1'b1;
-    wcmd = cmd;
-    seal_valid = 1'b1;
-    seal_patch = patch_t'(patch);
-    seal_seq = seq_t'(seq);
-    #1;
-    while (!(wcmd_ready && seal_ready)) begin
-      @(negedge clk);
-      #1;
-    end
-    model_seal(patch, seq);
-    void'(model_command(cmd));
-    @(negedge clk);
-    wcmd_valid = 1'b0;
-    seal_valid = 1'b0;
-    wait_cycles(3);
+    send_command_and_seal(patch, config_command(patch, '{1'b0, 1'b0, 1'b0, 4'd15, 4'd7}));
     check_config("config and seal");
     fork
       run_apply(0, patch, "drain x");
