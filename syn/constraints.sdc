@@ -8,12 +8,22 @@ set clock_port [get_ports i_clk]
 set input_ports [delete_from_list [all_inputs] $clock_port]
 set output_ports [all_outputs]
 
+# NEIGHBOUR CLOCK LATENCY
+# A unit is laid out alone, so its inputs are timed from the ideal clock edge while its own flops see
+# the propagated tree. The neighbouring block hangs on the same tree and its flops see about the
+# same insertion delay as ours. We credit it with 100 ps of that latency on min paths only, and keep
+# the figure below the insertion delay that the unit's own tree reaches after clock-tree synthesis,
+# so a skew between the two trees is still held. Max paths keep the ideal edge, which is
+# pessimistic for setup.
+set neighbour_min_latency 100
+
 # INPUT DELAYS
 # Every input is launched by a flop of a neighbouring block in the same clock domain. The max delay
 # leaves that block 1,000 ps (about 40% of the cycle) for its clock-to-output and the route to our
-# pin. The min delay is the clock-to-output of its fastest flop over a short route.
+# pin. The min delay is the clock-to-output of its fastest flop over a short route, 50 ps, after the
+# neighbour's latency above.
 set_input_delay -max 1000 -clock core_clock $input_ports
-set_input_delay -min 50 -clock core_clock $input_ports
+set_input_delay -min [expr {50 + $neighbour_min_latency}] -clock core_clock $input_ports
 
 # OUTPUT DELAYS
 # The receiving block needs 1,000 ps for the route, its own logic and setup. The negative min delay

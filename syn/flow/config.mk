@@ -29,7 +29,7 @@ export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef \
                          $(PLATFORM_DIR)/lef/fakeram7_256x32.lef
 export ADDITIONAL_LIBS = $(LIB_DIR)/fakeregfile_128x64.lib \
                          $(LIB_DIR)/fakeram7_256x32.lib
-export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACE_HALO ?= 2 2
 
 # The fake macros have no layout and their GDS cells stay empty.
 export GDS_ALLOW_EMPTY = fake.*
