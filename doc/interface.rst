@@ -264,16 +264,32 @@ Peel
     of defects.
 
 Predecoder
-    The predecoder sees the sorted defects of a window through 32 entries. Hop distance is
-    |dt| + max(|di|, |dj|) on plaquette coordinates, and R is the patch's isolation radius, (d-1)/2
-    when the register holds 0. A pair a, b joined by one edge e is resolved when no other defect lies
-    within R hops of either, e is no heavier than any other edge of a or b (boundary edges included),
-    and no erasure falls in rounds t-1 to t+1 of either. A single defect is resolved to its lightest
-    boundary edge under the same rules, and the open top counts as a boundary. Ties go to the first edge
-    in direction order. Every other defect is escalated to the engine, and so is every defect of a
-    window whose defects overflow the 32 entries or whose patch has table weights that are not all
-    equal, because the isolation argument counts hops and holds for equal weights only. Predecoder
-    corrections take the same region filter as the engine's.
+    The predecoder runs when the job's predecoder enable is set and the patch's table weights for the
+    lane's type are all equal over the edges that exist at the window's distance. Otherwise every
+    defect of the window is escalated, because the isolation argument counts hops and holds for equal
+    weights only. With equal weights every edge is equally heavy, so the lightest edge of a node is its
+    first edge in direction order.
+
+    Hop distance is |dt| + max(|di|, |dj|) on plaquette coordinates (t, i, j), and R is the patch's
+    isolation radius, (d-1)/2 when the register holds 0. The defects are taken in load order. A defect
+    a and a defect b joined by one edge are resolved as a pair when no other defect lies within R hops
+    of either and no erasure falls in rounds t-1 to t+1 of either. A defect that has no other defect
+    within R hops and no erasure in rounds t-1 to t+1 is resolved as a single to its first boundary
+    edge in direction order. The open top and the open bottom count as boundary edges. Every other
+    defect is escalated to the engine in load order.
+
+    When the predecoder takes a defect of round t it holds that defect and every earlier defect of
+    rounds t-R-1 to t in 32 entries. A window in which these number more than 32 at any defect has
+    every defect escalated.
+
+    A resolved pair or single takes the engine's region filter. A space edge in rounds 0 to C-1 toggles
+    the frame, and an up edge from round C-1 toggles the cut bitmap. A pair joined by a time edge is
+    recorded as the up edge of its lower defect. Every other edge is dropped.
+
+    The update packet of a window carries the engine's toggles first and the predecoder's after them,
+    and the cut toggles of both precede the lane's done. A window whose defects are all resolved, or
+    that has none with the predecoder running, is committed without the engine. A failed window commits
+    none of the predecoder's corrections.
 
 Node addresses are (t, i, jj) as a 12-bit number t * 128 + i * 8 + jj. The boundary node is larger than
 every node.
@@ -467,7 +483,7 @@ Counters
    * - dropped packets
      - packets dropped at the write side and rounds dropped at the read side of the round buffer
    * - engine-enabled cycles X, Z
-     - cycles in which the lane's clock enable is high
+     - cycles in which the clock enable of the lane's growth engine and tracker is high
    * - total cycles
      - every cycle after reset
    * - outside bits
