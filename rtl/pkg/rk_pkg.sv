@@ -121,6 +121,30 @@ package rk_pkg;
     logic [RC_W-1:0] b;  // jj for a defect (upper bit 0), c for an erasure
   } load_t;
 
+  // PREDECODER OUTPUTS (predecoder to the lane's commit merge)
+  localparam int NUM_DIST_CLASSES = 7;  // d = 3 + 2k
+
+  typedef logic [NUM_DIST_CLASSES-1:0] dist_mask_t;  // bit k: d = 3 + 2k
+
+  typedef enum logic [1:0] {
+    PRE_TOGGLE = 2'd0,  // frame toggle of a space edge in the commit region
+    PRE_CUT    = 2'd1,  // up edge from round C-1
+    PRE_END    = 2'd2   // last record of a job
+  } pre_corr_kind_e;
+
+  typedef struct packed {
+    pre_corr_kind_e kind;
+    wround_t t;
+    qubit_t qubit;
+    stab_t stab;
+  } pre_corr_t;
+
+  // One per job, in job order
+  typedef struct packed {
+    job_t job;
+    logic engine;  // the engine decodes this job and the peeler commits it
+  } pre_order_t;
+
   // DETECTION BEATS (ingress to compressor)
   typedef struct packed {
     patch_t patch;
