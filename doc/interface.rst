@@ -444,6 +444,15 @@ other than all ones gets OKAY and changes nothing.
      - LOGICAL_RESP
      - RO
      - [0] valid, [1] result, [2] invalid, [3] expired, [4] busy (request outstanding)
+   * - 0x070
+     - FRAME_ADDR
+     - RW
+     - [1:0] patch, [2] frame (0 X frame bits, 1 Z frame bits), [5:3] word. Reset 0
+   * - 0x074
+     - FRAME_DATA
+     - RO
+     - bit b is the frame bit of data qubit word * 32 + b (r * 16 + c) of the patch and frame that
+       FRAME_ADDR names. Qubits with r or c of 15 read 0
    * - 0x100 to 0x138
      - counters
      - RO
