@@ -20,9 +20,15 @@ run_one() {
   cp -r "$root/rtl" "$root/dv" "$root/syn" "$root/formal" "$root/Makefile" "$work/"
   local current
   current=$(sed -n "${line}p" "$work/$file" | sed 's/^\s*//')
+  # A line that moved is found again by its text, when that text is unique in the file.
   if [ "$current" != "$old" ]; then
-    printf '%s\tLINE_CHANGED\n' "$id" >> "$out/results.tsv"
-    return
+    local found
+    found=$(OLD_TEXT="$old" perl -ne 's/^\s+//; s/\s+$//; print "$.\n" if $_ eq $ENV{OLD_TEXT}' "$work/$file")
+    if [ "$(printf '%s' "$found" | grep -c .)" -ne 1 ]; then
+      printf '%s\tLINE_CHANGED\n' "$id" >> "$out/results.tsv"
+      return
+    fi
+    line=$found
   fi
   local indent
   indent=$(sed -n "${line}p" "$work/$file" | sed 's/\S.*//')
