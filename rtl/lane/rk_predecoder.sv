@@ -1,0 +1,746 @@
+// Local predecoder: resolves isolated pairs and boundary singles and hands the rest to the engine.
+module rk_predecoder
+  import rk_pkg::*;
+  import rk_lattice_pkg::*;
+#(
+    parameter stype_e TYPE = TYPE_X
+) (
+    input  logic       i_clk,
+    input  logic       i_rst_n,
+    // Jobs and window contents
+    input  logic       i_job_valid,
+    output logic       o_job_ready,
+    input  job_t       i_job,
+    input  logic       i_load_valid,
+    output logic       o_load_ready,
+    input  load_t      i_load,
+    // Weight apply
+    output logic       o_wt_apply_req,
+    output patch_t     o_wt_apply_patch,
+    output seq_t       o_wt_apply_seq,
+    input  logic       i_wt_apply_done,
+    input  dist_mask_t i_wt_uniform,
+    // Engine
+    output logic       o_eng_job_valid,
+    input  logic       i_eng_job_ready,
+    output job_t       o_eng_job,
+    output logic       o_eng_load_valid,
+    input  logic       i_eng_load_ready,
+    output load_t      o_eng_load,
+    // Commit merge
+    output logic       o_order_valid,
+    input  logic       i_order_ready,
+    output pre_order_t o_order,
+    output logic       o_corr_valid,
+    input  logic       i_corr_ready,
+    output pre_corr_t  o_corr,
+    output logic       o_busy
+);
+
+  // SIZES
+  localparam int SLOTS = 32;
+  localparam int SLOT_W = $clog2(SLOTS);
+  localparam int SLOT_COUNT_W = SLOT_W + 1;
+  localparam int STORE_DEPTH = 320;  // defects of a window that fits the array
+  localparam int STORE_ADDR_W = $clog2(STORE_DEPTH);
+  localparam int STORE_COUNT_W = STORE_ADDR_W + 1;
+  localparam int CORR_DEPTH = 1024;
+  localparam int CORR_ADDR_W = $clog2(CORR_DEPTH);
+  localparam int CORR_PTR_W = CORR_ADDR_W + 1;
+  localparam int JOB_CORR_MAX = STORE_DEPTH + 1;  // one record per defect, then PRE_END
+  localparam int IN_DEPTH = 2;
+  localparam int ENG_DEPTH = 4;
+  localparam int ENG_COUNT_W = $clog2(ENG_DEPTH + 1);
+  localparam int CORR_OUT_DEPTH = 4;
+  localparam int CORR_OUT_COUNT_W = $clog2(CORR_OUT_DEPTH + 1);
+  localparam int ORDER_DEPTH = 2;
+  localparam int LOAD_W = $bits(load_t);
+  localparam int CORR_W = $bits(pre_corr_t);
+  localparam int ORDER_W = $bits(pre_order_t);
+
+  typedef struct packed {
+    wround_t t;
+    logic [I_W-1:0] i;
+    logic [JJ_W-1:0] jj;
+    logic [1:0] nearby;  // defects within R hops, saturating at 2
+    logic [SLOT_W-1:0] partner;  // slot of the first near defect
+    logic adjacent;  // that defect is one hop away
+    logic later;  // and arrived after this one
+    dir_e dir;  // towards a later partner
+    logic taken;  // paired when the partner retired
+    logic erased;  // erasure in rounds t-1 to t+1
+    logic boundary;
+    dir_e boundary_dir;  // first boundary edge in direction order
+  } slot_t;
+
+  typedef struct packed {
+    logic  escalate;
+    node_t node;
+  } store_entry_t;
+
+  localparam int STORE_W = $bits(store_entry_t);
+
+  typedef enum logic [3:0] {
+    S_IDLE,
+    S_APPLY,
+    S_DEFECTS,
+    S_DRAIN,
+    S_ORDER,
+    S_ENG_JOB,
+    S_STREAM,
+    S_PASS,
+    S_CONSUME
+  } state_e;
+
+  state_e state_r;
+  job_t job_r;
+  radius_t radius_r;
+  logic [(1<<T_W)-1:0] erased_rounds_r;  // bit t: erasure in rounds t-1 to t+1
+  logic bypass_r;
+  logic overflow_r;
+  logic escalated_r;
+
+  // INPUT BUFFER
+  logic in_valid;
+  logic in_pop;
+  load_t in_load;
+  logic [$clog2(IN_DEPTH+1)-1:0] in_count;
+
+  rk_fifo #(
+      .WIDTH(LOAD_W),
+      .DEPTH(IN_DEPTH)
+  ) u_in_fifo (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(i_load_valid),
+      .o_push_ready(o_load_ready),
+      .i_push_data (i_load),
+      .o_pop_valid (in_valid),
+      .i_pop_ready (in_pop),
+      .o_pop_data  (in_load),
+      .o_count     (in_count)
+  );
+
+  logic  in_defect;
+  node_t in_node;
+
+  assign in_defect = in_valid && (in_load.kind == LOAD_DEFECT);
+  assign in_node   = {in_load.t, in_load.a, in_load.b[JJ_W-1:0]};
+
+  // JOB SETUP
+  // Distance 3 + 2k is class k, and d / 2 = k + 1 for odd d.
+  function automatic logic uniform_bit(input dist_mask_t mask, input logic [DIST_W-2:0] half);
+    logic [DIST_W-2:0] k;
+    k = half - 1'b1;
+    return (32'(k) < NUM_DIST_CLASSES) ? mask[k] : 1'b0;
+  endfunction
+
+  logic job_take;
+  logic apply_finish;
+  logic bypass;
+
+  logic [(1<<T_W)-1:0] erasure_pad;
+
+  assign job_take = i_job_valid && o_job_ready;
+  assign erasure_pad = (1 << T_W)'(i_job.erasure_rounds);
+  assign apply_finish = (state_r == S_APPLY) && i_wt_apply_done;
+  assign bypass = job_r.discard || !job_r.predecoder_en || !uniform_bit(
+      i_wt_uniform, job_r.distance[DIST_W-1:1]
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (job_take) begin
+      job_r <= i_job;
+      radius_r <= (i_job.radius != '0) ? i_job.radius : radius_t'(i_job.distance >> 1);
+      erased_rounds_r <= {erasure_pad[(1<<T_W)-2:0], 1'b0} | erasure_pad | (erasure_pad >> 1);
+    end
+  end
+
+  // ISOLATION ARRAY
+  slot_t slots_r[SLOTS];
+  logic [SLOTS-1:0] slot_valid_r;
+  logic [SLOT_W-1:0] oldest_r;
+  logic [SLOT_W-1:0] newest_r;
+  logic [SLOT_COUNT_W-1:0] array_count_r;
+
+  slot_t oldest;
+  logic [1:0] partner_nearby;
+  logic partner_erased;
+  logic array_full;
+  logic array_empty;
+  logic oldest_due;
+  logic retire;
+  logic insert;
+  logic overflow_hit;
+
+  assign oldest = slots_r[oldest_r];
+  assign partner_nearby = slots_r[oldest.partner].nearby;
+  assign partner_erased = slots_r[oldest.partner].erased;
+  assign array_full = (array_count_r == SLOT_COUNT_W'(SLOTS));
+  assign array_empty = (array_count_r == '0);
+
+  // An entry has every defect it depends on once a defect above its round + R + 1 is seen. A
+  // defect may enter in the cycle the oldest entry leaves only when no other entry is due, so
+  // that a full array always means more than 32 defects in range.
+  logic [SLOTS-1:0] due;
+  logic next_due;
+
+  always_comb begin
+    for (int k = 0; k < SLOTS; k++) begin
+      due[k] = slot_valid_r[k] && in_defect &&
+          ((T_W + 2)'(in_load.t) > (T_W + 2)'(slots_r[k].t) + (T_W + 2)'(radius_r) + 1'b1);
+    end
+  end
+
+  assign oldest_due = due[oldest_r];
+  assign next_due   = due[oldest_r+1'b1];
+
+  always_comb begin
+    retire = 1'b0;
+    insert = 1'b0;
+    overflow_hit = 1'b0;
+    case (state_r)
+      S_DEFECTS: begin
+        retire = oldest_due;
+        insert = in_defect && !next_due && !array_full;
+        overflow_hit = in_defect && !oldest_due && array_full;
+      end
+      S_DRAIN: retire = !array_empty;
+      default: ;
+    endcase
+  end
+
+  // Hops to the incoming defect
+  logic [SLOTS-1:0] near_hit;
+  logic [SLOTS-1:0] adjacent_hit;
+  dir_e toward[SLOTS];
+
+  always_comb begin
+    node_t slot_node;
+    logic [T_W:0] hops;
+    coord_t slot_j;
+    coord_t in_j;
+    in_j = coord_t'(stab_j(TYPE, in_load.a, in_load.b[JJ_W-1:0]));
+    for (int k = 0; k < SLOTS; k++) begin
+      slot_node = {slots_r[k].t, slots_r[k].i, slots_r[k].jj};
+      slot_j = coord_t'(stab_j(TYPE, slots_r[k].i, slots_r[k].jj));
+      hops = hop_distance(TYPE, in_node, slot_node);
+      near_hit[k] = slot_valid_r[k] && (hops <= (T_W + 1)'(radius_r));
+      adjacent_hit[k] = (hops == (T_W + 1)'(1));
+      if (in_load.t != slots_r[k].t) begin
+        toward[k] = DIR_UP;
+      end else if (in_load.a > slots_r[k].i) begin
+        toward[k] = (in_j > slot_j) ? DIR_PP : DIR_PM;
+      end else begin
+        toward[k] = (in_j > slot_j) ? DIR_MP : DIR_MM;
+      end
+    end
+  end
+
+  // New entry
+  slot_t fresh;
+  logic [NUM_DIRS-1:0] fresh_boundary;
+
+  always_comb begin
+    logic [SLOT_W-1:0] index;
+    coord_t in_i;
+    coord_t in_j;
+    index = '0;
+    for (int k = 0; k < SLOTS; k++) begin
+      if (near_hit[k]) index |= SLOT_W'(k);
+    end
+    in_i = coord_t'(in_load.a);
+    in_j = coord_t'(stab_j(TYPE, in_load.a, in_load.b[JJ_W-1:0]));
+    fresh_boundary[DIR_UP] = !job_r.single_round && job_r.top_open &&
+        (in_load.t == job_r.length - 1'b1);
+    fresh_boundary[DIR_DOWN] = !job_r.single_round && job_r.bottom_open && (in_load.t == '0);
+    for (int d = 2; d < NUM_DIRS; d++) begin
+      fresh_boundary[d] = diag_is_boundary(TYPE, job_r.distance, in_i, in_j, dir_e'(d));
+    end
+    fresh.t = in_load.t;
+    fresh.i = in_load.a;
+    fresh.jj = in_load.b[JJ_W-1:0];
+    fresh.nearby = (|(near_hit & (near_hit - 1'b1))) ? 2'd2 : 2'(|near_hit);
+    fresh.partner = index;
+    fresh.adjacent = |(near_hit & adjacent_hit);
+    fresh.later = 1'b0;
+    fresh.dir = DIR_UP;
+    fresh.taken = 1'b0;
+    fresh.erased = erased_rounds_r[in_load.t];
+    fresh.boundary = |fresh_boundary;
+    fresh.boundary_dir = DIR_UP;
+    for (int d = NUM_DIRS - 1; d >= 0; d--) begin
+      if (fresh_boundary[d]) fresh.boundary_dir = dir_e'(d);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_valid_r <= '0;
+      oldest_r <= '0;
+      newest_r <= '0;
+      array_count_r <= '0;
+    end else begin
+      if (insert) begin
+        slot_valid_r[newest_r] <= 1'b1;
+        newest_r <= newest_r + 1'b1;
+      end
+      if (retire) begin
+        slot_valid_r[oldest_r] <= 1'b0;
+        oldest_r <= oldest_r + 1'b1;
+      end
+      array_count_r <= array_count_r + SLOT_COUNT_W'(insert) - SLOT_COUNT_W'(retire);
+    end
+  end
+
+  logic pair_first;
+  logic pair_second;
+  logic single;
+  logic resolved;
+
+  always_ff @(posedge i_clk) begin
+    if (insert) begin
+      slots_r[newest_r] <= fresh;
+      for (int k = 0; k < SLOTS; k++) begin
+        if (near_hit[k]) begin
+          slots_r[k].nearby <= (slots_r[k].nearby == 2'd0) ? 2'd1 : 2'd2;
+          if (slots_r[k].nearby == 2'd0) begin
+            slots_r[k].partner <= newest_r;
+            slots_r[k].adjacent <= adjacent_hit[k];
+            slots_r[k].later <= 1'b1;
+            slots_r[k].dir <= toward[k];
+          end
+        end
+      end
+    end
+    if (retire && pair_first) begin
+      slots_r[oldest.partner].taken <= 1'b1;
+    end
+  end
+
+  // RETIRE
+  // A pair is decided by its first defect, when both have exactly one defect within R hops.
+  assign pair_first = (oldest.nearby == 2'd1) && oldest.adjacent && oldest.later &&
+      (partner_nearby == 2'd1) && !oldest.erased && !partner_erased;
+  assign pair_second = (oldest.nearby == 2'd1) && oldest.adjacent && !oldest.later && oldest.taken;
+  assign single = (oldest.nearby == 2'd0) && !oldest.erased && oldest.boundary;
+  assign resolved = !overflow_r && (pair_first || pair_second || single);
+
+  dir_e edge_dir;
+  logic edge_toggle;
+  logic edge_cut;
+  pre_corr_t edge_corr;
+
+  always_comb begin
+    logic [RC_W-1:0] column;
+    edge_dir = pair_first ? oldest.dir : oldest.boundary_dir;
+    column = {oldest.jj, oldest.i[0] ^ TYPE};
+    edge_toggle = !overflow_r && (pair_first || single) && (edge_dir >= DIR_PP) &&
+        (oldest.t < job_r.commit_len);
+    edge_cut = !overflow_r && (pair_first || single) && (edge_dir == DIR_UP) &&
+        ((T_W + 1)'(oldest.t) + 1'b1 == (T_W + 1)'(job_r.commit_len));
+    edge_corr = '0;
+    if (edge_cut) begin
+      edge_corr.kind = PRE_CUT;
+      edge_corr.stab = {oldest.i, oldest.jj};
+    end else begin
+      edge_corr.kind = PRE_TOGGLE;
+      edge_corr.t = oldest.t;
+      edge_corr.qubit[QUBIT_W-1:RC_W] = oldest.i - RC_W'(edge_dir == DIR_MP || edge_dir == DIR_MM);
+      edge_corr.qubit[RC_W-1:0] = column - RC_W'(edge_dir == DIR_PM || edge_dir == DIR_MM);
+    end
+  end
+
+  // DEFECT STORE
+  // Every retired defect is kept with its decision, so an overflow can still send all of them.
+  logic [STORE_COUNT_W-1:0] store_count_r;
+  logic store_wr_en_r;
+  logic store_wr_en;
+  logic [STORE_ADDR_W-1:0] store_wr_addr_r;
+  store_entry_t store_wr_data_r;
+  logic store_rd_en;
+  logic [STORE_COUNT_W-1:0] stream_index_r;
+  logic stream_pending_r;
+  store_entry_t store_rd_data;
+  logic [ENG_COUNT_W-1:0] eng_count;
+
+  // The write stages are flops that the first reset edge has not yet cleared, so reset also holds
+  // their enables off.
+  assign store_wr_en = store_wr_en_r && i_rst_n;
+  assign store_rd_en = (state_r == S_STREAM) && (stream_index_r < store_count_r) &&
+      (32'(eng_count) + 32'(stream_pending_r) < ENG_DEPTH);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      store_wr_en_r <= 1'b0;
+      stream_pending_r <= 1'b0;
+    end else begin
+      store_wr_en_r <= retire;
+      stream_pending_r <= store_rd_en;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (retire) begin
+      store_wr_addr_r <= store_count_r[STORE_ADDR_W-1:0];
+      store_wr_data_r <= '{escalate: !resolved, node: {oldest.t, oldest.i, oldest.jj}};
+    end
+  end
+
+  rk_sram_1r1w #(
+      .DEPTH(STORE_DEPTH),
+      .WIDTH(STORE_W)
+  ) u_store (
+      .i_clk    (i_clk),
+      .i_rd_en  (store_rd_en),
+      .i_rd_addr(stream_index_r[STORE_ADDR_W-1:0]),
+      .o_rd_data(store_rd_data),
+      .i_wr_en  (store_wr_en),
+      .i_wr_addr(store_wr_addr_r),
+      .i_wr_data(store_wr_data_r),
+      .i_wr_mask('1)
+  );
+
+  // CORRECTION STORE
+  logic [CORR_PTR_W-1:0] corr_wr_ptr_r;
+  logic [CORR_PTR_W-1:0] corr_job_ptr_r;
+  logic [CORR_PTR_W-1:0] corr_commit_ptr_r;
+  logic [CORR_PTR_W-1:0] corr_rd_ptr_r;
+  logic corr_room_r;
+  logic corr_issue;
+  pre_corr_t corr_issue_data;
+  logic corr_wr_en_r;
+  logic corr_wr_end_r;
+  logic [CORR_PTR_W-1:0] corr_wr_at_r;
+  pre_corr_t corr_wr_data_r;
+  logic corr_rd_en;
+  logic corr_pending_r;
+  pre_corr_t corr_rd_data;
+  logic [CORR_OUT_COUNT_W-1:0] corr_out_count;
+  logic order_push;
+  logic order_ready;
+  logic [CORR_PTR_W-1:0] corr_used;
+
+  assign corr_issue = (retire && (edge_toggle || edge_cut)) || order_push;
+
+  always_comb begin
+    corr_issue_data = edge_corr;
+    if (order_push) begin
+      corr_issue_data = '{kind: PRE_END, default: '0};
+    end
+  end
+
+  assign corr_rd_en = (corr_rd_ptr_r != corr_commit_ptr_r) &&
+      (32'(corr_out_count) + 32'(corr_pending_r) < CORR_OUT_DEPTH);
+  assign corr_used = corr_wr_ptr_r - corr_rd_ptr_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      corr_wr_ptr_r <= '0;
+      corr_job_ptr_r <= '0;
+      corr_commit_ptr_r <= '0;
+      corr_rd_ptr_r <= '0;
+      corr_room_r <= 1'b0;
+      corr_wr_en_r <= 1'b0;
+      corr_wr_end_r <= 1'b0;
+      corr_pending_r <= 1'b0;
+    end else begin
+      corr_room_r <= (32'(corr_used) + JOB_CORR_MAX <= CORR_DEPTH);
+      if (job_take) begin
+        corr_job_ptr_r <= corr_wr_ptr_r;
+      end
+      if (overflow_hit) begin
+        corr_wr_ptr_r <= corr_job_ptr_r;
+      end else if (corr_issue) begin
+        corr_wr_ptr_r <= corr_wr_ptr_r + 1'b1;
+      end
+      corr_wr_en_r  <= corr_issue;
+      corr_wr_end_r <= order_push;
+      if (corr_wr_en_r && corr_wr_end_r) begin
+        corr_commit_ptr_r <= corr_wr_at_r + 1'b1;
+      end
+      if (corr_rd_en) begin
+        corr_rd_ptr_r <= corr_rd_ptr_r + 1'b1;
+      end
+      corr_pending_r <= corr_rd_en;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (corr_issue) begin
+      corr_wr_at_r   <= corr_wr_ptr_r;
+      corr_wr_data_r <= corr_issue_data;
+    end
+  end
+
+  rk_sram_1r1w #(
+      .DEPTH(CORR_DEPTH),
+      .WIDTH(CORR_W)
+  ) u_corr_store (
+      .i_clk    (i_clk),
+      .i_rd_en  (corr_rd_en),
+      .i_rd_addr(corr_rd_ptr_r[CORR_ADDR_W-1:0]),
+      .o_rd_data(corr_rd_data),
+      .i_wr_en  (corr_wr_en_r && i_rst_n),
+      .i_wr_addr(corr_wr_at_r[CORR_ADDR_W-1:0]),
+      .i_wr_data(corr_wr_data_r),
+      .i_wr_mask('1)
+  );
+
+  logic corr_out_ready;
+
+  rk_fifo #(
+      .WIDTH(CORR_W),
+      .DEPTH(CORR_OUT_DEPTH)
+  ) u_corr_fifo (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(corr_pending_r),
+      .o_push_ready(corr_out_ready),
+      .i_push_data (corr_rd_data),
+      .o_pop_valid (o_corr_valid),
+      .i_pop_ready (i_corr_ready),
+      .o_pop_data  (o_corr),
+      .o_count     (corr_out_count)
+  );
+
+  // ORDER RECORDS
+  logic engine;
+  pre_order_t order_record;
+  logic [$clog2(ORDER_DEPTH+1)-1:0] order_count;
+
+  assign engine = bypass_r || overflow_r || escalated_r;
+  assign order_record = '{job: job_r, engine: engine};
+  assign order_push = (state_r == S_ORDER) && order_ready;
+
+  rk_fifo #(
+      .WIDTH(ORDER_W),
+      .DEPTH(ORDER_DEPTH)
+  ) u_order_fifo (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(state_r == S_ORDER),
+      .o_push_ready(order_ready),
+      .i_push_data (order_record),
+      .o_pop_valid (o_order_valid),
+      .i_pop_ready (i_order_ready),
+      .o_pop_data  (o_order),
+      .o_count     (order_count)
+  );
+
+  // ENGINE LOAD
+  logic  eng_push;
+  load_t eng_push_data;
+  logic  eng_ready;
+  logic  stream_push;
+  logic  pass_push;
+
+  assign stream_push = stream_pending_r && (store_rd_data.escalate || overflow_r);
+  assign pass_push = (state_r == S_PASS) && in_valid && eng_ready;
+  assign eng_push = stream_push || pass_push;
+
+  always_comb begin
+    eng_push_data = in_load;
+    if (stream_pending_r) begin
+      eng_push_data.kind = LOAD_DEFECT;
+      eng_push_data.t = store_rd_data.node[NODE_W-1-:T_W];
+      eng_push_data.a = store_rd_data.node[STAB_W-1:JJ_W];
+      eng_push_data.b = RC_W'(store_rd_data.node[JJ_W-1:0]);
+    end
+  end
+
+  rk_fifo #(
+      .WIDTH(LOAD_W),
+      .DEPTH(ENG_DEPTH)
+  ) u_eng_fifo (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(eng_push),
+      .o_push_ready(eng_ready),
+      .i_push_data (eng_push_data),
+      .o_pop_valid (o_eng_load_valid),
+      .i_pop_ready (i_eng_load_ready),
+      .o_pop_data  (o_eng_load),
+      .o_count     (eng_count)
+  );
+
+  assign in_pop = insert || pass_push || ((state_r == S_CONSUME) && in_valid);
+
+  // SEQUENCER
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= S_IDLE;
+      bypass_r <= 1'b0;
+      overflow_r <= 1'b0;
+      escalated_r <= 1'b0;
+      store_count_r <= '0;
+      stream_index_r <= '0;
+    end else begin
+      if (retire) begin
+        store_count_r <= store_count_r + 1'b1;
+        if (!resolved) begin
+          escalated_r <= 1'b1;
+        end
+      end
+      if (store_rd_en) begin
+        stream_index_r <= stream_index_r + 1'b1;
+      end
+      case (state_r)
+        S_IDLE: begin
+          if (job_take) begin
+            bypass_r <= 1'b0;
+            overflow_r <= 1'b0;
+            escalated_r <= 1'b0;
+            store_count_r <= '0;
+            stream_index_r <= '0;
+            state_r <= S_APPLY;
+          end
+        end
+        S_APPLY: begin
+          if (apply_finish) begin
+            bypass_r <= bypass;
+            state_r  <= bypass ? S_ORDER : S_DEFECTS;
+          end
+        end
+        S_DEFECTS: begin
+          if (overflow_hit) begin
+            overflow_r <= 1'b1;
+            state_r <= S_DRAIN;
+          end else if (in_valid && !in_defect) begin
+            state_r <= S_DRAIN;
+          end
+        end
+        S_DRAIN: begin
+          if (array_empty) begin
+            state_r <= S_ORDER;
+          end
+        end
+        S_ORDER: begin
+          if (order_push) begin
+            state_r <= engine ? S_ENG_JOB : S_CONSUME;
+          end
+        end
+        S_ENG_JOB: begin
+          if (i_eng_job_ready) begin
+            state_r <= S_STREAM;
+          end
+        end
+        S_STREAM: begin
+          if ((stream_index_r == store_count_r) && !stream_pending_r) begin
+            state_r <= S_PASS;
+          end
+        end
+        S_PASS: begin
+          if (pass_push && (in_load.kind == LOAD_END)) begin
+            state_r <= S_IDLE;
+          end
+        end
+        S_CONSUME: begin
+          if (in_valid && (in_load.kind == LOAD_END)) begin
+            state_r <= S_IDLE;
+          end
+        end
+        default: state_r <= S_IDLE;
+      endcase
+    end
+  end
+
+  // OUTPUTS
+  assign o_job_ready = (state_r == S_IDLE) && corr_room_r;
+  assign o_wt_apply_req = (state_r == S_APPLY);
+  assign o_wt_apply_patch = job_r.patch;
+  assign o_wt_apply_seq = job_r.seq;
+  assign o_eng_job_valid = (state_r == S_ENG_JOB);
+  assign o_eng_job = job_r;
+  assign o_busy = (state_r != S_IDLE) || (in_count != '0) || (eng_count != '0) ||
+      (order_count != '0) || (corr_rd_ptr_r != corr_wr_ptr_r) || corr_pending_r ||
+      (corr_out_count != '0);
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic  eng_last_valid_r;
+  node_t eng_last_r;
+  node_t eng_push_node;
+
+  assign eng_push_node = {eng_push_data.t, eng_push_data.a, eng_push_data.b[JJ_W-1:0]};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || (o_eng_job_valid && i_eng_job_ready)) begin
+      eng_last_valid_r <= 1'b0;
+    end else if (eng_push && eng_ready && (eng_push_data.kind == LOAD_DEFECT)) begin
+      eng_last_valid_r <= 1'b1;
+      eng_last_r <= eng_push_node;
+    end
+  end
+
+  a_job_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_job_valid && !o_job_ready |=> i_job_valid && $stable(
+      i_job
+  ));
+  a_load_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_load_valid && !o_load_ready |=> i_load_valid && $stable(
+      i_load
+  ));
+  a_eng_job_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_eng_job_valid && !i_eng_job_ready |=> o_eng_job_valid && $stable(
+      o_eng_job
+  ));
+  a_eng_load_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_eng_load_valid && !i_eng_load_ready |=> o_eng_load_valid && $stable(
+      o_eng_load
+  ));
+  a_order_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_order_valid && !i_order_ready |=> o_order_valid && $stable(
+      o_order
+  ));
+  a_corr_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_corr_valid && !i_corr_ready |=> o_corr_valid && $stable(
+      o_corr
+  ));
+  a_apply_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_wt_apply_req && !i_wt_apply_done |=> o_wt_apply_req && $stable(
+      {o_wt_apply_patch, o_wt_apply_seq}
+  ));
+  a_apply_done_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wt_apply_done |-> o_wt_apply_req);
+  a_array_occupancy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (array_count_r <= SLOT_COUNT_W'(SLOTS)) &&
+      (32'(array_count_r) == $countones(
+      slot_valid_r
+  )));
+  a_overflow_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) overflow_hit |-> !insert && !retire);
+  a_insert_after_due :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) insert |-> $countones(
+      due
+  ) <= 32'(retire));
+  a_store_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      retire |-> 32'(store_count_r) < STORE_DEPTH);
+  a_corr_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(corr_used) <= CORR_DEPTH);
+  a_stream_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stream_push |-> eng_ready);
+  a_corr_out_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) corr_pending_r |-> corr_out_ready);
+  a_one_end_per_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      order_push == (corr_issue && (corr_issue_data.kind == PRE_END)));
+  a_escalated_ascending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      eng_push && eng_ready && (eng_push_data.kind == LOAD_DEFECT) && eng_last_valid_r |->
+      eng_push_node > eng_last_r);
+  a_defects_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == S_CONSUME) && in_valid |-> in_load.kind != LOAD_DEFECT);
+`endif
+
+endmodule
