@@ -79,3 +79,50 @@ pass over the fusion list until no cluster is odd without boundary contact.
   mostly overlaps the peel.
 
 Nothing sweeps the node RAM or the edge banks except the scrub after reset, which takes 2,048 cycles.
+
+Predecoder
+----------
+
+The predecoder sits in front of the engine in each lane. It takes the job from the window manager,
+asks for the job's weight apply, and then either hands the job to the engine unchanged or runs its
+defects through a 32-entry isolation array. Pairs and singles that it resolves become frame and cut
+toggles for the commit merge, and only the escalated defects reach the engine.
+
+- Every entry holds a defect, the number of other defects within R hops (0, 1 or more), the slot of the
+  first of them and whether that one is adjacent. An incoming defect is compared with all 32 entries in
+  one cycle, which updates both sides of each count.
+- Entries leave in load order once a defect above their round + R + 1 arrives, or when the defects end.
+  By then the entry and its partner have seen every defect within R hops. A pair is decided by its
+  first defect, which marks the second one taken.
+- A defect may enter in the cycle the oldest entry leaves, as long as no other entry is due. The array
+  then takes about one defect a cycle, and a full array with no entry due means more than 32 defects in
+  range, which is the overflow.
+- The first boundary edge and the erasure test are worked out as a defect enters, to keep the retire
+  step short.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Store
+     - Size
+     - Holds
+   * - Isolation array
+     - 32 entries in flops
+     - defect, near count, partner slot, direction to a later partner, first boundary edge
+   * - Defect store
+     - 320 x 13 bits, three macros
+     - every retired defect of the current job with its escalate bit
+   * - Correction store
+     - 1,024 x 22 bits, eight macros
+     - ``pre_corr_t`` records of up to three jobs, read out in job order
+
+An escalating job streams the escalated entries of the defect store to the engine and then passes the
+erasures and ``LOAD_END`` through. A job with nothing escalated consumes them and goes to the merge
+only. After an overflow the write pointer of the correction store is rewound to the start of the job,
+the array drains into the defect store with every entry escalated, and the whole store is sent before
+the rest of the load.
+
+A job is accepted only when the correction store has room for 321 more records, so a slow merge stalls
+the predecoder's input and nothing is dropped. Because the window manager starts no window of a patch
+before the previous one has committed in that lane, a weight apply made while the engine still works
+on the previous job never touches that job's patch.
