@@ -110,11 +110,12 @@ toggles for the commit merge, and only the escalated defects reach the engine.
      - 32 entries in flops
      - defect, near count, partner slot, direction to a later partner, first boundary edge
    * - Defect store
-     - 320 x 13 bits, three macros
+     - 320 x 13 bits, four to a word, one macro
      - every retired defect of the current job with its escalate bit
    * - Correction store
-     - 1,024 x 22 bits, eight macros
-     - ``pre_corr_t`` records of up to three jobs, read out in job order
+     - 1,024 x 15 bits, four to a word, two macros
+     - correction records of up to three jobs, read out in job order (a cut keeps its stabilizer in
+       the qubit field)
 
 An escalating job streams the escalated entries of the defect store to the engine and then passes the
 erasures and ``LOAD_END`` through. A job with nothing escalated consumes them and goes to the merge

@@ -44,6 +44,8 @@ module rk_predecoder
   localparam int STORE_DEPTH = 320;  // defects of a window that fits the array
   localparam int STORE_ADDR_W = $clog2(STORE_DEPTH);
   localparam int STORE_COUNT_W = STORE_ADDR_W + 1;
+  localparam int PACK = 4;  // store entries a RAM word
+  localparam int PACK_W = $clog2(PACK);
   localparam int CORR_DEPTH = 1024;
   localparam int CORR_ADDR_W = $clog2(CORR_DEPTH);
   localparam int CORR_PTR_W = CORR_ADDR_W + 1;
@@ -56,6 +58,7 @@ module rk_predecoder
   localparam int ORDER_DEPTH = 2;
   localparam int LOAD_W = $bits(load_t);
   localparam int CORR_W = $bits(pre_corr_t);
+  localparam int CORR_WORDS = CORR_DEPTH / PACK;
   localparam int ORDER_W = $bits(pre_order_t);
 
   typedef struct packed {
@@ -79,6 +82,16 @@ module rk_predecoder
   } store_entry_t;
 
   localparam int STORE_W = $bits(store_entry_t);
+  localparam int STORE_WORDS = STORE_DEPTH / PACK;
+
+  // Correction record as stored, with the stabilizer of a cut in the qubit field
+  typedef struct packed {
+    pre_corr_kind_e kind;
+    wround_t t;
+    qubit_t payload;
+  } corr_entry_t;
+
+  localparam int CORR_ENTRY_W = $bits(corr_entry_t);
 
   typedef enum logic [3:0] {
     S_IDLE,
@@ -356,17 +369,22 @@ module rk_predecoder
   logic [STORE_COUNT_W-1:0] store_count_r;
   logic store_wr_en_r;
   logic store_wr_en;
-  logic [STORE_ADDR_W-1:0] store_wr_addr_r;
+  logic [STORE_ADDR_W-1:0] store_wr_index_r;
   store_entry_t store_wr_data_r;
   logic store_rd_en;
   logic [STORE_COUNT_W-1:0] stream_index_r;
   logic stream_pending_r;
+  logic [PACK_W-1:0] stream_lane_r;
+  logic [PACK*STORE_W-1:0] store_rd_word;
   store_entry_t store_rd_data;
+  logic [PACK*STORE_W-1:0] store_wr_mask;
   logic [ENG_COUNT_W-1:0] eng_count;
 
   // The write stages are flops that the first reset edge has not yet cleared, so reset also holds
   // their enables off.
   assign store_wr_en = store_wr_en_r && i_rst_n;
+  assign store_wr_mask = (PACK * STORE_W)'({STORE_W{1'b1}}) <<
+      (STORE_W * store_wr_index_r[PACK_W-1:0]);
   assign store_rd_en = (state_r == S_STREAM) && (stream_index_r < store_count_r) &&
       (32'(eng_count) + 32'(stream_pending_r) < ENG_DEPTH);
 
@@ -381,25 +399,33 @@ module rk_predecoder
   end
 
   always_ff @(posedge i_clk) begin
+    if (store_rd_en) begin
+      stream_lane_r <= stream_index_r[PACK_W-1:0];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
     if (retire) begin
-      store_wr_addr_r <= store_count_r[STORE_ADDR_W-1:0];
-      store_wr_data_r <= '{escalate: !resolved, node: {oldest.t, oldest.i, oldest.jj}};
+      store_wr_index_r <= store_count_r[STORE_ADDR_W-1:0];
+      store_wr_data_r  <= '{escalate: !resolved, node: {oldest.t, oldest.i, oldest.jj}};
     end
   end
 
   rk_sram_1r1w #(
-      .DEPTH(STORE_DEPTH),
-      .WIDTH(STORE_W)
+      .DEPTH(STORE_WORDS),
+      .WIDTH(PACK * STORE_W)
   ) u_store (
       .i_clk    (i_clk),
       .i_rd_en  (store_rd_en),
-      .i_rd_addr(stream_index_r[STORE_ADDR_W-1:0]),
-      .o_rd_data(store_rd_data),
+      .i_rd_addr(stream_index_r[STORE_ADDR_W-1:PACK_W]),
+      .o_rd_data(store_rd_word),
       .i_wr_en  (store_wr_en),
-      .i_wr_addr(store_wr_addr_r),
-      .i_wr_data(store_wr_data_r),
-      .i_wr_mask('1)
+      .i_wr_addr(store_wr_index_r[STORE_ADDR_W-1:PACK_W]),
+      .i_wr_data({PACK{store_wr_data_r}}),
+      .i_wr_mask(store_wr_mask)
   );
+
+  assign store_rd_data = store_rd_word[STORE_W*stream_lane_r+:STORE_W];
 
   // CORRECTION STORE
   logic [CORR_PTR_W-1:0] corr_wr_ptr_r;
@@ -409,10 +435,15 @@ module rk_predecoder
   logic corr_room_r;
   logic corr_issue;
   pre_corr_t corr_issue_data;
+  corr_entry_t corr_issue_entry;
   logic corr_wr_en_r;
   logic corr_wr_end_r;
   logic [CORR_PTR_W-1:0] corr_wr_at_r;
-  pre_corr_t corr_wr_data_r;
+  corr_entry_t corr_wr_data_r;
+  logic [PACK_W-1:0] corr_lane_r;
+  logic [PACK*CORR_ENTRY_W-1:0] corr_rd_word;
+  corr_entry_t corr_rd_entry;
+  logic [PACK*CORR_ENTRY_W-1:0] corr_wr_mask;
   logic corr_rd_en;
   logic corr_pending_r;
   pre_corr_t corr_rd_data;
@@ -433,6 +464,8 @@ module rk_predecoder
   assign corr_rd_en = (corr_rd_ptr_r != corr_commit_ptr_r) &&
       (32'(corr_out_count) + 32'(corr_pending_r) < CORR_OUT_DEPTH);
   assign corr_used = corr_wr_ptr_r - corr_rd_ptr_r;
+  assign corr_wr_mask = (PACK * CORR_ENTRY_W)'({CORR_ENTRY_W{1'b1}}) <<
+      (CORR_ENTRY_W * corr_wr_at_r[PACK_W-1:0]);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -469,23 +502,46 @@ module rk_predecoder
   always_ff @(posedge i_clk) begin
     if (corr_issue) begin
       corr_wr_at_r   <= corr_wr_ptr_r;
-      corr_wr_data_r <= corr_issue_data;
+      corr_wr_data_r <= corr_issue_entry;
     end
   end
 
   rk_sram_1r1w #(
-      .DEPTH(CORR_DEPTH),
-      .WIDTH(CORR_W)
+      .DEPTH(CORR_WORDS),
+      .WIDTH(PACK * CORR_ENTRY_W)
   ) u_corr_store (
-      .i_clk    (i_clk),
-      .i_rd_en  (corr_rd_en),
-      .i_rd_addr(corr_rd_ptr_r[CORR_ADDR_W-1:0]),
-      .o_rd_data(corr_rd_data),
-      .i_wr_en  (corr_wr_en_r && i_rst_n),
-      .i_wr_addr(corr_wr_at_r[CORR_ADDR_W-1:0]),
-      .i_wr_data(corr_wr_data_r),
-      .i_wr_mask('1)
+      .i_clk(i_clk),
+      .i_rd_en(corr_rd_en),
+      .i_rd_addr(corr_rd_ptr_r[CORR_ADDR_W-1:PACK_W]),
+      .o_rd_data(corr_rd_word),
+      .i_wr_en(corr_wr_en_r && i_rst_n),
+      .i_wr_addr(corr_wr_at_r[CORR_ADDR_W-1:PACK_W]),
+      .i_wr_data({PACK{corr_wr_data_r}}),
+      .i_wr_mask(corr_wr_mask)
   );
+
+  always_ff @(posedge i_clk) begin
+    if (corr_rd_en) begin
+      corr_lane_r <= corr_rd_ptr_r[PACK_W-1:0];
+    end
+  end
+
+  assign corr_rd_entry = corr_rd_word[CORR_ENTRY_W*corr_lane_r+:CORR_ENTRY_W];
+
+  always_comb begin
+    corr_issue_entry.kind = corr_issue_data.kind;
+    corr_issue_entry.t = corr_issue_data.t;
+    corr_issue_entry.payload = (corr_issue_data.kind == PRE_CUT) ? QUBIT_W'(corr_issue_data.stab) :
+        corr_issue_data.qubit;
+    corr_rd_data = '0;
+    corr_rd_data.kind = corr_rd_entry.kind;
+    if (corr_rd_entry.kind == PRE_CUT) begin
+      corr_rd_data.stab = corr_rd_entry.payload[STAB_W-1:0];
+    end else begin
+      corr_rd_data.t = corr_rd_entry.t;
+      corr_rd_data.qubit = corr_rd_entry.payload;
+    end
+  end
 
   logic corr_out_ready;
 
