@@ -1,4 +1,4 @@
-// Local predecoder: resolves isolated pairs and boundary singles and hands the rest to the engine.
+// Local predecoder that resolves isolated pairs and boundary singles and passes the rest on.
 module rk_predecoder
   import rk_pkg::*;
   import rk_lattice_pkg::*;
@@ -66,9 +66,9 @@ module rk_predecoder
     logic [I_W-1:0] i;
     logic [JJ_W-1:0] jj;
     logic [1:0] nearby;  // defects within R hops, saturating at 2
-    logic [SLOT_W-1:0] partner;  // slot of the first near defect
-    logic adjacent;  // that defect is one hop away
-    logic later;  // and arrived after this one
+    logic [SLOT_W-1:0] partner;  // first defect within R hops
+    logic adjacent;  // partner one hop away
+    logic later;  // partner arrived after this entry
     dir_e dir;  // towards a later partner
     logic taken;  // paired when the partner retired
     logic erased;  // erasure in rounds t-1 to t+1
@@ -108,7 +108,7 @@ module rk_predecoder
   state_e state_r;
   job_t job_r;
   radius_t radius_r;
-  logic [(1<<T_W)-1:0] erased_rounds_r;  // bit t: erasure in rounds t-1 to t+1
+  logic [(1<<T_W)-1:0] erased_rounds_r;  // bit t set by erasures in rounds t-1 to t+1
   logic bypass_r;
   logic overflow_r;
   logic escalated_r;
@@ -141,7 +141,7 @@ module rk_predecoder
   assign in_node   = {in_load.t, in_load.a, in_load.b[JJ_W-1:0]};
 
   // JOB SETUP
-  // Distance 3 + 2k is class k, and d / 2 = k + 1 for odd d.
+  // Distance 3 + 2k is class k, and d / 2 = k + 1 for odd d
   function automatic logic uniform_bit(input dist_mask_t mask, input logic [DIST_W-2:0] half);
     logic [DIST_W-2:0] k;
     k = half - 1'b1;
@@ -171,6 +171,7 @@ module rk_predecoder
 
   // ISOLATION ARRAY
   slot_t slots_r[SLOTS];
+  logic [T_W:0] horizon_r[SLOTS];  // t + R + 1
   logic [SLOTS-1:0] slot_valid_r;
   logic [SLOT_W-1:0] oldest_r;
   logic [SLOT_W-1:0] newest_r;
@@ -192,16 +193,15 @@ module rk_predecoder
   assign array_full = (array_count_r == SLOT_COUNT_W'(SLOTS));
   assign array_empty = (array_count_r == '0);
 
-  // An entry has every defect it depends on once a defect above its round + R + 1 is seen. A
-  // defect may enter in the cycle the oldest entry leaves only when no other entry is due, so
-  // that a full array always means more than 32 defects in range.
+  // An entry has every defect it depends on once a defect above its horizon is seen. A defect
+  // may enter in the cycle the oldest entry leaves only when no other entry is due, so that a full
+  // array always means more than 32 defects in range.
   logic [SLOTS-1:0] due;
   logic next_due;
 
   always_comb begin
     for (int k = 0; k < SLOTS; k++) begin
-      due[k] = slot_valid_r[k] && in_defect &&
-          ((T_W + 2)'(in_load.t) > (T_W + 2)'(slots_r[k].t) + (T_W + 2)'(radius_r) + 1'b1);
+      due[k] = slot_valid_r[k] && in_defect && ((T_W + 1)'(in_load.t) > horizon_r[k]);
     end
   end
 
@@ -313,7 +313,8 @@ module rk_predecoder
 
   always_ff @(posedge i_clk) begin
     if (insert) begin
-      slots_r[newest_r] <= fresh;
+      slots_r[newest_r]   <= fresh;
+      horizon_r[newest_r] <= (T_W + 1)'(in_load.t) + (T_W + 1)'(radius_r) + 1'b1;
       for (int k = 0; k < SLOTS; k++) begin
         if (near_hit[k]) begin
           slots_r[k].nearby <= (slots_r[k].nearby == 2'd0) ? 2'd1 : 2'd2;
