@@ -211,12 +211,15 @@ package rk_ref_model_pkg;
   // PREDECODER
 
   class rk_predecoder;
+    localparam int ENTRIES = 32;
+
     rk_ref_window window;
     int radius;
     int defects[$];
     int escalated[$];
     int toggles[$];  // t * 256 + q
     int cut[$];
+    bit engine;  // the window still needs the engine
 
     local function int column(int node);
       return plaq_column(window.stype, (node >> 3) & 15, node & 7);
@@ -313,14 +316,13 @@ package rk_ref_model_pkg;
       return 1;
     endfunction
 
+    // Entries held when a defect is taken: itself and the earlier ones of rounds t-R-1 to t.
     local function bit overflows();
       foreach (defects[k]) begin
-        int n = 0;
-        foreach (defects[m])
-        if ((defects[m] >> 7) >= (defects[k] >> 7) - radius &&
-              (defects[m] >> 7) <= (defects[k] >> 7) + radius)
-          n++;
-        if (n > 32) return 1;
+        int t = defects[k] >> 7;
+        int held = 0;
+        for (int m = 0; m <= k; m++) if ((defects[m] >> 7) >= t - radius - 1) held++;
+        if (held > ENTRIES) return 1;
       end
       return 0;
     endfunction
@@ -346,6 +348,7 @@ package rk_ref_model_pkg;
 
       if (!weights_uniform() || overflows()) begin
         escalated = defects;
+        engine = 1;
         return;
       end
 
@@ -380,6 +383,7 @@ package rk_ref_model_pkg;
       end
 
       foreach (defects[k]) if (!resolved.exists(defects[k])) escalated.push_back(defects[k]);
+      engine = escalated.size() != 0;
     endfunction
   endclass
 
