@@ -1,0 +1,3 @@
+dv/common/rk_ref_decoder_pkg.sv
+dv/common/rk_ref_model_pkg.sv
+dv/unit/lane/lane_tb_pkg.sv
