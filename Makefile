@@ -21,12 +21,12 @@ UNIT_TESTS := $(basename $(notdir $(wildcard dv/unit/*/tb_*.sv)))
 TOP_TESTS := $(shell sed -n 's/^\([a-z0-9_]\+\).*/\1/p' dv/top/tests.list 2>/dev/null)
 LONG_TESTS := $(shell sed -n 's/^# \([a-z0-9_]\+\) +TEST.*/\1/p' dv/top/tests.list 2>/dev/null)
 
-.PHONY: all lint test elab unit top long residual mutants clean help build-tb_top $(UNIT_TESTS:%=run-%) $(TOP_TESTS:%=top-%)
+.PHONY: all lint test elab unit top long threshold residual mutants clean help build-tb_top $(UNIT_TESTS:%=run-%) $(TOP_TESTS:%=top-%)
 
 all: lint elab test
 
 help:
-	@echo "targets: lint elab test unit top long residual mutants formal synth pnr run-<unit test> top-<top test> clean"
+	@echo "targets: lint elab test unit top long threshold residual mutants formal synth pnr run-<unit test> top-<top test> clean"
 
 # LINT
 lint:
@@ -53,6 +53,23 @@ residual: top-four_patch_d15
 
 # Runs kept out of CI for their length
 long: $(LONG_TESTS:%=top-%)
+
+# Stratified logical failure rate of use case 3, also kept out of CI. An entry is
+# d:first k:last k:experiments, and every stratum k runs as its own simulation.
+THRESHOLD_STRATA ?= 5:1:2:500 5:3:4:10000 5:5:10:4000 7:1:3:400 7:4:9:5000 7:10:16:4000 \
+                    9:1:4:200 9:5:10:3000 9:11:22:5000
+THRESHOLD_P ?= 0.001
+
+threshold: build-tb_top
+	@rm -f $(BUILD)/tb_top/threshold_d*.log
+	@for entry in $(THRESHOLD_STRATA); do \
+	  IFS=: read d first last runs <<< "$$entry"; \
+	  for k in $$(seq $$first $$last); do echo "$$d $$k $$runs"; done; \
+	done | xargs -P $(JOBS) -L 1 sh -c 'cd $(BUILD)/tb_top && \
+	  ./sim $(RUNFLAGS) +TEST=threshold +SEED=1 +D=$$0 +K=$$1 +EXPERIMENTS=$$2 \
+	  > threshold_d$$0_k$$1.log 2>&1; grep -q "^TEST PASSED" threshold_d$$0_k$$1.log && r=passed || r=FAILED; \
+	  echo "threshold d $$0 k $$1 $$r"'
+	@python3 dv/scripts/threshold.py --p $(THRESHOLD_P) $(BUILD)/tb_top/threshold_d*.log
 
 define build_cmd
 	@mkdir -p $(BUILD)/$(1) $(BUILD)/results

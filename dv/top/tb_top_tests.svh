@@ -1212,6 +1212,8 @@ task automatic test_idle_weight_buffer();
   drain();
 endtask
 
+`include "tb_top_threshold.svh"
+
 // DISPATCH
 
 task automatic run_test(string name);
@@ -1225,6 +1227,7 @@ task automatic run_test(string name);
     "four_patch_d15_long": test_four_patch(2000);
     "erasure_d7": test_erasure_d7();
     "predecoder_d7": test_predecoder_d7();
+    "threshold": test_threshold();
     "mixed_patches": test_mixed_patches();
     "random_weights_d9": test_random_weights();
     "reconfigure_storm": test_reconfigure_storm();
