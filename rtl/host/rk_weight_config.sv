@@ -24,14 +24,12 @@ module rk_weight_config
     input  logic       [  NUM_TYPES-1:0]                 i_wt_rd_en,
     input  logic       [  NUM_TYPES-1:0][ WT_ADDR_W-1:0] i_wt_rd_addr,
     output logic       [  NUM_TYPES-1:0][RAM_DATA_W-1:0] o_wt_rd_data,
-    input  logic       [  NUM_TYPES-1:0]                 i_pwt_rd_en,
-    input  logic       [  NUM_TYPES-1:0][ WT_ADDR_W-1:0] i_pwt_rd_addr,
-    output logic       [  NUM_TYPES-1:0][RAM_DATA_W-1:0] o_pwt_rd_data,
-    // Sealed updates applied before each window enters its lane
+    // Sealed updates applied when each window's job starts in its lane
     input  logic       [  NUM_TYPES-1:0]                 i_apply_req,
     input  patch_t     [  NUM_TYPES-1:0]                 i_apply_patch,
     input  seq_t       [  NUM_TYPES-1:0]                 i_apply_seq,
     output logic       [  NUM_TYPES-1:0]                 o_apply_done,
+    output dist_mask_t [  NUM_TYPES-1:0]                 o_wt_uniform,
     output logic                                         o_busy
 );
 
@@ -126,21 +124,22 @@ module rk_weight_config
   assign o_wcmd_error = error_r;
 
   // APPLY CONTROL
-  apply_state_e [NUM_TYPES-1:0]              apply_state_r;
-  patch_t       [NUM_TYPES-1:0]              apply_patch_r;
-  seq_t         [NUM_TYPES-1:0]              apply_seq_r;
-  logic         [NUM_TYPES-1:0][ENTRIES-1:0] apply_match;
-  logic         [NUM_TYPES-1:0][ENTRY_W-1:0] apply_slot;
-  logic         [NUM_TYPES-1:0]              apply_take;
-  logic         [NUM_TYPES-1:0]              apply_finish;
-  logic         [NUM_TYPES-1:0]              upd_valid;
-  logic         [NUM_TYPES-1:0]              upd_ready;
-  logic         [NUM_TYPES-1:0]              upd_idle;
-  logic         [NUM_TYPES-1:0]              scrubbing;
-  patch_t       [NUM_TYPES-1:0]              upd_patch;
-  logic         [NUM_TYPES-1:0]              upd_time;
-  qubit_t       [NUM_TYPES-1:0]              upd_location;
-  weight_t      [NUM_TYPES-1:0]              upd_weight;
+  apply_state_e [NUM_TYPES-1:0]                  apply_state_r;
+  patch_t       [NUM_TYPES-1:0]                  apply_patch_r;
+  seq_t         [NUM_TYPES-1:0]                  apply_seq_r;
+  logic         [NUM_TYPES-1:0][    ENTRIES-1:0] apply_match;
+  logic         [NUM_TYPES-1:0][    ENTRY_W-1:0] apply_slot;
+  logic         [NUM_TYPES-1:0]                  apply_take;
+  logic         [NUM_TYPES-1:0]                  apply_finish;
+  logic         [NUM_TYPES-1:0]                  upd_valid;
+  logic         [NUM_TYPES-1:0]                  upd_ready;
+  logic         [NUM_TYPES-1:0]                  upd_idle;
+  logic         [NUM_TYPES-1:0]                  scrubbing;
+  dist_mask_t   [NUM_TYPES-1:0][NUM_PATCHES-1:0] table_uniform;
+  patch_t       [NUM_TYPES-1:0]                  upd_patch;
+  logic         [NUM_TYPES-1:0]                  upd_time;
+  qubit_t       [NUM_TYPES-1:0]                  upd_location;
+  weight_t      [NUM_TYPES-1:0]                  upd_weight;
 
   always_comb begin
     for (int lane = 0; lane < NUM_TYPES; lane++) begin
@@ -160,8 +159,9 @@ module rk_weight_config
 
       apply_take[lane] = (apply_state_r[lane] == APPLY_RUN) && (|apply_match[lane]) &&
           upd_ready[lane];
+      // Finish only once the table is idle, so that its equal-weight flags include the last update.
       apply_finish[lane] = (apply_state_r[lane] == APPLY_RUN) && !(|apply_match[lane]) &&
-          upd_ready[lane];
+          upd_idle[lane];
 
       // A stale entry is freed without a write.
       upd_valid[lane] = apply_take[lane] && !entry_stale_r[apply_patch_r[lane]][apply_slot[lane]];
@@ -206,6 +206,7 @@ module rk_weight_config
 
   for (genvar lane = 0; lane < NUM_TYPES; lane++) begin : g_apply_done
     assign o_apply_done[lane] = (apply_state_r[lane] == APPLY_DONE);
+    assign o_wt_uniform[lane] = table_uniform[lane][apply_patch_r[lane]];
   end
 
   // ENTRY UPDATE
@@ -313,9 +314,7 @@ module rk_weight_config
         .i_rd_en       (i_wt_rd_en[lane]),
         .i_rd_addr     (i_wt_rd_addr[lane]),
         .o_rd_data     (o_wt_rd_data[lane]),
-        .i_prd_en      (i_pwt_rd_en[lane]),
-        .i_prd_addr    (i_pwt_rd_addr[lane]),
-        .o_prd_data    (o_pwt_rd_data[lane])
+        .o_uniform     (table_uniform[lane])
     );
   end
 

@@ -1,29 +1,27 @@
-// Weight table of one lane in two copies, with the reset scrub and the field writes of sealed updates.
+// Weight table of one lane in two copies, with the reset scrub, sealed updates and equal-weight flags.
 module rk_weight_table
   import rk_pkg::*;
   import rk_lattice_pkg::*;
 #(
     parameter stype_e STYPE = TYPE_X
 ) (
-    input  logic                     i_clk,
-    input  logic                     i_rst_n,
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
     // One update at a time from the apply controller
-    input  logic                     i_upd_valid,
-    output logic                     o_upd_ready,
-    input  patch_t                   i_upd_patch,
-    input  logic                     i_upd_time,      // 0 space edge, 1 time edge
-    input  qubit_t                   i_upd_location,
-    input  weight_t                  i_upd_weight,
-    output logic                     o_upd_idle,
-    output logic                     o_scrubbing,
+    input  logic                         i_upd_valid,
+    output logic                         o_upd_ready,
+    input  patch_t                       i_upd_patch,
+    input  logic                         i_upd_time,      // 0 space edge, 1 time edge
+    input  qubit_t                       i_upd_location,
+    input  weight_t                      i_upd_weight,
+    output logic                         o_upd_idle,
+    output logic                         o_scrubbing,
     // Engine copy
-    input  logic                     i_rd_en,
-    input  logic    [ WT_ADDR_W-1:0] i_rd_addr,
-    output logic    [RAM_DATA_W-1:0] o_rd_data,
-    // Predecoder copy
-    input  logic                     i_prd_en,
-    input  logic    [ WT_ADDR_W-1:0] i_prd_addr,
-    output logic    [RAM_DATA_W-1:0] o_prd_data
+    input  logic                         i_rd_en,
+    input  logic       [  WT_ADDR_W-1:0] i_rd_addr,
+    output logic       [ RAM_DATA_W-1:0] o_rd_data,
+    // Equal weights per patch, bit k for d = 3 + 2k
+    output dist_mask_t [NUM_PATCHES-1:0] o_uniform
 );
 
   localparam int DEPTH = 1 << WT_ADDR_W;
@@ -34,6 +32,15 @@ module rk_weight_table
   localparam int FIELD_MM = 3;
   localparam int FIELD_TIME = 4;
   localparam logic [COORD_W:0] COORD_MAX = 15;
+  localparam int WEIGHT_VALUES = 7;  // weights 1 to 7
+
+  // Edges of ring k, d^2 - (d-2)^2 data qubits and half as many plaquettes
+  function automatic int ring_size(input int k);
+    int d;
+    d = DIST_MIN + 2 * k;
+    if (k == 0) return d * d + (d * d - 1) / 2;
+    return (d * d - (d - 2) * (d - 2)) * 3 / 2;
+  endfunction
 
   // Every field at the default weight, top four bits zero
   localparam node_weights_t DEFAULT_NODE = '{
@@ -64,31 +71,40 @@ module rk_weight_table
   assign o_scrubbing = scrub_active_r;
 
   // UPDATE STAGE
-  // A space edge takes two cycles, one per endpoint plaquette.
+  // Every update reads its old weight from the shadow copy first. A space edge then takes two write
+  // cycles, one per endpoint plaquette.
   logic    stage_valid_r;
+  logic    stage_read_r;
   logic    stage_second_r;
   patch_t  stage_patch_r;
   logic    stage_time_r;
   qubit_t  stage_location_r;
   weight_t stage_weight_r;
+  logic    stage_first_write;
   logic    stage_last;
   logic    accept;
+  logic    count_valid_r;
 
-  assign stage_last = stage_time_r || stage_second_r;
+  assign stage_first_write = stage_valid_r && !stage_read_r && !stage_second_r;
+  assign stage_last = !stage_read_r && (stage_time_r || stage_second_r);
   assign o_upd_ready = !scrub_active_r && (!stage_valid_r || stage_last);
-  assign o_upd_idle = !stage_valid_r;
+  assign o_upd_idle = !stage_valid_r && !count_valid_r;
   assign accept = i_upd_valid && o_upd_ready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       stage_valid_r  <= 1'b0;
+      stage_read_r   <= 1'b0;
       stage_second_r <= 1'b0;
     end else if (accept) begin
       stage_valid_r  <= 1'b1;
+      stage_read_r   <= 1'b1;
       stage_second_r <= 1'b0;
     end else if (stage_valid_r && stage_last) begin
       stage_valid_r  <= 1'b0;
       stage_second_r <= 1'b0;
+    end else if (stage_valid_r && stage_read_r) begin
+      stage_read_r <= 1'b0;
     end else if (stage_valid_r) begin
       stage_second_r <= 1'b1;
     end
@@ -141,7 +157,7 @@ module rk_weight_table
 
     upd_addr  = weight_word(stage_patch_r, {field_i, field_jj});
     upd_shift = 6'(SLOT_W * 32'(weight_slot({field_i, field_jj})) + WEIGHT_W * field);
-    upd_write = stage_valid_r && in_range;
+    upd_write = stage_valid_r && !stage_read_r && in_range;
   end
 
   // WRITE PORT
@@ -165,6 +181,8 @@ module rk_weight_table
   end
 
   // TABLE COPIES
+  logic [RAM_DATA_W-1:0] shadow_rd_data;
+
   rk_sram_1r1w #(
       .DEPTH(DEPTH),
       .WIDTH(RAM_DATA_W)
@@ -182,16 +200,115 @@ module rk_weight_table
   rk_sram_1r1w #(
       .DEPTH(DEPTH),
       .WIDTH(RAM_DATA_W)
-  ) u_predecoder_copy (
+  ) u_shadow_copy (
       .i_clk    (i_clk),
-      .i_rd_en  (i_prd_en),
-      .i_rd_addr(i_prd_addr),
-      .o_rd_data(o_prd_data),
+      .i_rd_en  (stage_valid_r && stage_read_r),
+      .i_rd_addr(upd_addr),
+      .o_rd_data(shadow_rd_data),
       .i_wr_en  (wr_en),
       .i_wr_addr(wr_addr),
       .i_wr_data(wr_data),
       .i_wr_mask(wr_mask)
   );
+
+  // EDGE RING
+  // Ring k holds the edges that exist at d = 3 + 2k and not at d - 2.
+  dist_mask_t edge_member;
+  dist_mask_t edge_ring;
+  weight_t    old_weight;
+
+  always_comb begin
+    for (int k = 0; k < NUM_DIST_CLASSES; k++) begin
+      if (stage_time_r) begin
+        edge_member[k] =
+            stab_exists(STYPE, dist_t'(DIST_MIN + 2 * k), stage_location_r[STAB_W-1:0]);
+      end else begin
+        edge_member[k] = qubit_exists(dist_t'(DIST_MIN + 2 * k), stage_location_r);
+      end
+    end
+    edge_ring  = edge_member & ~(edge_member << 1);
+    old_weight = weight_t'(shadow_rd_data >> upd_shift);
+  end
+
+  // WEIGHT COUNTS
+  patch_t     count_patch_r;
+  dist_mask_t count_ring_r;
+  weight_t    count_old_r;
+  weight_t    count_new_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_valid_r <= 1'b0;
+    end else begin
+      count_valid_r <= stage_first_write && (|edge_ring) && (old_weight != stage_weight_r);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (stage_first_write) begin
+      count_patch_r <= stage_patch_r;
+      count_ring_r  <= edge_ring;
+      count_old_r   <= old_weight;
+      count_new_r   <= stage_weight_r;
+    end
+  end
+
+  logic [NUM_PATCHES-1:0][NUM_DIST_CLASSES-1:0][WEIGHT_VALUES-1:0] ring_equal;
+
+  for (genvar k = 0; k < NUM_DIST_CLASSES; k++) begin : g_ring
+    localparam int SIZE = ring_size(k);
+    localparam int SIZE_W = $clog2(SIZE + 1);
+
+    logic [NUM_PATCHES-1:0][WEIGHT_VALUES-1:0][SIZE_W-1:0] count_r;
+
+    always_ff @(posedge i_clk) begin
+      for (int p = 0; p < NUM_PATCHES; p++) begin
+        for (int w = 0; w < WEIGHT_VALUES; w++) begin
+          if (!i_rst_n) begin
+            count_r[p][w] <= (w == WEIGHT_DEFAULT - 1) ? SIZE_W'(SIZE) : '0;
+          end else if (count_valid_r && count_ring_r[k] && (count_patch_r == patch_t'(p))) begin
+            if (count_old_r == weight_t'(w + 1)) begin
+              count_r[p][w] <= count_r[p][w] - 1'b1;
+            end
+            if (count_new_r == weight_t'(w + 1)) begin
+              count_r[p][w] <= count_r[p][w] + 1'b1;
+            end
+          end
+        end
+      end
+    end
+
+    for (genvar p = 0; p < NUM_PATCHES; p++) begin : g_patch
+      for (genvar w = 0; w < WEIGHT_VALUES; w++) begin : g_weight
+        assign ring_equal[p][k][w] = (count_r[p][w] == SIZE_W'(SIZE));
+      end
+    end
+  end
+
+  // EQUAL-WEIGHT FLAGS
+  logic       [WEIGHT_VALUES-1:0] prefix_equal;
+  dist_mask_t [  NUM_PATCHES-1:0] uniform_nxt;
+  dist_mask_t [  NUM_PATCHES-1:0] uniform_r;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PATCHES; p++) begin
+      prefix_equal = '1;
+      for (int k = 0; k < NUM_DIST_CLASSES; k++) begin
+        prefix_equal &= ring_equal[p][k];
+        uniform_nxt[p][k] = |prefix_equal;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      uniform_r <= '1;
+    end else begin
+      uniform_r <= uniform_nxt;
+    end
+  end
+
+  assign o_uniform = uniform_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -204,6 +321,11 @@ module rk_weight_table
   a_field_in_word :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       upd_write |-> 32'(upd_shift) + WEIGHT_W <= 4 * SLOT_W);
+  a_old_weight_nonzero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stage_first_write && (|edge_ring) |-> old_weight != '0);
+  a_ring_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(edge_ring));
   a_scrub_ends :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       scrub_active_r && (scrub_addr_r == WT_ADDR_W'(DEPTH - 1)) |=> !scrub_active_r);

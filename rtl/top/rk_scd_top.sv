@@ -174,6 +174,7 @@ module rk_scd_top
   patch_t [NUM_TYPES-1:0] apply_patch;
   seq_t [NUM_TYPES-1:0] apply_seq;
   logic [NUM_TYPES-1:0] apply_done;
+  dist_mask_t [NUM_TYPES-1:0] wt_uniform;
   logic [NUM_TYPES-1:0] job_start;
   stamp_t [NUM_TYPES-1:0] job_close_time;
   logic [NUM_TYPES-1:0] budget_run;
@@ -294,15 +295,19 @@ module rk_scd_top
       .i_wt_rd_en      (wt_rd_en),
       .i_wt_rd_addr    (wt_rd_addr),
       .o_wt_rd_data    (wt_rd_data),
-      .i_pwt_rd_en     (pwt_rd_en),
-      .i_pwt_rd_addr   (pwt_rd_addr),
-      .o_pwt_rd_data   (pwt_rd_data),
       .i_apply_req     (apply_req),
       .i_apply_patch   (apply_patch),
       .i_apply_seq     (apply_seq),
       .o_apply_done    (apply_done),
+      .o_wt_uniform    (wt_uniform),
       .o_busy          (unit_busy[UNIT_WEIGHT])
   );
+
+  // The lanes' predecoder table port has no table behind it, and no lane takes the flags yet.
+  logic unused_weight_ports;
+
+  assign pwt_rd_data = '0;
+  assign unused_weight_ports = ^{pwt_rd_en, pwt_rd_addr, wt_uniform};
 
   // HOST REGISTERS
   stat_events_t events;

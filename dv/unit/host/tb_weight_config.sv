@@ -20,10 +20,11 @@ module tb_weight_config;
   logic [NUM_PATCHES-1:0] patch_idle;
   patch_cfg_t [NUM_PATCHES-1:0] active_cfg, pending_cfg;
   logic [NUM_PATCHES-1:0] cfg_structural;
-  logic [NUM_TYPES-1:0] wt_rd_en, pwt_rd_en;
-  logic [NUM_TYPES-1:0][WT_ADDR_W-1:0] wt_rd_addr, pwt_rd_addr;
-  logic [NUM_TYPES-1:0][RAM_DATA_W-1:0] wt_rd_data, pwt_rd_data;
+  logic [NUM_TYPES-1:0] wt_rd_en;
+  logic [NUM_TYPES-1:0][WT_ADDR_W-1:0] wt_rd_addr;
+  logic [NUM_TYPES-1:0][RAM_DATA_W-1:0] wt_rd_data;
   logic [NUM_TYPES-1:0] apply_req, apply_done;
+  dist_mask_t [NUM_TYPES-1:0] wt_uniform;
   patch_t [NUM_TYPES-1:0] apply_patch;
   seq_t [NUM_TYPES-1:0] apply_seq;
   logic busy;
@@ -69,13 +70,11 @@ module tb_weight_config;
       .i_wt_rd_en      (wt_rd_en),
       .i_wt_rd_addr    (wt_rd_addr),
       .o_wt_rd_data    (wt_rd_data),
-      .i_pwt_rd_en     (pwt_rd_en),
-      .i_pwt_rd_addr   (pwt_rd_addr),
-      .o_pwt_rd_data   (pwt_rd_data),
       .i_apply_req     (apply_req),
       .i_apply_patch   (apply_patch),
       .i_apply_seq     (apply_seq),
       .o_apply_done    (apply_done),
+      .o_wt_uniform    (wt_uniform),
       .o_busy          (busy)
   );
 
@@ -120,6 +119,8 @@ module tb_weight_config;
   } entry_t;
 
   logic [63:0] exp_table[NUM_TYPES][WORDS];
+  int exp_space[NUM_TYPES][NUM_PATCHES][256];  // weight of data qubit r * 16 + c
+  int exp_time[NUM_TYPES][NUM_PATCHES][128];  // weight of plaquette i * 8 + jj
   entry_t exp_pending[NUM_PATCHES][$];
   patch_cfg_t exp_active[NUM_PATCHES];
   patch_cfg_t exp_pending_cfg[NUM_PATCHES];
@@ -137,7 +138,11 @@ module tb_weight_config;
   function automatic void model_reset();
     for (int lane = 0; lane < NUM_TYPES; lane++) begin
       for (int w = 0; w < WORDS; w++) exp_table[lane][w] = DEFAULT_WORD;
-      for (int p = 0; p < NUM_PATCHES; p++) sealed_seqs[lane][p].delete();
+      for (int p = 0; p < NUM_PATCHES; p++) begin
+        sealed_seqs[lane][p].delete();
+        foreach (exp_space[lane][p][q]) exp_space[lane][p][q] = 2;
+        foreach (exp_time[lane][p][s]) exp_time[lane][p][s] = 2;
+      end
     end
     for (int p = 0; p < NUM_PATCHES; p++) begin
       exp_pending[p].delete();
@@ -163,6 +168,8 @@ module tb_weight_config;
     int r, c, i, j;
     int plaq_i[4];
     int plaq_j[4];
+    if (entry.time_kind) exp_time[lane][patch][entry.location%128] = entry.weight;
+    else exp_space[lane][patch][entry.location] = entry.weight;
     if (entry.time_kind) begin
       i = (entry.location >> 3) & 15;
       j = 2 * (entry.location & 7);
@@ -220,6 +227,34 @@ module tb_weight_config;
       end
     end
     exp_pending[patch] = kept;
+  endfunction
+
+  // Equal weights over the edges that exist at d = 3 + 2k, from the lattice rules
+  function automatic dist_mask_t model_uniform(input int lane, input int patch);
+    dist_mask_t mask;
+    for (int k = 0; k < NUM_DIST_CLASSES; k++) begin
+      int d;
+      int first;
+      bit equal;
+      d = 3 + 2 * k;
+      first = exp_space[lane][patch][0];
+      equal = 1'b1;
+      for (int r = 0; r < d; r++) begin
+        for (int c = 0; c < d; c++) begin
+          if (exp_space[lane][patch][r*16+c] != first) equal = 1'b0;
+        end
+      end
+      for (int i = 0; i <= d; i++) begin
+        for (int j = 0; j <= d; j++) begin
+          bit exists;
+          if (lane == 0) exists = ((i + j) % 2 == 0) && j >= 1 && j <= d - 1;
+          else exists = ((i + j) % 2 == 1) && i >= 1 && i <= d - 1;
+          if (exists && exp_time[lane][patch][i*8+j/2] != first) equal = 1'b0;
+        end
+      end
+      mask[k] = equal;
+    end
+    return mask;
   endfunction
 
   // DRIVERS
@@ -348,6 +383,14 @@ module tb_weight_config;
     end
     check(apply_done[lane], {what, ": apply done"});
     model_apply(lane, patch, seq);
+    check(wt_uniform[lane] === model_uniform(lane, patch), $sformatf(
+          "%s: equal-weight flags %07b, expected %07b",
+          what,
+          wt_uniform[lane],
+          model_uniform(
+              lane, patch
+          )
+          ));
     @(negedge clk);
     check(!apply_done[lane], {what, ": done is one cycle"});
     apply_req[lane]   = 1'b0;
@@ -362,23 +405,20 @@ module tb_weight_config;
     reader_active = 1'b1;
     wait_cycles(2);
     for (int w = 0; w < WORDS; w++) begin
-      wt_rd_en = '1;
-      pwt_rd_en = '1;
+      wt_rd_en   = '1;
       wt_rd_addr = {2{7'(w)}};
-      pwt_rd_addr = {2{7'(w)}};
       @(negedge clk);
       for (int lane = 0; lane < NUM_TYPES; lane++) begin
-        if (wt_rd_data[lane] !== exp_table[lane][w] || pwt_rd_data[lane] !== exp_table[lane][w]) begin
+        if (wt_rd_data[lane] !== exp_table[lane][w]) begin
           bad++;
           if (bad < 6) begin
-            $display("  lane %0d word %0d: engine %016h predecoder %016h expected %016h", lane, w,
-                     wt_rd_data[lane], pwt_rd_data[lane], exp_table[lane][w]);
+            $display("  lane %0d word %0d: engine %016h expected %016h", lane, w, wt_rd_data[lane],
+                     exp_table[lane][w]);
           end
         end
       end
     end
     wt_rd_en = '0;
-    pwt_rd_en = '0;
     reader_active = 1'b0;
     check(bad == 0, $sformatf("%s: %0d table words differ", what, bad));
   endtask
@@ -424,9 +464,7 @@ module tb_weight_config;
     apply_patch = 'x;
     apply_seq = 'x;
     wt_rd_en = '0;
-    pwt_rd_en = '0;
     wt_rd_addr = '0;
-    pwt_rd_addr = '0;
     reader_active = 1'b0;
   endtask
 
@@ -463,6 +501,115 @@ module tb_weight_config;
     wait_idle("scrub");
     check_tables("after scrub");
     check_config("after reset");
+  endtask
+
+  // Weight commands for the edges of one lane that exist at d = 3 + 2k and not at d - 2
+  function automatic void ring_commands(input int patch, input int lane, input int k,
+                                        input int weight, ref wcmd_t cmds[$]);
+    int d;
+    int inner;
+    d = 3 + 2 * k;
+    inner = (k == 0) ? 0 : d - 2;
+    for (int r = 0; r < d; r++) begin
+      for (int c = 0; c < d; c++) begin
+        if (r >= inner || c >= inner)
+          cmds.push_back(weight_command(patch, lane, 0, r * 16 + c, weight));
+      end
+    end
+    for (int i = 0; i <= d; i++) begin
+      for (int j = 0; j <= d; j++) begin
+        bit exists;
+        bit in_inner;
+        if (lane == 0) begin
+          exists   = ((i + j) % 2 == 0) && j >= 1 && j <= d - 1;
+          in_inner = (k > 0) && i <= inner && j <= inner - 1;
+        end else begin
+          exists   = ((i + j) % 2 == 1) && i >= 1 && i <= d - 1;
+          in_inner = (k > 0) && i <= inner - 1 && j <= inner;
+        end
+        if (exists && !in_inner)
+          cmds.push_back(weight_command(patch, lane, 1, i * 8 + j / 2, weight));
+      end
+    end
+  endfunction
+
+  // Sends the commands in windows of at most 16, and both lanes apply each window.
+  task automatic send_windows(input int patch, input wcmd_t cmds[$], input string what);
+    int sent;
+    sent = 0;
+    foreach (cmds[n]) begin
+      send_command(cmds[n], what);
+      sent++;
+      if (sent == ENTRIES || n == cmds.size() - 1) begin
+        send_seal(patch, what);
+        fork
+          run_apply(0, patch, {what, " x"});
+          run_apply(1, patch, {what, " z"});
+        join
+        sent = 0;
+      end
+    end
+  endtask
+
+  task automatic test_equal_weights();
+    int patch;
+    wcmd_t cmds[$];
+    patch = 3;
+    send_seal(patch, "defaults");
+    fork
+      run_apply(0, patch, "defaults x");
+      run_apply(1, patch, "defaults z");
+    join
+
+    // Rings 0 and 1 of the X table move to weight 5
+    for (int k = 0; k < 2; k++) begin
+      cmds.delete();
+      ring_commands(patch, 0, k, 5, cmds);
+      send_windows(patch, cmds, $sformatf("x ring %0d", k));
+    end
+
+    // Edges that exist at no distance, and the other lane's table
+    cmds.delete();
+    cmds.push_back(weight_command(patch, 0, 0, 15 * 16 + 0, 7));
+    cmds.push_back(weight_command(patch, 0, 0, 3 * 16 + 15, 7));
+    cmds.push_back(weight_command(patch, 0, 1, 0 * 8 + 0, 7));
+    cmds.push_back(weight_command(patch, 0, 1, 15 * 8 + 7, 7));
+    cmds.push_back(weight_command(patch, 1, 0, 1 * 16 + 1, 6));
+    cmds.push_back(weight_command(patch, 1, 1, 1 * 8 + 0, 6));
+    send_windows(patch, cmds, "outside edges");
+
+    // One edge changed and changed back, in one window and in two
+    cmds.delete();
+    cmds.push_back(weight_command(patch, 0, 0, 2 * 16 + 2, 3));
+    cmds.push_back(weight_command(patch, 0, 0, 2 * 16 + 2, 5));
+    send_windows(patch, cmds, "overwritten edge");
+    cmds.delete();
+    cmds.push_back(weight_command(patch, 0, 1, 3 * 8 + 1, 1));
+    send_windows(patch, cmds, "time edge differs");
+    cmds.delete();
+    cmds.push_back(weight_command(patch, 0, 1, 3 * 8 + 1, 5));
+    send_windows(patch, cmds, "time edge restored");
+
+    // A ring-2 edge breaks only the larger distances
+    cmds.delete();
+    cmds.push_back(weight_command(patch, 0, 0, 6 * 16 + 0, 5));
+    send_windows(patch, cmds, "ring 2 edge");
+    cmds.delete();
+    ring_commands(patch, 0, 6, 5, cmds);
+    send_windows(patch, cmds, "x ring 6");
+
+    // The Z table goes back to equal weights at weight 2, then everything at weight 7
+    cmds.delete();
+    cmds.push_back(weight_command(patch, 1, 0, 1 * 16 + 1, 2));
+    cmds.push_back(weight_command(patch, 1, 1, 1 * 8 + 0, 2));
+    send_windows(patch, cmds, "z restored");
+    for (int k = 0; k < NUM_DIST_CLASSES; k++) begin
+      cmds.delete();
+      ring_commands(patch, 1, k, 7, cmds);
+      send_windows(patch, cmds, $sformatf("z ring %0d", k));
+    end
+    wait_idle("equal weights");
+    check_tables("equal weights");
   endtask
 
   task automatic test_errors_and_full();
@@ -650,6 +797,7 @@ module tb_weight_config;
     rst_n = 1'b1;
 
     test_scrub();
+    test_equal_weights();
     test_errors_and_full();
     test_seal_order();
     test_same_cycle();
