@@ -550,6 +550,9 @@ Requests that meet
    * - FRAME_CLEAR in the same cycle as the end of a window's commit for that patch
      - the commit is applied first and then cleared. A clear keeps the committed-through round, so a
        waiting logical request still completes
+   * - FRAME_DATA read in the same cycle as the end of a window's commit for that patch
+     - the read returns the frame bits without that window's toggles. A read takes its bits in the
+       cycle after its AR handshake
    * - STATS_CLEAR in the same cycle as a counted event
      - the clear wins and the event is not counted
    * - IRQ_STATUS write of 1 in the same cycle as a new event of that bit

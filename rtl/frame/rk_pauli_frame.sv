@@ -1,6 +1,7 @@
 // Pauli frame per data qubit, update packets on the egress stream and logical readout.
 module rk_pauli_frame
   import rk_pkg::*;
+  import rk_regs_pkg::*;
 (
     input  logic                            i_clk,
     input  logic                            i_rst_n,
@@ -22,6 +23,8 @@ module rk_pauli_frame
     input  logical_req_t                    i_lreq,
     output logic                            o_lresp_valid,
     output logical_resp_t                   o_lresp,
+    input  frame_addr_t                     i_frame_rd_addr,
+    output logic          [ FRM_DATA_W-1:0] o_frame_rd_data,
     // Time and deadline
     input  stamp_t                          i_now,
     input  logic          [     TIME_W-1:0] i_deadline,
@@ -164,6 +167,13 @@ module rk_pauli_frame
       end
     end
   end
+
+  // FRAME READ
+  // Frame 0 holds the X frame bits, which the Z lane commits.
+  logic [NUM_QUBITS-1:0] read_frame;
+
+  assign read_frame = frame_r[i_frame_rd_addr.patch][!i_frame_rd_addr.frame];
+  assign o_frame_rd_data = read_frame[i_frame_rd_addr.word*FRM_DATA_W+:FRM_DATA_W];
 
   // LOGICAL READOUT
   // A waiting request is checked only after it arrives and after each history change, so the

@@ -46,6 +46,9 @@ module rk_host_regs
     output logical_req_t                                o_lreq,
     input  logic                                        i_lresp_valid,
     input  logical_resp_t                               i_lresp,
+    // Frame read
+    output frame_addr_t                                 o_frame_addr,
+    input  logic          [AXIL_DATA_W-1:0]             i_frame_data,
     // Status and statistics
     input  logic                                        i_ready,
     input  stat_events_t                                i_events
@@ -195,6 +198,10 @@ module rk_host_regs
           REG_LOGICAL_REQ
       ), word_of(
           REG_LOGICAL_RESP
+      ), word_of(
+          REG_FRAME_ADDR
+      ), word_of(
+          REG_FRAME_DATA
       ):
       wr_mapped = 1'b1;
       default: wr_mapped = 1'b0;
@@ -217,6 +224,7 @@ module rk_host_regs
   logic do_budget_x;
   logic do_budget_z;
   logic do_deadline;
+  logic do_frame_addr;
   logic do_stats_clear;
   logic do_frame_clear;
   logic do_weight;
@@ -236,6 +244,7 @@ module rk_host_regs
     do_budget_x = act && (wr_word == word_of(REG_BUDGET_X));
     do_budget_z = act && (wr_word == word_of(REG_BUDGET_Z));
     do_deadline = act && (wr_word == word_of(REG_DEADLINE));
+    do_frame_addr = act && (wr_word == word_of(REG_FRAME_ADDR));
     do_stats_clear = act && (wr_word == word_of(REG_STATS_CLEAR)) && w_data_r[0];
     do_frame_clear = act && (wr_word == word_of(REG_FRAME_CLEAR));
     do_weight = act && (wr_word == word_of(REG_WEIGHT_CMD)) && !weight_zero;
@@ -346,15 +355,17 @@ module rk_host_regs
   assign o_lreq = lreq_r;
 
   // CONTROL REGISTERS
-  logic [TIME_W-1:0] budget_x_r;
-  logic [TIME_W-1:0] budget_z_r;
-  logic [TIME_W-1:0] deadline_r;
+  logic        [TIME_W-1:0] budget_x_r;
+  logic        [TIME_W-1:0] budget_z_r;
+  logic        [TIME_W-1:0] deadline_r;
+  frame_addr_t              frame_addr_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      budget_x_r <= BUDGET_RESET;
-      budget_z_r <= BUDGET_RESET;
-      deadline_r <= DEADLINE_RESET;
+      budget_x_r   <= BUDGET_RESET;
+      budget_z_r   <= BUDGET_RESET;
+      deadline_r   <= DEADLINE_RESET;
+      frame_addr_r <= '0;
     end else begin
       if (do_budget_x) begin
         budget_x_r <= w_data_r[FIELD_W-1:0];
@@ -365,12 +376,16 @@ module rk_host_regs
       if (do_deadline) begin
         deadline_r <= w_data_r[FIELD_W-1:0];
       end
+      if (do_frame_addr) begin
+        frame_addr_r <= frame_addr_t'(w_data_r[FRAME_ADDR_W-1:0]);
+      end
     end
   end
 
   assign o_budget[TYPE_X] = budget_x_r;
   assign o_budget[TYPE_Z] = budget_z_r;
   assign o_deadline = deadline_r;
+  assign o_frame_addr = frame_addr_r;
 
   // LOGICAL READOUT
   logic          lresp_valid_r;
@@ -485,6 +500,8 @@ module rk_host_regs
       word_of(REG_BUDGET_X): rd_value[FIELD_W-1:0] = budget_x_r;
       word_of(REG_BUDGET_Z): rd_value[FIELD_W-1:0] = budget_z_r;
       word_of(REG_DEADLINE): rd_value[FIELD_W-1:0] = deadline_r;
+      word_of(REG_FRAME_ADDR): rd_value[FRAME_ADDR_W-1:0] = frame_addr_r;
+      word_of(REG_FRAME_DATA): rd_value = i_frame_data;
       word_of(
           REG_FRAME_CLEAR
       ), word_of(

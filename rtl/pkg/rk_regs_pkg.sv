@@ -26,6 +26,10 @@ package rk_regs_pkg;
   localparam logic [AXIL_ADDR_W-1:0] REG_LOGICAL_REQ = 12'h060;
   localparam logic [AXIL_ADDR_W-1:0] REG_LOGICAL_RESP = 12'h064;
 
+  // FRAME READ
+  localparam logic [AXIL_ADDR_W-1:0] REG_FRAME_ADDR = 12'h070;
+  localparam logic [AXIL_ADDR_W-1:0] REG_FRAME_DATA = 12'h074;
+
   // COUNTERS
   localparam logic [AXIL_ADDR_W-1:0] REG_CNT_DEFECTS_X = 12'h100;
   localparam logic [AXIL_ADDR_W-1:0] REG_CNT_DEFECTS_Z = 12'h104;
@@ -88,6 +92,16 @@ package rk_regs_pkg;
   localparam int LRESP_INVALID_BIT = 2;
   localparam int LRESP_EXPIRED_BIT = 3;
   localparam int LRESP_BUSY_BIT = 4;
+
+  // FRAME_ADDR FIELDS
+  localparam int FRAME_WORD_W = 3;  // 32 data qubits a word
+  localparam int FRAME_ADDR_W = PATCH_W + 1 + FRAME_WORD_W;
+
+  typedef struct packed {
+    logic [FRAME_WORD_W-1:0] word;  // [5:3]
+    logic frame;  // [2] 0 X frame bits, 1 Z frame bits
+    patch_t patch;  // [1:0]
+  } frame_addr_t;
 
   // RESET VALUES
   localparam logic [15:0] BUDGET_RESET = 16'd340;

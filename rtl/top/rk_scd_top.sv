@@ -233,6 +233,8 @@ module rk_scd_top
   logical_req_t lreq;
   logic lresp_valid;
   logical_resp_t lresp;
+  rk_regs_pkg::frame_addr_t frame_addr;
+  logic [AXIL_DATA_W-1:0] frame_data;
   logic [TIME_W-1:0] deadline;
   logic [NUM_TYPES-1:0][TIME_W-1:0] budget;
   logic ev_failed_window;
@@ -259,6 +261,8 @@ module rk_scd_top
       .i_lreq               (lreq),
       .o_lresp_valid        (lresp_valid),
       .o_lresp              (lresp),
+      .i_frame_rd_addr      (frame_addr),
+      .o_frame_rd_data      (frame_data),
       .i_now                (now),
       .i_deadline           (deadline),
       .o_ev_failed_window   (ev_failed_window),
@@ -352,6 +356,8 @@ module rk_scd_top
       .o_lreq         (lreq),
       .i_lresp_valid  (lresp_valid && unit_en[UNIT_FRAME]),
       .i_lresp        (lresp),
+      .o_frame_addr   (frame_addr),
+      .i_frame_data   (frame_data),
       .i_ready        (&lane_ready),
       .i_events       (events)
   );

@@ -25,6 +25,10 @@
 #define RK_SCD_REG_LOGICAL_REQ   0x060u
 #define RK_SCD_REG_LOGICAL_RESP  0x064u
 
+/* FRAME READ */
+#define RK_SCD_REG_FRAME_ADDR    0x070u
+#define RK_SCD_REG_FRAME_DATA    0x074u
+
 /* COUNTERS */
 #define RK_SCD_REG_CNT_DEFECTS_X          0x100u
 #define RK_SCD_REG_CNT_DEFECTS_Z          0x104u
@@ -120,5 +124,13 @@
 #define RK_SCD_LRESP_INVALID         (1u << 2)
 #define RK_SCD_LRESP_EXPIRED         (1u << 3)
 #define RK_SCD_LRESP_BUSY            (1u << 4)
+
+/* FRAME_ADDR, FRAME_DATA bit b is data qubit word * 32 + b */
+#define RK_SCD_FADDR_PATCH_SHIFT     0u
+#define RK_SCD_FADDR_PATCH_MASK      (0x3u << RK_SCD_FADDR_PATCH_SHIFT)
+#define RK_SCD_FADDR_FRAME_Z         (1u << 2)
+#define RK_SCD_FADDR_WORD_SHIFT      3u
+#define RK_SCD_FADDR_WORD_MASK       (0x7u << RK_SCD_FADDR_WORD_SHIFT)
+#define RK_SCD_FRAME_WORDS           8u
 
 #endif

@@ -1,6 +1,7 @@
 // Unit testbench of the Pauli frame behind a gated clock.
 module tb_pauli_frame;
   import rk_pkg::*;
+  import rk_regs_pkg::*;
 
   int seed = 7;  // +seed=N overrides
   localparam int WATCHDOG = 400_000;
@@ -55,6 +56,8 @@ module tb_pauli_frame;
   logic ev_late_raw;
   logic ev_latency_valid_raw;
   stamp_t ev_latency;
+  frame_addr_t frame_rd_addr = '0;
+  logic [FRM_DATA_W-1:0] frame_rd_data;
 
   rk_pauli_frame u_dut (
       .i_clk                (gclk),
@@ -74,6 +77,8 @@ module tb_pauli_frame;
       .i_lreq               (lreq),
       .o_lresp_valid        (lresp_valid_raw),
       .o_lresp              (lresp),
+      .i_frame_rd_addr      (frame_rd_addr),
+      .o_frame_rd_data      (frame_rd_data),
       .i_now                (now),
       .i_deadline           (deadline),
       .o_ev_failed_window   (ev_failed_raw),
@@ -159,6 +164,7 @@ module tb_pauli_frame;
   } packet_t;
 
   history_c history[NUM_PATCHES][NUM_TYPES];
+  bit frame_bits[NUM_PATCHES][NUM_TYPES][256];  // indexed by the lane that commits them
   bit invalid[NUM_PATCHES];
   packet_t expected[NUM_TYPES][$];
   packet_t building[NUM_TYPES];
@@ -184,6 +190,7 @@ module tb_pauli_frame;
   task automatic model_reset();
     foreach (history[p, l]) history[p][l] = new();
     foreach (invalid[p]) invalid[p] = 1'b0;
+    foreach (frame_bits[p, l, q]) frame_bits[p][l][q] = 1'b0;
     foreach (expected[l]) expected[l].delete();
   endtask
 
@@ -215,6 +222,8 @@ module tb_pauli_frame;
   int clears = 0;
   int resets = 0;
   int events_seen = 0;
+  int frame_reads = 0;
+  int frame_reads_set = 0;
 
   task automatic fail(string msg);
     $display("ERROR @%0d: %s", cycles, msg);
@@ -285,6 +294,20 @@ module tb_pauli_frame;
         fail("stray event");
       stat_due = 1'b0;
 
+      // Frame read port, against the frame before this edge's commits and clears
+      begin
+        automatic int lane = frame_rd_addr.frame ? TYPE_X : TYPE_Z;
+        automatic logic [31:0] exp_word;
+        for (int b = 0; b < 32; b++) begin
+          exp_word[b] = frame_bits[frame_rd_addr.patch][lane][frame_rd_addr.word*32+b];
+        end
+        frame_reads++;
+        if (exp_word != 0) frame_reads_set++;
+        if (frame_rd_data !== exp_word)
+          fail($sformatf(
+               "frame read %p: %08h, expected %08h", frame_rd_addr, frame_rd_data, exp_word));
+      end
+
       // Logical response, checked against the model as of the previous cycle
       if (lresp_valid) begin
         if (!req_open) fail("response without a request");
@@ -352,6 +375,9 @@ module tb_pauli_frame;
             default: begin
               automatic commit_t h = building_header[lane];
               expected[lane].push_back(building[lane]);
+              foreach (building[lane].toggles[q]) begin
+                frame_bits[h.patch][lane][q] = !frame_bits[h.patch][lane][q];
+              end
               history[h.patch][lane].commit(h.first_round, h.commit_len, building_parity[lane]);
               if (building[lane].failed) invalid[h.patch] = 1'b1;
             end
@@ -364,6 +390,9 @@ module tb_pauli_frame;
         for (int p = 0; p < NUM_PATCHES; p++) begin
           if (clear_patches[p]) begin
             foreach (history[p][l]) history[p][l].clear();
+            for (int l = 0; l < NUM_TYPES; l++) begin
+              foreach (frame_bits[p][l][q]) frame_bits[p][l][q] = 1'b0;
+            end
             invalid[p] = 1'b0;
           end
         end
@@ -569,6 +598,9 @@ module tb_pauli_frame;
     end
   end
 
+  // A new frame word is read every cycle.
+  always @(negedge clk) frame_rd_addr = frame_addr_t'($urandom);
+
   // Requests stop restarts, so that a waiting round is reached again soon.
   always @(negedge clk) restart_ok = !req_open && !lreq_valid;
 
@@ -746,10 +778,12 @@ module tb_pauli_frame;
              both_lane_cycles, stall_cycles, clears, resets);
     $display("responses %0d (waited %0d, expired %0d, invalid %0d)", responses, waited_responses,
              expired_responses, invalid_responses);
+    $display("frame reads %0d, %0d of them with set bits", frame_reads, frame_reads_set);
 
     if (packets != events_seen) fail("packet and event counts differ");
     if (both_lane_cycles == 0 || repeat_windows == 0 || expired_responses == 0 ||
-        invalid_responses == 0 || waited_responses == 0 || clears == 0 || late_packets == 0)
+        invalid_responses == 0 || waited_responses == 0 || clears == 0 || late_packets == 0 ||
+        frame_reads_set == 0)
       fail("coverage goal missed");
     if (errors != 0) $fatal(1, "TEST FAILED: %0d errors", errors);
     $display("TEST PASSED");

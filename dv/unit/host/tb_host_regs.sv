@@ -31,6 +31,11 @@ module tb_host_regs;
   logical_resp_t lresp;
   logic ready;
   stat_events_t events;
+  frame_addr_t frame_addr;
+  logic [AXIL_DATA_W-1:0] frame_data;
+
+  // The frame unit is stood in for by a pattern of the address it is given.
+  assign frame_data = {frame_addr, ~frame_addr, frame_addr, ~frame_addr, frame_addr, 2'b10};
 
   rk_host_regs dut (
       .i_clk          (clk),
@@ -72,6 +77,8 @@ module tb_host_regs;
       .o_lreq         (lreq),
       .i_lresp_valid  (lresp_valid),
       .i_lresp        (lresp),
+      .o_frame_addr   (frame_addr),
+      .i_frame_data   (frame_data),
       .i_ready        (ready),
       .i_events       (events)
   );
@@ -110,6 +117,7 @@ module tb_host_regs;
   logic [15:0] exp_budget_x, exp_budget_z, exp_deadline;
   logic exp_lresp_valid, exp_lresp_busy;
   logical_resp_t exp_lresp;
+  logic [5:0] exp_frame_addr;
 
   function automatic longint saturate(input longint value);
     return (value > COUNT_MAX) ? COUNT_MAX : value;
@@ -127,6 +135,7 @@ module tb_host_regs;
     exp_lresp_valid = 1'b0;
     exp_lresp_busy = 1'b0;
     exp_lresp = '0;
+    exp_frame_addr = '0;
     clear_start = 0;
     clear_end = 0;
   endfunction
@@ -158,6 +167,10 @@ module tb_host_regs;
     if (ev.overrun_x || ev.overrun_z) exp_irq_status[3] = 1'b1;
     if (ev.failed_window) exp_irq_status[4] = 1'b1;
     if (ev.late_window) exp_irq_status[5] = 1'b1;
+  endfunction
+
+  function automatic logic [31:0] frame_pattern(input logic [5:0] addr);
+    return {addr, ~addr, addr, ~addr, addr, 2'b10};
   endfunction
 
   function automatic logic [31:0] cfg_word(input patch_cfg_t cfg);
@@ -300,6 +313,8 @@ module tb_host_regs;
     read_expect(REG_STATS_CLEAR, 0, OKAY, {what, " STATS_CLEAR"});
     read_expect(REG_WEIGHT_CMD, 0, OKAY, {what, " WEIGHT_CMD"});
     read_expect(REG_LOGICAL_REQ, 0, OKAY, {what, " LOGICAL_REQ"});
+    read_expect(REG_FRAME_ADDR, {26'd0, exp_frame_addr}, OKAY, {what, " FRAME_ADDR"});
+    read_expect(REG_FRAME_DATA, frame_pattern(exp_frame_addr), OKAY, {what, " FRAME_DATA"});
     read_expect(REG_LOGICAL_RESP, {
                 27'd0,
                 exp_lresp_busy,
@@ -339,6 +354,7 @@ module tb_host_regs;
         budget[TYPE_X] === exp_budget_x && budget[TYPE_Z] === exp_budget_z &&
           deadline === exp_deadline,
         {what, " budget outputs"});
+    check(frame_addr === exp_frame_addr, {what, " frame address output"});
   endtask
 
   // STIMULUS HELPERS
@@ -440,7 +456,8 @@ module tb_host_regs;
         12'h038,
         12'h03C,
         12'h060 + 12'h8,
-        12'h070,
+        12'h06C,
+        12'h078,
         12'h0FC,
         12'h13C,
         12'h140,
@@ -681,6 +698,28 @@ module tb_host_regs;
     ready = 1'b0;
   endtask
 
+  // FRAME_ADDR fields are patch [1:0], frame [2] and word [5:3].
+  task automatic test_frame_read();
+    write_expect(REG_FRAME_ADDR, 32'hFFFF_FFC5, OKAY, "frame address upper bits");
+    exp_frame_addr = 6'h05;
+    read_expect(REG_FRAME_ADDR, 32'h0000_0005, OKAY, "frame address read back");
+    write_expect(REG_FRAME_ADDR, 32'h0000_002A, OKAY, "frame address strobe", 4'b0001);
+    write_expect(REG_FRAME_DATA, 32'hFFFF_FFFF, OKAY, "frame data write");
+    read_expect(REG_FRAME_DATA, frame_pattern(exp_frame_addr), OKAY, "frame data after write");
+    for (int n = 0; n < 64; n++) begin
+      logic [5:0] addr;
+      addr = 6'(n * 37);
+      write_expect(REG_FRAME_ADDR, {26'($urandom), addr}, OKAY, "frame address");
+      exp_frame_addr = addr;
+      check(
+          frame_addr.patch === addr[1:0] && frame_addr.frame === addr[2] &&
+                frame_addr.word === addr[5:3],
+          "frame address fields");
+      read_expect(REG_FRAME_DATA, frame_pattern(addr), OKAY, "frame data");
+    end
+    check_all_registers("frame read");
+  endtask
+
   task automatic test_frame_clear();
     for (int n = 0; n < 8; n++) begin
       logic [3:0] patches;
@@ -840,6 +879,7 @@ module tb_host_regs;
     test_weight_commands();
     test_patch_config();
     test_frame_clear();
+    test_frame_read();
     test_logical();
     test_parallel();
     ready_percent = 25;
