@@ -520,14 +520,18 @@ Logical readout
 A request names a patch, a basis, the raw outcome and the round in which it was measured. A Z-basis
 request uses the X frame bits on data row 0, which the Z lane commits. An X-basis request uses the Z
 frame bits on data column 0, which the X lane commits. The request is answered once that lane has
-committed the patch through the named round. The frame keeps, per patch and basis, the parity of the
-committed corrections on the logical support for each of the last 32 committed rounds and the parity of
-everything older. The result is the raw outcome XOR the parity of all corrections up to and including
-the named round. If the named round is older than the held history, expired is set and the result uses
-all corrections older than the held rounds. Invalid is set if a window of the patch failed or was
-discarded since the patch's last frame clear. Round numbers are compared modulo 2^16 against the
-patch's committed-through round. When the committed rounds of a new stream jump backwards or forwards
-by 32 or more, every held round is folded into the older parity.
+committed the patch through the named round. A window is committed to the frame bits, the logical
+history, the committed-through round and the invalid flag of its patch in the cycle after the handshake
+of the TLAST word of its update packet. A response therefore never comes before the frame consumer has
+accepted the update packet it depends on, and a stalled frame stream holds back the requests that wait
+for it. The frame keeps, per patch and basis, the parity of the committed corrections on the logical
+support for each of the last 32 committed rounds and the parity of everything older. The result is the
+raw outcome XOR the parity of all corrections up to and including the named round. If the named round is
+older than the held history, expired is set and the result uses all corrections older than the held
+rounds. Invalid is set if a window of the patch failed or was discarded since the patch's last frame
+clear. Round numbers are compared modulo 2^16 against the patch's committed-through round. When the
+committed rounds of a new stream jump backwards or forwards by 32 or more, every held round is folded
+into the older parity.
 
 Requests that meet
 ------------------
@@ -547,12 +551,15 @@ Requests that meet
      - SLVERR, not taken, STATUS weight error and ``IRQ_WEIGHT_ERROR``
    * - LOGICAL_REQ while a request is outstanding
      - SLVERR, not taken
-   * - FRAME_CLEAR in the same cycle as the end of a window's commit for that patch
-     - the commit is applied first and then cleared. A clear keeps the committed-through round, so a
+   * - FRAME_CLEAR in the cycle in which a window of that patch is committed (the cycle after its
+       TLAST handshake)
+     - the window is applied first and then cleared. A clear keeps the committed-through round, so a
        waiting logical request still completes
-   * - FRAME_DATA read in the same cycle as the end of a window's commit for that patch
+   * - FRAME_DATA read whose bits are taken in the cycle in which a window of that patch is
+       committed
      - the read returns the frame bits without that window's toggles. A read takes its bits in the
-       cycle after its AR handshake
+       cycle after its AR handshake, so it includes a window only when its AR handshake is at least
+       one cycle after the window's TLAST handshake
    * - STATS_CLEAR in the same cycle as a counted event
      - the clear wins and the event is not counted
    * - IRQ_STATUS write of 1 in the same cycle as a new event of that bit

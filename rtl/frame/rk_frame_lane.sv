@@ -12,8 +12,9 @@ module rk_frame_lane
     input  logic                     i_commit_valid,
     output logic                     o_commit_ready,
     input  commit_t                  i_commit,
-    // Window summary, valid while o_end is high
-    output logic                     o_end,
+    // Summary of the window on the egress, applied in the cycle after its TLAST handshake
+    input  logic                     i_sent,
+    output logic                     o_summary_valid,
     output commit_t                  o_header,
     output round_t                   o_last_round,
     output logic    [NUM_QUBITS-1:0] o_toggles,
@@ -75,11 +76,6 @@ module rk_frame_lane
     assign on_support = (qubit[QUBIT_W-1:RC_W] == '0);
   end
 
-  assign o_end = take_end;
-  assign o_header = header_r;
-  assign o_last_round = last_round_r;
-  assign o_toggles = toggles_r;
-  assign o_support = support_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -99,8 +95,14 @@ module rk_frame_lane
   end
 
   // DRAIN BUFFER
-  // A finished window moves here so that the lane can collect the next one while it drains.
+  // A finished window moves here so that the lane can collect the next one while it drains. Its
+  // summary stays until the frame takes it, after the last word has left the egress register.
   logic drain_busy_r;
+  logic summary_valid_r;
+  commit_t summary_header_r;
+  round_t summary_last_round_r;
+  logic [NUM_QUBITS-1:0] summary_toggles_r;
+  logic [NUM_ROUNDS-1:0] summary_support_r;
   logic header_sent_r;
   logic [NUM_QUBITS-1:0] drain_r;
   logic [FRM_DATA_W-1:0] header_word_r;
@@ -121,7 +123,8 @@ module rk_frame_lane
     header_word.marker = 1'b1;
   end
 
-  assign load_drain = !drain_busy_r && ((state_r == LANE_HOLD) || take_end);
+  assign load_drain = !drain_busy_r && (!summary_valid_r || i_sent) &&
+      ((state_r == LANE_HOLD) || take_end);
   assign pop = o_word_valid && i_word_ready;
 
   // Lowest pending qubit, found per group of 16 to keep the priority chains short
@@ -171,6 +174,31 @@ module rk_frame_lane
   end
 
   always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      summary_valid_r <= 1'b0;
+    end else if (load_drain) begin
+      summary_valid_r <= 1'b1;
+    end else if (i_sent) begin
+      summary_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (load_drain) begin
+      summary_header_r <= header_r;
+      summary_last_round_r <= last_round_r;
+      summary_toggles_r <= toggles_r;
+      summary_support_r <= support_r;
+    end
+  end
+
+  assign o_summary_valid = summary_valid_r;
+  assign o_header = summary_header_r;
+  assign o_last_round = summary_last_round_r;
+  assign o_toggles = summary_toggles_r;
+  assign o_support = summary_support_r;
+
+  always_ff @(posedge i_clk) begin
     if (load_drain) begin
       header_word_r <= header_word;
       failed_r <= (header_r.status == STATUS_FAILED) || (header_r.status == STATUS_DISCARDED);
@@ -210,7 +238,7 @@ module rk_frame_lane
     end
   end
 
-  assign o_busy = (state_r != LANE_IDLE) || drain_busy_r;
+  assign o_busy = (state_r != LANE_IDLE) || drain_busy_r || summary_valid_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -243,6 +271,9 @@ module rk_frame_lane
       $stable(
       {o_word_data, o_word_last, o_word_failed, o_word_close_time}
   ));
+  a_sent_has_summary :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_sent |-> summary_valid_r && !drain_busy_r);
   a_toggle_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_word_valid && header_sent_r |-> drain_r[next_qubit]);

@@ -52,7 +52,8 @@ module rk_pauli_frame
   localparam logic [NUM_QUBITS-1:0] LATTICE = lattice_mask();
 
   // LANES
-  logic [NUM_TYPES-1:0] lane_end;
+  logic [NUM_TYPES-1:0] lane_sent;
+  logic [NUM_TYPES-1:0] lane_summary_valid;
   commit_t [NUM_TYPES-1:0] lane_header;
   round_t [NUM_TYPES-1:0] lane_last_round;
   logic [NUM_TYPES-1:0][NUM_QUBITS-1:0] lane_toggles;
@@ -74,7 +75,8 @@ module rk_pauli_frame
         .i_commit_valid   (i_commit_valid[lane]),
         .o_commit_ready   (o_commit_ready[lane]),
         .i_commit         (i_commit[lane]),
-        .o_end            (lane_end[lane]),
+        .i_sent           (lane_sent[lane]),
+        .o_summary_valid  (lane_summary_valid[lane]),
         .o_header         (lane_header[lane]),
         .o_last_round     (lane_last_round[lane]),
         .o_toggles        (lane_toggles[lane]),
@@ -131,7 +133,8 @@ module rk_pauli_frame
     end
   end
 
-  // A clear in the same cycle as an END of that patch is applied after the END.
+  // A window is applied in the cycle after the TLAST handshake of its packet, and a clear in that
+  // cycle acts after it.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       frame_r <= '0;
@@ -142,7 +145,7 @@ module rk_pauli_frame
       invalid_r <= '0;
     end else begin
       for (int lane = 0; lane < NUM_TYPES; lane++) begin
-        if (lane_end[lane]) begin
+        if (lane_sent[lane]) begin
           automatic patch_t patch = lane_header[lane].patch;
           frame_r[patch][lane] <= frame_r[patch][lane] ^ (lane_toggles[lane] & LATTICE);
           if (lane_header[lane].commit_len != '0) begin
@@ -193,7 +196,7 @@ module rk_pauli_frame
   logical_resp_t resp_nxt;
 
   assign o_lreq_ready = i_rst_n && !outstanding_r;
-  assign history_change = (|lane_end) || clear;
+  assign history_change = (|lane_sent) || clear;
 
   // Basis 0 (Z) reads the Z lane's history, basis 1 (X) the X lane's.
   assign req_lane = !lreq_r.basis;
@@ -304,6 +307,17 @@ module rk_pauli_frame
   logic packet_discarded;
 
   assign packet_sent = out_valid_r && i_frm_tready && out_last_r;
+
+  // The handshake is registered before it reaches the frame and history enables.
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < NUM_TYPES; lane++) begin
+      if (!i_rst_n) begin
+        lane_sent[lane] <= 1'b0;
+      end else begin
+        lane_sent[lane] <= packet_sent && (owner_r == 1'(lane));
+      end
+    end
+  end
   assign latency = i_now - out_close_time_r;
 
   // A discard is sent as a lone header, so its TLAST word carries the status.
@@ -375,6 +389,8 @@ module rk_pauli_frame
   a_event_per_packet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       packet_sent |=> o_ev_committed_window != o_ev_failed_window);
+  a_sent_summary :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (lane_sent & ~lane_summary_valid) == '0);
   a_late_has_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ev_late_window |-> o_ev_latency_valid);
 

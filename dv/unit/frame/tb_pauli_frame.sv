@@ -161,7 +161,14 @@ module tb_pauli_frame;
     stamp_t close_time;
     bit failed;
     bit discarded;
+    commit_t commit_header;
+    bit parity[HELD];
   } packet_t;
+
+  // The frame, the history and the invalid flag take a window in the cycle after its TLAST handshake.
+  bit apply_due = 1'b0;
+  packet_t apply_packet;
+  int apply_lane;
 
   history_c history[NUM_PATCHES][NUM_TYPES];
   bit frame_bits[NUM_PATCHES][NUM_TYPES][256];  // indexed by the lane that commits them
@@ -270,6 +277,7 @@ module tb_pauli_frame;
       req_open   = 1'b0;
       cand_valid = 1'b0;
       stat_due   = 1'b0;
+      apply_due  = 1'b0;
       rx_words.delete();
       model_reset();
       in_reset = 1'b1;
@@ -343,6 +351,16 @@ module tb_pauli_frame;
         cand.invalid = invalid[pending_req.patch];
       end else cand_valid = 1'b0;
 
+      if (apply_due) begin
+        automatic commit_t h = apply_packet.commit_header;
+        foreach (apply_packet.toggles[q]) begin
+          frame_bits[h.patch][apply_lane][q] = !frame_bits[h.patch][apply_lane][q];
+        end
+        history[h.patch][apply_lane].commit(h.first_round, h.commit_len, apply_packet.parity);
+        if (apply_packet.failed) invalid[h.patch] = 1'b1;
+        apply_due = 1'b0;
+      end
+
       if (lreq_fire) begin
         automatic int lane = basis_lane(lreq.basis);
         pending_req = lreq;
@@ -373,13 +391,9 @@ module tb_pauli_frame;
               if (on_support(lane, b.qubit)) building_parity[lane][b.t] ^= 1'b1;
             end
             default: begin
-              automatic commit_t h = building_header[lane];
+              building[lane].commit_header = building_header[lane];
+              building[lane].parity = building_parity[lane];
               expected[lane].push_back(building[lane]);
-              foreach (building[lane].toggles[q]) begin
-                frame_bits[h.patch][lane][q] = !frame_bits[h.patch][lane][q];
-              end
-              history[h.patch][lane].commit(h.first_round, h.commit_len, building_parity[lane]);
-              if (building[lane].failed) invalid[h.patch] = 1'b1;
             end
           endcase
         end
@@ -427,6 +441,9 @@ module tb_pauli_frame;
       return;
     end
     exp = expected[lane].pop_front();
+    apply_due = 1'b1;
+    apply_packet = exp;
+    apply_lane = lane;
     if (rx_words[0] !== exp.header)
       fail($sformatf("header %h, expected %h", rx_words[0], exp.header));
     for (int w = 1; w < rx_words.size(); w++) begin
@@ -552,11 +569,12 @@ module tb_pauli_frame;
     end
   end
 
-  // Egress backpressure: always ready, random, or long stalls
+  // Egress backpressure: always ready, random, long stalls or held
   always @(negedge clk) begin
     if (ready_mode == 0) frm_tready = 1'b1;
     else if (ready_mode == 1) frm_tready = ($urandom_range(0, 99) < 60);
-    else frm_tready = ($urandom_range(0, 99) < 4);
+    else if (ready_mode == 2) frm_tready = ($urandom_range(0, 99) < 4);
+    else frm_tready = 1'b0;
   end
 
   // Host requests
@@ -697,6 +715,20 @@ module tb_pauli_frame;
     next_round[TYPE_Z][1] = 4;
     next_round[TYPE_X][2] = 10;
     next_round[TYPE_Z][3] = 11;
+
+    // A request waits while the packet that commits its round is held at the egress. Row 0 then
+    // has odd parity in rounds 101, 103, 104, 107 and 111.
+    ready_mode = 3;
+    request(0, 0, 0, 112);
+    qubits = '{8'h02};
+    rounds = '{1};
+    add_window(TYPE_Z, 0, 110, 3, STATUS_OK, 1'b0, qubits, rounds);
+    wait_cycles(200);
+    if (responses != 6) fail("logical response before the update packet left the egress");
+    ready_mode = 0;
+    wait_quiet();
+    check_response(6, 1'b1, 1'b0, 1'b0);
+    next_round[TYPE_Z][0] = 113;
   endtask
 
   // Full-rate egress of one large window
