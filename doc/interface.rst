@@ -505,8 +505,27 @@ A PATCH_CFG or WEIGHT_CMD write lands in the patch's pending state. Weight updat
 16-entry pending buffer per patch. When the patch's next window closes, its pending entries are sealed
 to that window, and each lane applies its entries before decoding that window. The predecoder enable
 and radius also take effect from that window. A pending change of enable, distance or mode takes effect
-after that window, which is decoded with the old configuration (see Flush window). A write in the same
-cycle as the close belongs to the next window. Other patches never see the change.
+after that window, which is decoded with the old configuration (see Flush window). A write taken in the
+same cycle as the close belongs to the next window. Other patches never see the change.
+
+Writes near a close
+    A write is placed by two port events. T is the cycle of the TLAST handshake of the packet that
+    closes the window, and H is the cycle of the later of the write's AW and W handshakes. The closing
+    round reaches the compressor 5 cycles after T, and when it has no detection event or erasure its
+    end reaches the window manager 14 cycles after T. The close is taken in the next cycle, one cycle
+    later when the window manager wakes from idle and one more when the weight unit does. The write is
+    taken 2 cycles after H, or 3 when the weight unit wakes from idle.
+
+    - A write with H <= T + 11 belongs to the closing window.
+    - When the closing packet finds the round buffer empty, the compressor and the window manager done
+      with every earlier round and room in the job list, and the round has no detection event and no
+      erasure flag, a write with H >= T + 14 belongs to the next window. For H = T + 12 and T + 13 the
+      order is free.
+    - The close comes later while the closing packet waits in the round buffer behind other packets,
+      while the compressor passes on the round's detection events and erasures, and while the job list
+      is full. The order is free for every write from H = T + 12 until the close is taken.
+    - A write with H after the handshake of the first word of either update packet of that window
+      belongs to the next window in every case.
 
 When a patch has no open stream anywhere in the block (after reset, after its final round's window has
 closed, or while disabled), a pending configuration takes effect at once, before the next stream's
@@ -541,8 +560,9 @@ Requests that meet
 
    * - Meeting
      - Outcome
-   * - PATCH_CFG or WEIGHT_CMD write in the same cycle as the patch's window close
-     - the write belongs to the next window
+   * - PATCH_CFG or WEIGHT_CMD write that meets the patch's window close
+     - the write belongs to the next window when it is taken in the same cycle as the close. The port
+       cycles and the free ones are given under Writes near a close
    * - pending configuration and the first packet of a stream in the same cycle on an idle patch
      - the configuration stays pending and takes effect at the first window close of that stream
    * - two WEIGHT_CMD writes for the same edge before one close
