@@ -76,7 +76,6 @@ module rk_frame_lane
     assign on_support = (qubit[QUBIT_W-1:RC_W] == '0);
   end
 
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       header_r <= '0;
