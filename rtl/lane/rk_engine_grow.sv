@@ -193,14 +193,17 @@ module rk_engine_grow
   assign o_node_rd_en   = fifo_pop || (root_valid_r && !root_resolved);
   assign o_node_rd_addr = fifo_pop ? node_word(head_cand) : node_word(root_entry.parent);
 
-  // Edge and weight reads leave once the root is known
+  // Edge reads leave once the root is known
   always_comb begin
     for (int b = 0; b < NUM_EDGE_BANKS; b++) begin
       o_edge_rd_en[b]   = root_go && root_exists_r[b];
       o_edge_rd_addr[b] = edge_word(root_addr_r[b]);
     end
   end
-  assign o_wt_rd_en   = root_go;
+
+  // Read the weight word in every cycle the root stage holds a node, so that the lane port comes
+  // straight from a flop. A read made before the root resolves is repeated in the go cycle.
+  assign o_wt_rd_en   = root_valid_r;
   assign o_wt_rd_addr = weight_word(i_patch, root_node_r[STAB_W-1:0]);
 
   always_ff @(posedge i_clk) begin
