@@ -16,6 +16,8 @@ rtl/lane/rk_engine_grow.sv
 rtl/lane/rk_engine_fusion.sv
 rtl/lane/rk_cluster_engine.sv
 rtl/lane/rk_peeler.sv
+rtl/lane/rk_predecoder.sv
+rtl/lane/rk_lane_merge.sv
 rtl/lane/rk_decode_lane.sv
 rtl/frame/rk_frame_lane.sv
 rtl/frame/rk_pauli_frame.sv

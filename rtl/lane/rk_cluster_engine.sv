@@ -19,10 +19,6 @@ module rk_cluster_engine
     output logic                                          o_wt_rd_en,
     output logic    [     WT_ADDR_W-1:0]                  o_wt_rd_addr,
     input  logic    [    RAM_DATA_W-1:0]                  i_wt_rd_data,
-    output logic                                          o_wt_apply_req,
-    output patch_t                                        o_wt_apply_patch,
-    output seq_t                                          o_wt_apply_seq,
-    input  logic                                          i_wt_apply_done,
     // Node RAM
     output logic                                          o_node_rd_en,
     output logic    [   NODE_WORD_W-1:0]                  o_node_rd_addr,
@@ -74,11 +70,13 @@ module rk_cluster_engine
   localparam int SCRUB_W = NODE_WORD_W;
   localparam int EDGE_WORDS = 1 << EDGE_WORD_W;
   localparam logic [WEIGHT_W-1:0] ERASED_GROWTH = '1;  // full against any table weight
+  localparam int LOAD_DEPTH = 2;
+  localparam int LOAD_COUNT_W = $clog2(LOAD_DEPTH + 1);
 
   typedef enum logic [3:0] {
     S_SCRUB,
     S_IDLE,
-    S_APPLY,
+    S_START,
     S_LOAD,
     S_STEP,
     S_GROW,
@@ -257,6 +255,43 @@ module rk_cluster_engine
     end
   end
 
+  // LOAD QUEUE
+  // The port ready is made of the queue count and a flag that is open from the first load cycle
+  // until LOAD_END is taken, so that it comes from flops.
+  logic load_open_r;
+  logic load_push_ready;
+  logic load_in_valid;
+  logic load_in_ready;
+  load_t load_in;
+  logic [LOAD_COUNT_W-1:0] load_count;
+
+  assign o_load_ready = load_open_r && load_push_ready;
+
+  rk_fifo #(
+      .WIDTH($bits(load_t)),
+      .DEPTH(LOAD_DEPTH)
+  ) u_load_queue (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(i_load_valid && load_open_r),
+      .o_push_ready(load_push_ready),
+      .i_push_data (i_load),
+      .o_pop_valid (load_in_valid),
+      .i_pop_ready (load_in_ready),
+      .o_pop_data  (load_in),
+      .o_count     (load_count)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      load_open_r <= 1'b0;
+    end else if (state_r == S_START) begin
+      load_open_r <= 1'b1;
+    end else if (i_load_valid && o_load_ready && (i_load.kind == LOAD_END)) begin
+      load_open_r <= 1'b0;
+    end
+  end
+
   // LOAD
   logic loading;
   logic load_drop;
@@ -271,38 +306,37 @@ module rk_cluster_engine
   logic unused_load_dirs;
 
   assign load_drop = job_r.discard || overrun_r;
-  assign load_node = {i_load.t, i_load.a, i_load.b[JJ_W-1:0]};
-  assign load_qubit = qubit_edge(TYPE, i_load.a, i_load.b);
+  assign load_node = {load_in.t, load_in.a, load_in.b[JJ_W-1:0]};
+  assign load_qubit = qubit_edge(TYPE, load_in.a, load_in.b);
   assign unused_load_dirs = ^{load_qubit.a_dir, load_qubit.b_dir};
   assign load_end_a = plaq_exists(
       TYPE, job_r.distance, load_qubit.ai, load_qubit.aj
-  ) ? {i_load.t, stab_of(
+  ) ? {load_in.t, stab_of(
       load_qubit.ai, load_qubit.aj
   )} : BOUNDARY_NODE;
   assign load_end_b = plaq_exists(
       TYPE, job_r.distance, load_qubit.bi, load_qubit.bj
-  ) ? {i_load.t, stab_of(
+  ) ? {load_in.t, stab_of(
       load_qubit.bi, load_qubit.bj
   )} : BOUNDARY_NODE;
 
-  // Loads do not read the weight table, so the first entry is taken with i_wt_apply_done.
-  assign loading = (state_r == S_LOAD) || ((state_r == S_APPLY) && i_wt_apply_done);
+  assign loading = (state_r == S_LOAD);
 
   always_comb begin
-    o_load_ready = 1'b0;
+    load_in_ready = 1'b0;
     if (loading) begin
-      case (i_load.kind)
-        LOAD_DEFECT: o_load_ready = load_drop || (create_ready && !req_valid_r);
-        LOAD_ERASURE: o_load_ready = load_drop || !req_valid_r;
-        default: o_load_ready = !req_valid_r && tracker_idle;
+      case (load_in.kind)
+        LOAD_DEFECT: load_in_ready = load_drop || (create_ready && !req_valid_r);
+        LOAD_ERASURE: load_in_ready = load_drop || !req_valid_r;
+        default: load_in_ready = !req_valid_r && tracker_idle;
       endcase
     end
   end
 
-  assign load_take = i_load_valid && o_load_ready;
-  assign load_defect = load_take && (i_load.kind == LOAD_DEFECT) && !load_drop;
-  assign load_erasure = load_take && (i_load.kind == LOAD_ERASURE) && !load_drop;
-  assign load_end = load_take && (i_load.kind == LOAD_END);
+  assign load_take = load_in_valid && load_in_ready;
+  assign load_defect = load_take && (load_in.kind == LOAD_DEFECT) && !load_drop;
+  assign load_erasure = load_take && (load_in.kind == LOAD_ERASURE) && !load_drop;
+  assign load_end = load_take && (load_in.kind == LOAD_END);
   assign create_valid = load_defect;
   assign create_node = load_node;
 
@@ -418,11 +452,13 @@ module rk_cluster_engine
   assign o_touched_count = touched_count_r;
 
   // State machine
+  // A job is taken in S_IDLE and started in S_START one cycle later, so that the start pulse and
+  // the close time reach the budget logic from flops.
   assign o_job_ready = (state_r == S_IDLE);
-  assign o_job_start = i_job_valid && o_job_ready;
+  assign o_job_start = (state_r == S_START);
   assign tracker_init = o_job_start;
-  assign o_budget_run = (state_r == S_APPLY) || (state_r == S_LOAD) || (state_r == S_STEP) ||
-      (state_r == S_GROW) || (state_r == S_FUSE);
+  assign o_budget_run = (state_r == S_LOAD) || (state_r == S_STEP) || (state_r == S_GROW) ||
+      (state_r == S_FUSE);
   // A pass may start straight from the end of the load or of a fuse, and the commit straight from
   // the end of a fuse, without a step cycle.
   assign step_sel = (state_r == S_FUSE) ? !sel_r : sel_r;
@@ -479,23 +515,25 @@ module rk_cluster_engine
         end
 
         S_IDLE: begin
-          if (o_job_start) begin
-            overrun_r <= 1'b0;
-            sel_r <= 1'b0;
-            front_count_r <= '0;
-            touched_count_r <= '0;
-            state_r <= S_APPLY;
+          if (i_job_valid) begin
+            state_r <= S_START;
           end
         end
 
-        S_APPLY, S_LOAD: begin
+        S_START: begin
+          overrun_r <= 1'b0;
+          sel_r <= 1'b0;
+          front_count_r <= '0;
+          touched_count_r <= '0;
+          state_r <= S_LOAD;
+        end
+
+        S_LOAD: begin
           if (grow_start) begin
             front_count_r[!sel_r] <= '0;
             state_r <= S_GROW;
           end else if (load_end) begin
             state_r <= S_STEP;
-          end else if (loading) begin
-            state_r <= S_LOAD;
           end
         end
 
@@ -550,7 +588,7 @@ module rk_cluster_engine
   end
 
   always_ff @(posedge i_clk) begin
-    if (o_job_start) begin
+    if (i_job_valid && o_job_ready) begin
       job_r <= i_job;
     end
   end
@@ -572,7 +610,7 @@ module rk_cluster_engine
     if (load_erasure) begin
       req_x_r <= load_end_a;
       req_y_r <= load_end_b;
-      req_edge_r <= space_edge_loc(i_load.t, i_load.a, i_load.b);
+      req_edge_r <= space_edge_loc(load_in.t, load_in.a, load_in.b);
       req_erasure_r <= 1'b1;
     end else if (gen) begin
       req_x_r <= walk_node;
@@ -712,9 +750,6 @@ module rk_cluster_engine
   end
 
   // OUTPUTS
-  assign o_wt_apply_req = (state_r == S_APPLY);
-  assign o_wt_apply_patch = job_r.patch;
-  assign o_wt_apply_seq = job_r.seq;
   assign o_peel_start = peel_start_r;
   assign o_peel_job = job_r;
   assign o_peel_status = status_r;
@@ -727,7 +762,7 @@ module rk_cluster_engine
       o_ev_escalation <= 1'b0;
       o_ev_overrun <= 1'b0;
     end else begin
-      o_ev_escalation <= load_take && (i_load.kind == LOAD_DEFECT) && !job_r.discard;
+      o_ev_escalation <= load_take && (load_in.kind == LOAD_DEFECT) && !job_r.discard;
       o_ev_overrun <= overrun_set;
     end
   end
@@ -739,7 +774,7 @@ module rk_cluster_engine
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || o_job_start) begin
       seen_erasure_r <= 1'b0;
-    end else if (load_take && (i_load.kind == LOAD_ERASURE)) begin
+    end else if (load_take && (load_in.kind == LOAD_ERASURE)) begin
       seen_erasure_r <= 1'b1;
     end
   end
@@ -756,17 +791,20 @@ module rk_cluster_engine
   ));
   a_defects_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      load_take && (i_load.kind == LOAD_DEFECT) |-> !seen_erasure_r);
+      load_take && (load_in.kind == LOAD_DEFECT) |-> !seen_erasure_r);
   a_erased_qubit_exists :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) load_erasure |-> qubit_exists(
-      job_r.distance, {i_load.a, i_load.b}
+      job_r.distance, {load_in.a, load_in.b}
   ));
   a_defect_node_exists :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) load_defect |-> stab_exists(
       TYPE, job_r.distance, load_node[STAB_W-1:0]
-  ) && (32'(i_load.t) < 32'(job_r.length)));
-  a_apply_done_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wt_apply_done |-> state_r == S_APPLY);
+  ) && (32'(load_in.t) < 32'(job_r.length)));
+  a_load_in_job :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load_in_valid |-> state_r == S_LOAD);
+  a_load_closed_at_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_job_start |-> !load_open_r && (load_count == '0));
   a_peel_done_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_peel_done |-> state_r == S_COMMIT);
   a_overflow_noticed :

@@ -1,48 +1,58 @@
-// One decode lane: predecoder slot, cluster growth engine with union-find, peeler and the lane memories.
+// One decode lane: predecoder, cluster growth engine with union-find, peeler, commit merge and memories.
 module rk_decode_lane
   import rk_pkg::*;
   import rk_lattice_pkg::*;
 #(
     parameter stype_e TYPE = TYPE_X
 ) (
-    input  logic                     i_clk,
-    input  logic                     i_rst_n,
+    // Gated clocks and the enables behind them
+    input  logic                        i_pre_clk,
+    input  logic                        i_engine_clk,
+    input  logic                        i_peel_clk,
+    input  logic                        i_mem_clk,
+    input  logic                        i_pre_en,
+    input  logic                        i_engine_en,
+    input  logic                        i_peel_en,
+    input  logic                        i_rst_n,
     // Jobs and window contents
-    input  logic                     i_job_valid,
-    output logic                     o_job_ready,
-    input  job_t                     i_job,
-    input  logic                     i_load_valid,
-    output logic                     o_load_ready,
-    input  load_t                    i_load,
+    input  logic                        i_job_valid,
+    output logic                        o_job_ready,
+    input  job_t                        i_job,
+    input  logic                        i_load_valid,
+    output logic                        o_load_ready,
+    input  load_t                       i_load,
     // Commit to the Pauli frame
-    output logic                     o_commit_valid,
-    input  logic                     i_commit_ready,
-    output commit_t                  o_commit,
+    output logic                        o_commit_valid,
+    input  logic                        i_commit_ready,
+    output commit_t                     o_commit,
     // Cut toggles and done to the window manager
-    output logic                     o_cut_valid,
-    input  logic                     i_cut_ready,
-    output cut_t                     o_cut,
-    // Weight table, engine copy and predecoder copy
-    output logic                     o_wt_rd_en,
-    output logic    [ WT_ADDR_W-1:0] o_wt_rd_addr,
-    input  logic    [RAM_DATA_W-1:0] i_wt_rd_data,
-    output logic                     o_pwt_rd_en,
-    output logic    [ WT_ADDR_W-1:0] o_pwt_rd_addr,
-    input  logic    [RAM_DATA_W-1:0] i_pwt_rd_data,
-    output logic                     o_wt_apply_req,
-    output patch_t                   o_wt_apply_patch,
-    output seq_t                     o_wt_apply_seq,
-    input  logic                     i_wt_apply_done,
+    output logic                        o_cut_valid,
+    input  logic                        i_cut_ready,
+    output cut_t                        o_cut,
+    // Weight table
+    output logic                        o_wt_rd_en,
+    output logic       [ WT_ADDR_W-1:0] o_wt_rd_addr,
+    input  logic       [RAM_DATA_W-1:0] i_wt_rd_data,
+    output logic                        o_wt_apply_req,
+    output patch_t                      o_wt_apply_patch,
+    output seq_t                        o_wt_apply_seq,
+    input  logic                        i_wt_apply_done,
+    input  dist_mask_t                  i_wt_uniform,
     // Budget
-    output logic                     o_job_start,
-    output stamp_t                   o_job_close_time,
-    output logic                     o_budget_run,
-    input  logic                     i_overrun,
+    output logic                        o_job_start,
+    output stamp_t                      o_job_close_time,
+    output logic                        o_budget_run,
+    input  logic                        i_overrun,
     // Status
-    output logic                     o_ready,
-    output logic                     o_ev_escalation,
-    output logic                     o_ev_overrun,
-    output logic                     o_busy
+    output logic                        o_ready,
+    output logic                        o_ev_escalation,
+    output logic                        o_ev_overrun,
+    // Clock enable requests
+    output logic                        o_pre_busy,
+    output logic                        o_engine_busy,
+    output logic                        o_engine_wake,
+    output logic                        o_peel_busy,
+    output logic                        o_peel_wake
 );
 
   localparam int NODE_DEPTH = 1 << NODE_WORD_W;
@@ -84,7 +94,6 @@ module rk_decode_lane
   logic peel_clear_done;
   logic peel_active;
   logic peel_busy;
-  logic engine_busy;
   logic peel_node_rd_en;
   logic [NODE_WORD_W-1:0] peel_node_rd_addr;
   logic peel_node_wr_en;
@@ -115,46 +124,112 @@ module rk_decode_lane
   logic [TOUCHED_W-1:0] touched_rd_addr;
   node_t touched_rd_data;
 
-  // PREDECODER SLOT
-  // The load stream goes straight to the engine until the predecoder is fitted, so its weight copy
-  // is never read.
-  assign o_pwt_rd_en   = 1'b0;
-  assign o_pwt_rd_addr = '0;
+  // PREDECODER
+  // The lane takes nothing until the engine has scrubbed its memories. The engine's ready is copied
+  // into the predecoder's clock, because a reset may reach the engine a cycle after the predecoder.
+  logic lane_ready_r;
+  logic pre_busy;
+  logic pre_take_job;
+  logic pre_take_load;
+  logic pre_job_valid;
+  logic pre_job_ready;
+  job_t pre_job;
+  logic pre_load_valid;
+  logic pre_load_ready;
+  load_t pre_load;
+  logic order_valid;
+  logic order_ready;
+  pre_order_t order;
+  logic corr_valid;
+  logic corr_ready;
+  pre_corr_t corr;
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [RAM_DATA_W-1:0] unused_pwt_data;
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign unused_pwt_data = i_pwt_rd_data;
+  rk_predecoder #(
+      .TYPE(TYPE)
+  ) u_predecoder (
+      .i_clk           (i_pre_clk),
+      .i_rst_n         (i_rst_n),
+      .i_job_valid     (i_job_valid && lane_ready_r),
+      .o_job_ready     (pre_take_job),
+      .i_job           (i_job),
+      .i_load_valid    (i_load_valid && lane_ready_r),
+      .o_load_ready    (pre_take_load),
+      .i_load          (i_load),
+      .o_wt_apply_req  (o_wt_apply_req),
+      .o_wt_apply_patch(o_wt_apply_patch),
+      .o_wt_apply_seq  (o_wt_apply_seq),
+      .i_wt_apply_done (i_wt_apply_done),
+      .i_wt_uniform    (i_wt_uniform),
+      .o_eng_job_valid (pre_job_valid),
+      .i_eng_job_ready (pre_job_ready),
+      .o_eng_job       (pre_job),
+      .o_eng_load_valid(pre_load_valid),
+      .i_eng_load_ready(pre_load_ready),
+      .o_eng_load      (pre_load),
+      .o_order_valid   (order_valid),
+      .i_order_ready   (order_ready),
+      .o_order         (order),
+      .o_corr_valid    (corr_valid),
+      .i_corr_ready    (corr_ready),
+      .o_corr          (corr),
+      .o_busy          (pre_busy)
+  );
 
-  // CLOSE TIME
-  stamp_t close_time_r;
-
-  always_ff @(posedge i_clk) begin
-    if (i_job_valid && o_job_ready) close_time_r <= i_job.close_time;
+  always_ff @(posedge i_pre_clk) begin
+    if (!i_rst_n) begin
+      lane_ready_r <= 1'b0;
+    end else begin
+      lane_ready_r <= o_ready;
+    end
   end
 
-  assign o_job_close_time = (i_job_valid && o_job_ready) ? i_job.close_time : close_time_r;
+  assign o_job_ready  = pre_take_job && lane_ready_r;
+  assign o_load_ready = pre_take_load && lane_ready_r;
+
+  // CROSSINGS BETWEEN THE GATED CLOCKS
+  // A transfer between two units counts only in a cycle where both clocks run, so the valid is
+  // masked with the sender's enable and the ready with the receiver's. Both sides then see the
+  // same handshake.
+  logic engine_job_valid;
+  logic engine_job_ready;
+  logic engine_load_valid;
+  logic engine_load_ready;
+  logic peel_commit_valid;
+  logic peel_commit_ready;
+  commit_t peel_commit;
+  logic peel_cut_valid;
+  logic peel_cut_ready;
+  cut_t peel_cut;
+  logic merge_commit_ready;
+  logic merge_cut_ready;
+
+  assign engine_job_valid = pre_job_valid && i_pre_en;
+  assign pre_job_ready = engine_job_ready && i_engine_en;
+  assign engine_load_valid = pre_load_valid && i_pre_en;
+  assign pre_load_ready = engine_load_ready && i_engine_en;
+  assign peel_commit_ready = merge_commit_ready && i_pre_en;
+  assign peel_cut_ready = merge_cut_ready && i_pre_en;
 
   // ENGINE
+  logic engine_peel_start;
+  logic engine_peel_done;
+  logic engine_busy;
+
   rk_cluster_engine #(
       .TYPE         (TYPE),
       .CLEAR_BY_LANE(1'b1)
   ) u_engine (
-      .i_clk            (i_clk),
+      .i_clk            (i_engine_clk),
       .i_rst_n          (i_rst_n),
-      .i_job_valid      (i_job_valid),
-      .o_job_ready      (o_job_ready),
-      .i_job            (i_job),
-      .i_load_valid     (i_load_valid),
-      .o_load_ready     (o_load_ready),
-      .i_load           (i_load),
+      .i_job_valid      (engine_job_valid),
+      .o_job_ready      (engine_job_ready),
+      .i_job            (pre_job),
+      .i_load_valid     (engine_load_valid),
+      .o_load_ready     (engine_load_ready),
+      .i_load           (pre_load),
       .o_wt_rd_en       (o_wt_rd_en),
       .o_wt_rd_addr     (o_wt_rd_addr),
       .i_wt_rd_data     (i_wt_rd_data),
-      .o_wt_apply_req   (o_wt_apply_req),
-      .o_wt_apply_patch (o_wt_apply_patch),
-      .o_wt_apply_seq   (o_wt_apply_seq),
-      .i_wt_apply_done  (i_wt_apply_done),
       .o_node_rd_en     (engine_node_rd_en),
       .o_node_rd_addr   (engine_node_rd_addr),
       .i_node_rd_data   (node_rd_data),
@@ -176,10 +251,10 @@ module rk_decode_lane
       .o_touched_rd_addr(engine_touched_rd_addr),
       .i_touched_rd_data(touched_rd_data),
       .o_touched_count  (touched_count),
-      .o_peel_start     (peel_start),
+      .o_peel_start     (engine_peel_start),
       .o_peel_job       (peel_job),
       .o_peel_status    (peel_status),
-      .i_peel_done      (peel_clear_done),
+      .i_peel_done      (engine_peel_done),
       .o_peel_active    (peel_active),
       .o_job_start      (o_job_start),
       .o_budget_run     (o_budget_run),
@@ -190,11 +265,21 @@ module rk_decode_lane
       .o_busy           (engine_busy)
   );
 
+  // The peeler starts from the level of peel_active instead, because the engine clock may stop
+  // while the start pulse is still in its flop.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_peel_start;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign unused_peel_start = engine_peel_start;
+
+  // The close time is held in the engine's job register from the cycle before the start.
+  assign o_job_close_time  = peel_job.close_time;
+
   // PEELER
   rk_peeler #(
       .TYPE(TYPE)
   ) u_peeler (
-      .i_clk            (i_clk),
+      .i_clk            (i_peel_clk),
       .i_rst_n          (i_rst_n),
       .i_start          (peel_start),
       .i_job            (peel_job),
@@ -214,16 +299,41 @@ module rk_decode_lane
       .o_touched_rd_en  (peel_touched_rd_en),
       .o_touched_rd_addr(peel_touched_rd_addr),
       .i_touched_rd_data(touched_rd_data),
-      .o_commit_valid   (o_commit_valid),
-      .i_commit_ready   (i_commit_ready),
-      .o_commit         (o_commit),
-      .o_cut_valid      (o_cut_valid),
-      .i_cut_ready      (i_cut_ready),
-      .o_cut            (o_cut),
+      .o_commit_valid   (peel_commit_valid),
+      .i_commit_ready   (peel_commit_ready),
+      .o_commit         (peel_commit),
+      .o_cut_valid      (peel_cut_valid),
+      .i_cut_ready      (peel_cut_ready),
+      .o_cut            (peel_cut),
       .o_busy           (peel_busy)
   );
 
-  assign o_busy = engine_busy || peel_busy;
+  // COMMIT MERGE
+  logic merge_busy;
+
+  rk_lane_merge u_merge (
+      .i_clk              (i_pre_clk),
+      .i_rst_n            (i_rst_n),
+      .i_order_valid      (order_valid),
+      .o_order_ready      (order_ready),
+      .i_order            (order),
+      .i_corr_valid       (corr_valid),
+      .o_corr_ready       (corr_ready),
+      .i_corr             (corr),
+      .i_peel_commit_valid(peel_commit_valid && i_peel_en),
+      .o_peel_commit_ready(merge_commit_ready),
+      .i_peel_commit      (peel_commit),
+      .i_peel_cut_valid   (peel_cut_valid && i_peel_en),
+      .o_peel_cut_ready   (merge_cut_ready),
+      .i_peel_cut         (peel_cut),
+      .o_commit_valid     (o_commit_valid),
+      .i_commit_ready     (i_commit_ready),
+      .o_commit           (o_commit),
+      .o_cut_valid        (o_cut_valid),
+      .i_cut_ready        (i_cut_ready),
+      .o_cut              (o_cut),
+      .o_busy             (merge_busy)
+  );
 
   // CLEAR BEHIND THE PEEL
   // The nodes the peeler reads from the touched list are kept and cleared once the scan is three
@@ -234,7 +344,8 @@ module rk_decode_lane
   typedef enum logic [1:0] {
     C_IDLE,
     C_PEEL,
-    C_TAIL
+    C_TAIL,
+    C_DONE
   } clear_state_e;
 
   clear_state_e clear_state_r;
@@ -263,8 +374,8 @@ module rk_decode_lane
   assign clear_owed = (clear_state_r == C_TAIL) ||
       (32'(clear_taken_r) + CLEAR_LAG <= 32'(clear_read_r));
   assign clear_go = clear_valid && clear_owed && !peel_node_wr_en;
-  assign clear_tail_start = (clear_state_r == C_PEEL) && o_commit_valid &&
-      (o_commit.kind == COMMIT_END);
+  assign clear_tail_start = (clear_state_r == C_PEEL) && peel_commit_valid &&
+      (peel_commit.kind == COMMIT_END);
   assign peel_clear_done = (clear_state_r == C_TAIL) && (clear_next_r == touched_count) &&
       !clear_pending_r && !clear_valid && (clear_peel_done_r || peel_done);
 
@@ -272,7 +383,7 @@ module rk_decode_lane
       .WIDTH(NODE_W),
       .DEPTH(CLEAR_DEPTH)
   ) u_clear_fifo (
-      .i_clk       (i_clk),
+      .i_clk       (i_peel_clk),
       .i_rst_n     (i_rst_n),
       .i_push_valid(clear_push),
       .o_push_ready(clear_ready),
@@ -283,7 +394,7 @@ module rk_decode_lane
       .o_count     (clear_count)
   );
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge i_peel_clk) begin
     if (!i_rst_n) begin
       clear_state_r <= C_IDLE;
       clear_read_r <= '0;
@@ -332,6 +443,11 @@ module rk_decode_lane
             clear_peel_done_r <= 1'b1;
           end
           if (peel_clear_done) begin
+            clear_state_r <= C_DONE;
+          end
+        end
+        C_DONE: begin
+          if (!peel_active) begin
             clear_state_r <= C_IDLE;
           end
         end
@@ -339,6 +455,20 @@ module rk_decode_lane
       endcase
     end
   end
+
+  // The done is held until the engine has left its commit state, because the engine clock may be
+  // stopped in the cycle the clear ends.
+  assign peel_start = peel_active && (clear_state_r == C_IDLE);
+  assign engine_peel_done = peel_active && (clear_state_r == C_DONE);
+
+  // CLOCK ENABLE REQUESTS
+  // The engine clock stops while the peeler works and starts again on the clear's done.
+  assign o_pre_busy = pre_busy || merge_busy || (lane_ready_r != o_ready);
+  assign o_engine_busy = engine_busy && !peel_active;
+  assign o_engine_wake = pre_job_valid || pre_load_valid || engine_peel_done;
+  assign o_peel_busy = peel_busy || (clear_state_r != C_IDLE);
+  assign o_peel_wake = peel_start;
+
 
   always_comb begin
     edge_loc_t loc;
@@ -396,7 +526,7 @@ module rk_decode_lane
       .DEPTH(NODE_DEPTH),
       .WIDTH(RAM_DATA_W)
   ) u_node_ram (
-      .i_clk    (i_clk),
+      .i_clk    (i_mem_clk),
       .i_rd_en  (node_rd_en),
       .i_rd_addr(node_rd_addr),
       .o_rd_data(node_rd_data),
@@ -411,7 +541,7 @@ module rk_decode_lane
         .DEPTH(EDGE_DEPTH),
         .WIDTH(RAM_DATA_W)
     ) u_edge_ram (
-        .i_clk    (i_clk),
+        .i_clk    (i_mem_clk),
         .i_rd_en  (edge_rd_en[bank]),
         .i_rd_addr(edge_rd_addr[bank]),
         .o_rd_data(edge_rd_data[bank]),
@@ -428,7 +558,7 @@ module rk_decode_lane
   logic [TOUCHED_PACK*NODE_W-1:0] touched_word;
   logic [TOUCHED_PACK*NODE_W-1:0] touched_wr_mask;
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge i_mem_clk) begin
     if (touched_rd_en) touched_slot_r <= touched_rd_addr[TOUCHED_SLOT_W-1:0];
   end
 
@@ -440,7 +570,7 @@ module rk_decode_lane
       .DEPTH(TOUCHED_WORDS),
       .WIDTH(TOUCHED_PACK * NODE_W)
   ) u_touched_ram (
-      .i_clk(i_clk),
+      .i_clk(i_mem_clk),
       .i_rd_en(touched_rd_en),
       .i_rd_addr(touched_rd_addr[TOUCHED_W-1:TOUCHED_SLOT_W]),
       .o_rd_data(touched_word),
@@ -453,66 +583,67 @@ module rk_decode_lane
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_job_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_pre_clk) disable iff (!i_rst_n)
       i_job_valid && !o_job_ready |=> i_job_valid && $stable(
       i_job
   ));
   a_load_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_pre_clk) disable iff (!i_rst_n)
       i_load_valid && !o_load_ready |=> i_load_valid && $stable(
       i_load
   ));
   a_commit_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_pre_clk) disable iff (!i_rst_n)
       o_commit_valid && !i_commit_ready |=> o_commit_valid && $stable(
       o_commit
   ));
   a_cut_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_pre_clk) disable iff (!i_rst_n)
       o_cut_valid && !i_cut_ready |=> o_cut_valid && $stable(
       o_cut
   ));
   a_apply_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_pre_clk) disable iff (!i_rst_n)
       o_wt_apply_req && !i_wt_apply_done |=> o_wt_apply_req && $stable(
       {o_wt_apply_patch, o_wt_apply_seq}
   ));
   a_apply_done_pulse :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wt_apply_done |-> o_wt_apply_req);
+  assert property (@(posedge i_pre_clk) disable iff (!i_rst_n) i_wt_apply_done |-> o_wt_apply_req);
 
   // While the peeler owns the memories the engine stays off every port.
   a_engine_quiet :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_mem_clk) disable iff (!i_rst_n)
       peel_active |-> !(engine_node_rd_en || engine_node_wr_en || engine_touched_rd_en ||
       touched_wr_en || (engine_edge_rd_en != '0) || (engine_edge_wr_en != '0)));
   a_peeler_quiet :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_mem_clk) disable iff (!i_rst_n)
       !peel_active |-> !(peel_node_rd_en || peel_node_wr_en || peel_touched_rd_en ||
       (peel_edge_rd_en != '0)));
   a_peel_start_active :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) peel_start |-> peel_active);
+  assert property (@(posedge i_peel_clk) disable iff (!i_rst_n) peel_start |-> peel_active);
   a_peel_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) peel_busy |-> peel_active);
+  assert property (@(posedge i_peel_clk) disable iff (!i_rst_n) peel_busy |-> peel_active);
 
   // Clear behind the peel
   a_peel_reads_in_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_peel_clk) disable iff (!i_rst_n)
       clear_state_r == C_PEEL && peel_touched_rd_en |->
       peel_touched_rd_addr == clear_read_r[TOUCHED_W-1:0]);
   a_clear_tail_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_peel_clk) disable iff (!i_rst_n)
       clear_state_r == C_TAIL && clear_push |-> clear_ready);
   a_clear_real_node :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) clear_go |-> clear_node != BOUNDARY_NODE);
+  assert property (@(posedge i_peel_clk) disable iff (!i_rst_n) clear_go |-> clear_node != BOUNDARY_NODE);
   a_clear_in_peel :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) clear_state_r != C_IDLE |-> peel_active);
+  assert property (@(posedge i_peel_clk) disable iff (!i_rst_n)
+      (clear_state_r == C_PEEL) || (clear_state_r == C_TAIL) |-> peel_active);
   a_clear_tail_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_peel_clk) disable iff (!i_rst_n)
       clear_state_r == C_TAIL |-> !peel_busy || !(peel_touched_rd_en || peel_node_wr_en));
   a_clear_tail_first :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) peel_done |-> clear_state_r == C_TAIL);
+  assert property (@(posedge i_peel_clk) disable iff (!i_rst_n) peel_done |-> clear_state_r == C_TAIL);
   a_clear_all :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_peel_clk) disable iff (!i_rst_n)
       peel_clear_done |-> clear_taken_r == touched_count);
 `endif
 

@@ -303,15 +303,20 @@ package rk_pkg;
   } edge_slot_t;
 
   // UNIT ENABLES
-  typedef enum logic [2:0] {
-    UNIT_INGRESS = 3'd0,
-    UNIT_COMPRESSOR = 3'd1,
-    UNIT_WINDOW = 3'd2,
-    UNIT_LANE_X = 3'd3,
-    UNIT_LANE_Z = 3'd4,
-    UNIT_FRAME = 3'd5,
-    UNIT_WEIGHT = 3'd6
+  // Each lane has three enables, placed X then Z so that a pair is indexed by stype_e.
+  typedef enum logic [3:0] {
+    UNIT_INGRESS = 4'd0,
+    UNIT_COMPRESSOR = 4'd1,
+    UNIT_WINDOW = 4'd2,
+    UNIT_PRE_X = 4'd3,  // predecoder and commit merge
+    UNIT_PRE_Z = 4'd4,
+    UNIT_ENGINE_X = 4'd5,  // growth engine and tracker
+    UNIT_ENGINE_Z = 4'd6,
+    UNIT_PEEL_X = 4'd7,
+    UNIT_PEEL_Z = 4'd8,
+    UNIT_FRAME = 4'd9,
+    UNIT_WEIGHT = 4'd10
   } unit_e;
-  localparam int NUM_UNITS = 7;
+  localparam int NUM_UNITS = 11;
 
 endpackage

@@ -53,6 +53,21 @@ module rk_scd_top
     );
   end
 
+  // Lane memories are shared by the growth engine and the peeler.
+  logic [NUM_TYPES-1:0] lane_mem_en;
+  logic [NUM_TYPES-1:0] lane_mem_clk;
+
+  for (genvar lane = 0; lane < NUM_TYPES; lane++) begin : g_mem_gate
+    assign lane_mem_en[lane] = unit_en[int'(UNIT_ENGINE_X)+lane] || unit_en[int'(UNIT_PEEL_X)+lane];
+
+    rk_clock_gate u_gate (
+        .i_clk    (i_clk),
+        .i_en     (lane_mem_en[lane]),
+        .i_test_en(1'b0),
+        .o_clk    (lane_mem_clk[lane])
+    );
+  end
+
   // CONFIGURATION
   patch_cfg_t [NUM_PATCHES-1:0] active_cfg;
   patch_cfg_t [NUM_PATCHES-1:0] pending_cfg;
@@ -147,10 +162,10 @@ module rk_scd_top
       .o_seal_seq        (seal_seq),
       .o_stream_idle     (stream_idle),
       .o_job_valid       (job_valid),
-      .i_job_ready       (job_ready_raw & unit_en[UNIT_LANE_Z:UNIT_LANE_X]),
+      .i_job_ready       (job_ready_raw & unit_en[UNIT_PRE_Z:UNIT_PRE_X]),
       .o_job             (job),
       .o_load_valid      (load_valid),
-      .i_load_ready      (load_ready_raw & unit_en[UNIT_LANE_Z:UNIT_LANE_X]),
+      .i_load_ready      (load_ready_raw & unit_en[UNIT_PRE_Z:UNIT_PRE_X]),
       .o_load            (load),
       .i_cut_valid       (cut_valid),
       .o_cut_ready       (cut_ready_raw),
@@ -167,13 +182,11 @@ module rk_scd_top
   logic [NUM_TYPES-1:0] wt_rd_en;
   logic [NUM_TYPES-1:0][WT_ADDR_W-1:0] wt_rd_addr;
   logic [NUM_TYPES-1:0][RAM_DATA_W-1:0] wt_rd_data;
-  logic [NUM_TYPES-1:0] pwt_rd_en;
-  logic [NUM_TYPES-1:0][WT_ADDR_W-1:0] pwt_rd_addr;
-  logic [NUM_TYPES-1:0][RAM_DATA_W-1:0] pwt_rd_data;
   logic [NUM_TYPES-1:0] apply_req;
   patch_t [NUM_TYPES-1:0] apply_patch;
   seq_t [NUM_TYPES-1:0] apply_seq;
   logic [NUM_TYPES-1:0] apply_done;
+  dist_mask_t [NUM_TYPES-1:0] wt_uniform;
   logic [NUM_TYPES-1:0] job_start;
   stamp_t [NUM_TYPES-1:0] job_close_time;
   logic [NUM_TYPES-1:0] budget_run;
@@ -181,14 +194,24 @@ module rk_scd_top
   logic [NUM_TYPES-1:0] lane_ready;
   logic [NUM_TYPES-1:0] ev_escalation;
   logic [NUM_TYPES-1:0] ev_overrun;
+  logic [NUM_TYPES-1:0] engine_wake;
+  logic [NUM_TYPES-1:0] peel_wake;
 
   for (genvar lane = 0; lane < NUM_TYPES; lane++) begin : g_lane
-    localparam int UNIT = int'(UNIT_LANE_X) + lane;
+    localparam int PRE = int'(UNIT_PRE_X) + lane;
+    localparam int ENGINE = int'(UNIT_ENGINE_X) + lane;
+    localparam int PEEL = int'(UNIT_PEEL_X) + lane;
 
     rk_decode_lane #(
         .TYPE(stype_e'(lane))
     ) u_lane (
-        .i_clk           (unit_clk[UNIT]),
+        .i_pre_clk       (unit_clk[PRE]),
+        .i_engine_clk    (unit_clk[ENGINE]),
+        .i_peel_clk      (unit_clk[PEEL]),
+        .i_mem_clk       (lane_mem_clk[lane]),
+        .i_pre_en        (unit_en[PRE]),
+        .i_engine_en     (unit_en[ENGINE]),
+        .i_peel_en       (unit_en[PEEL]),
         .i_rst_n         (i_rst_n),
         .i_job_valid     (job_valid[lane]),
         .o_job_ready     (job_ready_raw[lane]),
@@ -205,13 +228,11 @@ module rk_scd_top
         .o_wt_rd_en      (wt_rd_en[lane]),
         .o_wt_rd_addr    (wt_rd_addr[lane]),
         .i_wt_rd_data    (wt_rd_data[lane]),
-        .o_pwt_rd_en     (pwt_rd_en[lane]),
-        .o_pwt_rd_addr   (pwt_rd_addr[lane]),
-        .i_pwt_rd_data   (pwt_rd_data[lane]),
         .o_wt_apply_req  (apply_req[lane]),
         .o_wt_apply_patch(apply_patch[lane]),
         .o_wt_apply_seq  (apply_seq[lane]),
         .i_wt_apply_done (apply_done[lane]),
+        .i_wt_uniform    (wt_uniform[lane]),
         .o_job_start     (job_start[lane]),
         .o_job_close_time(job_close_time[lane]),
         .o_budget_run    (budget_run[lane]),
@@ -219,7 +240,11 @@ module rk_scd_top
         .o_ready         (lane_ready[lane]),
         .o_ev_escalation (ev_escalation[lane]),
         .o_ev_overrun    (ev_overrun[lane]),
-        .o_busy          (unit_busy[UNIT])
+        .o_pre_busy      (unit_busy[PRE]),
+        .o_engine_busy   (unit_busy[ENGINE]),
+        .o_engine_wake   (engine_wake[lane]),
+        .o_peel_busy     (unit_busy[PEEL]),
+        .o_peel_wake     (peel_wake[lane])
     );
   end
 
@@ -269,6 +294,13 @@ module rk_scd_top
   );
 
   // WEIGHT TABLE AND PATCH CONFIGURATION
+  // Until the weight unit reports equal tables, every predecoded window escalates all its defects.
+  assign wt_uniform = '0;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_TYPES-1:0][RAM_DATA_W-1:0] unused_pwt_rd_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   logic wcmd_valid;
   logic wcmd_ready_raw;
   wcmd_t wcmd;
@@ -294,9 +326,9 @@ module rk_scd_top
       .i_wt_rd_en      (wt_rd_en),
       .i_wt_rd_addr    (wt_rd_addr),
       .o_wt_rd_data    (wt_rd_data),
-      .i_pwt_rd_en     (pwt_rd_en),
-      .i_pwt_rd_addr   (pwt_rd_addr),
-      .o_pwt_rd_data   (pwt_rd_data),
+      .i_pwt_rd_en     ('0),
+      .i_pwt_rd_addr   ('0),
+      .o_pwt_rd_data   (unused_pwt_rd_data),
       .i_apply_req     (apply_req),
       .i_apply_patch   (apply_patch),
       .i_apply_seq     (apply_seq),
@@ -356,10 +388,10 @@ module rk_scd_top
     events = '0;
     events.defect_x = ev_defect_x && unit_en[UNIT_COMPRESSOR];
     events.defect_z = ev_defect_z && unit_en[UNIT_COMPRESSOR];
-    events.escalation_x = ev_escalation[TYPE_X] && unit_en[UNIT_LANE_X];
-    events.escalation_z = ev_escalation[TYPE_Z] && unit_en[UNIT_LANE_Z];
-    events.overrun_x = ev_overrun[TYPE_X] && unit_en[UNIT_LANE_X];
-    events.overrun_z = ev_overrun[TYPE_Z] && unit_en[UNIT_LANE_Z];
+    events.escalation_x = ev_escalation[TYPE_X] && unit_en[UNIT_ENGINE_X];
+    events.escalation_z = ev_escalation[TYPE_Z] && unit_en[UNIT_ENGINE_Z];
+    events.overrun_x = ev_overrun[TYPE_X] && unit_en[UNIT_ENGINE_X];
+    events.overrun_z = ev_overrun[TYPE_Z] && unit_en[UNIT_ENGINE_Z];
     events.failed_window = ev_failed_window && unit_en[UNIT_FRAME];
     events.lost_rounds = ev_lost && unit_en[UNIT_INGRESS];
     events.lost_count = ev_lost_count;
@@ -367,8 +399,8 @@ module rk_scd_top
     events.ring_overflow = ev_ring_overflow && unit_en[UNIT_WINDOW];
     events.late_window = ev_late_window && unit_en[UNIT_FRAME];
     events.committed_window = ev_committed_window && unit_en[UNIT_FRAME];
-    events.engine_on_x = unit_en[UNIT_LANE_X];
-    events.engine_on_z = unit_en[UNIT_LANE_Z];
+    events.engine_on_x = unit_en[UNIT_ENGINE_X];
+    events.engine_on_z = unit_en[UNIT_ENGINE_Z];
     events.outside_bits = unit_en[UNIT_INGRESS] ? ev_outside_bits : '0;
     events.latency_valid = ev_latency_valid && unit_en[UNIT_FRAME];
     events.latency = ev_latency;
@@ -380,11 +412,15 @@ module rk_scd_top
     unit_wake[UNIT_INGRESS] = i_syn_tvalid;
     unit_wake[UNIT_COMPRESSOR] = det_valid;
     unit_wake[UNIT_WINDOW] = evt_valid || (|cut_valid);
-    unit_wake[UNIT_LANE_X] = job_valid[TYPE_X] || load_valid[TYPE_X];
-    unit_wake[UNIT_LANE_Z] = job_valid[TYPE_Z] || load_valid[TYPE_Z];
+    unit_wake[UNIT_PRE_X] = job_valid[TYPE_X] || load_valid[TYPE_X];
+    unit_wake[UNIT_PRE_Z] = job_valid[TYPE_Z] || load_valid[TYPE_Z];
+    unit_wake[UNIT_ENGINE_X] = engine_wake[TYPE_X];
+    unit_wake[UNIT_ENGINE_Z] = engine_wake[TYPE_Z];
+    unit_wake[UNIT_PEEL_X] = peel_wake[TYPE_X];
+    unit_wake[UNIT_PEEL_Z] = peel_wake[TYPE_Z];
     unit_wake[UNIT_FRAME] = (|commit_valid) || clear_valid || lreq_valid;
     unit_wake[UNIT_WEIGHT] = wcmd_valid || seal_valid || (|apply_req) ||
-        unit_busy[UNIT_LANE_X] || unit_busy[UNIT_LANE_Z];
+        unit_busy[UNIT_ENGINE_X] || unit_busy[UNIT_ENGINE_Z];
   end
 
   rk_power_ctrl u_power (
@@ -393,9 +429,9 @@ module rk_scd_top
       .i_busy          (unit_busy),
       .i_wake          (unit_wake),
       .o_unit_en       (unit_en),
-      .i_job_start     (job_start),
+      .i_job_start     (job_start & unit_en[UNIT_ENGINE_Z:UNIT_ENGINE_X]),
       .i_job_close_time(job_close_time),
-      .i_budget_run    (budget_run),
+      .i_budget_run    (budget_run & unit_en[UNIT_ENGINE_Z:UNIT_ENGINE_X]),
       .i_queued        (queued),
       .i_budget        (budget),
       .i_deadline      (deadline),

@@ -15,7 +15,10 @@ module lane_agent
   localparam int FIGURE_LIMIT = 8192;
 
   // DUT PORTS
-  logic lane_clk;
+  logic pre_clk;
+  logic engine_clk;
+  logic peel_clk;
+  logic mem_clk;
   logic job_valid;
   logic job_ready;
   job_t job;
@@ -31,13 +34,11 @@ module lane_agent
   logic wt_rd_en;
   logic [WT_ADDR_W-1:0] wt_rd_addr;
   logic [RAM_DATA_W-1:0] wt_rd_data;
-  logic pwt_rd_en;
-  logic [WT_ADDR_W-1:0] pwt_rd_addr;
-  logic [RAM_DATA_W-1:0] pwt_rd_data;
   logic wt_apply_req;
   patch_t wt_apply_patch;
   seq_t wt_apply_seq;
   logic wt_apply_done;
+  dist_mask_t wt_uniform;
   logic job_start;
   stamp_t job_close_time;
   logic budget_run;
@@ -46,23 +47,51 @@ module lane_agent
   logic ev_escalation;
   logic ev_overrun;
   logic busy;
+  logic pre_busy;
+  logic engine_busy;
+  logic engine_wake;
+  logic peel_busy;
+  logic peel_wake;
 
-  // CLOCK GATE
-  // The enable follows a wake or o_busy by one cycle, as the power controller does. Readies and
-  // event outputs are masked with it the way the top masks them.
-  logic enable_r;
-  logic enable_latch;
+  // CLOCK GATES
+  // Each enable follows a wake or busy by one cycle, as the power controller does. Readies and
+  // event outputs are masked with them the way the top masks them.
+  logic pre_en_r;
+  logic engine_en_r;
+  logic peel_en_r;
+  logic pre_latch;
+  logic engine_latch;
+  logic peel_latch;
 
-  always_ff @(posedge i_clk) enable_r <= !i_gated || !i_rst_n || job_valid || load_valid || busy;
+  always_ff @(posedge i_clk) begin
+    pre_en_r <= !i_gated || !i_rst_n || job_valid || load_valid || pre_busy;
+    engine_en_r <= !i_gated || !i_rst_n || engine_busy || engine_wake;
+    peel_en_r <= !i_gated || !i_rst_n || peel_busy || peel_wake;
+  end
 
-  always_latch if (!i_clk) enable_latch = enable_r;
+  always_latch begin
+    if (!i_clk) begin
+      pre_latch = pre_en_r;
+      engine_latch = engine_en_r;
+      peel_latch = peel_en_r;
+    end
+  end
 
-  assign lane_clk = i_clk & enable_latch;
+  assign pre_clk = i_clk & pre_latch;
+  assign engine_clk = i_clk & engine_latch;
+  assign peel_clk = i_clk & peel_latch;
+  assign mem_clk = i_clk & (engine_latch | peel_latch);
 
   rk_decode_lane #(
       .TYPE(TYPE)
   ) u_lane (
-      .i_clk           (lane_clk),
+      .i_pre_clk       (pre_clk),
+      .i_engine_clk    (engine_clk),
+      .i_peel_clk      (peel_clk),
+      .i_mem_clk       (mem_clk),
+      .i_pre_en        (pre_latch),
+      .i_engine_en     (engine_latch),
+      .i_peel_en       (peel_latch),
       .i_rst_n         (i_rst_n),
       .i_job_valid     (job_valid),
       .o_job_ready     (job_ready),
@@ -79,13 +108,11 @@ module lane_agent
       .o_wt_rd_en      (wt_rd_en),
       .o_wt_rd_addr    (wt_rd_addr),
       .i_wt_rd_data    (wt_rd_data),
-      .o_pwt_rd_en     (pwt_rd_en),
-      .o_pwt_rd_addr   (pwt_rd_addr),
-      .i_pwt_rd_data   (pwt_rd_data),
       .o_wt_apply_req  (wt_apply_req),
       .o_wt_apply_patch(wt_apply_patch),
       .o_wt_apply_seq  (wt_apply_seq),
       .i_wt_apply_done (wt_apply_done),
+      .i_wt_uniform    (wt_uniform),
       .o_job_start     (job_start),
       .o_job_close_time(job_close_time),
       .o_budget_run    (budget_run),
@@ -93,11 +120,19 @@ module lane_agent
       .o_ready         (lane_ready),
       .o_ev_escalation (ev_escalation),
       .o_ev_overrun    (ev_overrun),
-      .o_busy          (busy)
+      .o_pre_busy      (pre_busy),
+      .o_engine_busy   (engine_busy),
+      .o_engine_wake   (engine_wake),
+      .o_peel_busy     (peel_busy),
+      .o_peel_wake     (peel_wake)
   );
 
-  // Transfers as the rest of the block sees them
-  wire clocked = enable_latch;
+  assign busy = pre_busy || engine_busy || peel_busy;
+
+  // Transfers as the rest of the block sees them. The weight reads, the budget and the event
+  // pulses belong to the growth engine's clock.
+  wire clocked = pre_latch;
+  wire engine_clocked = engine_latch;
   wire job_fire = job_valid && job_ready && clocked;
   wire load_fire = load_valid && load_ready && clocked;
   wire commit_fire = commit_valid && commit_ready && clocked;
@@ -192,11 +227,8 @@ module lane_agent
 
   always @(posedge i_clk) begin
     if (wt_rd_en) begin
-      if (applying && clocked) fail("engine weight read during the apply handshake");
+      if (applying && engine_clocked) fail("engine weight read during the apply handshake");
       wt_rd_data <= applying ? {$urandom, $urandom} : table_word(int'(wt_rd_addr));
-    end
-    if (pwt_rd_en) begin
-      pwt_rd_data <= applying ? {$urandom, $urandom} : table_word(int'(pwt_rd_addr));
     end
   end
 
@@ -209,7 +241,7 @@ module lane_agent
 
   always @(posedge i_clk) begin
     cycle <= cycle + 1;
-    if (clocked) enabled_cycles <= enabled_cycles + 1;
+    if (engine_clocked) enabled_cycles <= enabled_cycles + 1;
     if (!i_rst_n) begin
       since_reset <= 0;
       if (clocked) reset_cycles <= reset_cycles + 1;
@@ -246,7 +278,7 @@ module lane_agent
       if (job_ready && reset_cycles > 0) fail("o_job_ready high in reset");
       if (load_ready && reset_cycles > 0) fail("o_load_ready high in reset");
     end else begin
-      if (job_start && clocked) begin
+      if (job_start && engine_clocked) begin
         starts_seen <= starts_seen + 1;
         if (job_close_time != job.close_time) fail("o_job_close_time differs from the job");
       end
@@ -353,8 +385,33 @@ module lane_agent
   int applies = 0;
   bit apply_pulsed = 0;
 
+  // Bit k: every space and time weight of the table that exists at d = 3 + 2k is the same
+  function automatic dist_mask_t uniform_mask(int patch);
+    dist_mask_t mask = '0;
+    for (int k = 0; k < NUM_DIST_CLASSES; k++) begin
+      int d = DIST_MIN + 2 * k;
+      int first = -1;
+      bit same = 1;
+      for (int r = 0; r < d; r++) begin
+        for (int c = 0; c < d; c++) begin
+          if (!rk_ref_qubit_exists(d, r, c)) continue;
+          if (first < 0) first = table_space[patch][r*16+c];
+          else if (table_space[patch][r*16+c] != first) same = 0;
+        end
+      end
+      for (int stab = 0; stab < 128; stab++) begin
+        if (!rk_ref_stab_exists(TYPE, d, stab)) continue;
+        if (table_time[patch][stab] != first) same = 0;
+      end
+      mask[k] = same;
+    end
+    return mask;
+  endfunction
+
+  // The uniform mask is random outside the done cycle, where it is not valid.
   always @(posedge i_clk) begin
     wt_apply_done <= 0;
+    wt_uniform <= dist_mask_t'($urandom);
     if (!i_rst_n) begin
       applying = 0;
       apply_pulsed <= 0;
@@ -368,6 +425,7 @@ module lane_agent
         applying = 0;
         applied = 1;
         wt_apply_done <= 1;
+        wt_uniform <= uniform_mask(current.job.patch);
         apply_pulsed  <= 1;
       end
     end else if (wt_apply_req && clocked && !apply_pulsed) begin
@@ -400,8 +458,8 @@ module lane_agent
       overrun <= 0;
       budget_count <= 0;
     end else begin
-      if (overrun && budget_run && clocked) overrun_seen = 1;
-      if (budget_run && clocked) budget_count <= budget_count + 1;
+      if (overrun && budget_run && engine_clocked) overrun_seen = 1;
+      if (budget_run && engine_clocked) budget_count <= budget_count + 1;
       case (current.overrun_mode)
         OVERRUN_BUDGET: overrun <= budget_count + 1 > current.budget;
         OVERRUN_FORCE: overrun <= cycle + 1 - accept_cycle >= current.overrun_at;
@@ -416,8 +474,8 @@ module lane_agent
 
   always @(posedge i_clk) begin
     if (i_rst_n && since_reset > 1) begin
-      if (ev_escalation && clocked) escalations++;
-      if (ev_overrun && clocked) overrun_events++;
+      if (ev_escalation && engine_clocked) escalations++;
+      if (ev_overrun && engine_clocked) overrun_events++;
       if ((ev_escalation || ev_overrun) && !busy) fail("event pulse while o_busy is low");
       if ((commit_valid || cut_valid || wt_apply_req) && !busy)
         fail("output pending while o_busy is low");

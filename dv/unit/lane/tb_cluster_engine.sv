@@ -350,10 +350,6 @@ module tb_cluster_engine;
     logic wt_rd_en;
     logic [WT_ADDR_W-1:0] wt_rd_addr;
     logic [RAM_DATA_W-1:0] wt_rd_data;
-    logic wt_apply_req;
-    patch_t wt_apply_patch;
-    seq_t wt_apply_seq;
-    logic wt_apply_done = 1'b0;
     logic eng_node_rd_en;
     logic [NODE_WORD_W-1:0] eng_node_rd_addr;
     logic [RAM_DATA_W-1:0] node_rd_data;
@@ -411,10 +407,6 @@ module tb_cluster_engine;
         .o_wt_rd_en       (wt_rd_en),
         .o_wt_rd_addr     (wt_rd_addr),
         .i_wt_rd_data     (wt_rd_data),
-        .o_wt_apply_req   (wt_apply_req),
-        .o_wt_apply_patch (wt_apply_patch),
-        .o_wt_apply_seq   (wt_apply_seq),
-        .i_wt_apply_done  (wt_apply_done),
         .o_node_rd_en     (eng_node_rd_en),
         .o_node_rd_addr   (eng_node_rd_addr),
         .i_node_rd_data   (node_rd_data),
@@ -502,14 +494,6 @@ module tb_cluster_engine;
     always @(posedge clk) begin
       if (wt_rd_en) begin
         wt_rd_data <= wt_mem[wt_rd_addr];
-      end
-    end
-
-    // The table is being rewritten while the apply is pending, so a read then is an error.
-    always @(posedge clk) begin
-      if (rst_n && wt_rd_en && wt_apply_req) begin
-        $display("TEST FAILED type %0d: weight read during apply", ty);
-        errors++;
       end
     end
 
@@ -936,15 +920,6 @@ module tb_cluster_engine;
 
       fork
         send_loads(jc);
-        begin
-          while (!wt_apply_req) @(posedge clk);
-          if (wt_apply_patch != jc.job.patch || wt_apply_seq != jc.job.seq)
-            fail("apply request carries the wrong patch or seq");
-          repeat (rnd(0, 4)) @(posedge clk);
-          wt_apply_done <= 1'b1;
-          @(posedge clk);
-          wt_apply_done <= 1'b0;
-        end
         if (jc.force_overrun) begin
           while (!budget_run) @(posedge clk);
           repeat (jc.overrun_delay) @(posedge clk);
@@ -1017,10 +992,6 @@ module tb_cluster_engine;
       @(negedge clk);
       while (!job_fire_q) @(negedge clk);
       job_valid = 1'b0;
-      while (!wt_apply_req) @(posedge clk);
-      wt_apply_done <= 1'b1;
-      @(posedge clk);
-      wt_apply_done <= 1'b0;
       if (phase == 0) begin
         send_loads(jc, jc.defects.size() / 2);
       end else begin
