@@ -55,6 +55,9 @@ module tb_power_ctrl;
   int formula_wins = 0;
   int future_close = 0;
   int gated_cycles = 0;
+  int unit_low[NUM_UNITS];
+  int unit_high[NUM_UNITS];
+  int lane_split[NUM_TYPES];  // engine gated while the predecoder or the peeler runs
 
   task automatic fail(string msg);
     $display("ERROR @%0d: %s", cycles, msg);
@@ -97,6 +100,15 @@ module tb_power_ctrl;
                ));
       end
       gated_cycles += NUM_UNITS - $countones(unit_en);
+      for (int unit = 0; unit < NUM_UNITS; unit++) begin
+        if (unit_en[unit]) unit_high[unit]++;
+        else unit_low[unit]++;
+      end
+      for (int lane = 0; lane < NUM_TYPES; lane++) begin
+        if (!unit_en[int'(UNIT_ENGINE_X)+lane] &&
+            (unit_en[int'(UNIT_PRE_X)+lane] || unit_en[int'(UNIT_PEEL_X)+lane]))
+          lane_split[lane]++;
+      end
 
       for (int lane = 0; lane < NUM_TYPES; lane++) begin
         if (job_start[lane]) begin
@@ -171,6 +183,11 @@ module tb_power_ctrl;
   end
 
   initial begin
+    foreach (unit_low[unit]) begin
+      unit_low[unit]  = 0;
+      unit_high[unit] = 0;
+    end
+    foreach (lane_split[lane]) lane_split[lane] = 0;
     void'($value$plusargs("seed=%d", seed));
     $display("tb_power_ctrl: seed %0d", seed);
     void'($urandom(seed));
@@ -193,6 +210,15 @@ module tb_power_ctrl;
     if (overruns[0] == 0 || overruns[1] == 0 || floor_wins == 0 || formula_wins == 0 ||
         future_close == 0)
       fail("coverage goal missed");
+    for (int unit = 0; unit < NUM_UNITS; unit++) begin
+      unit_e name = unit_e'(unit);
+      if (unit_low[unit] == 0 || unit_high[unit] == 0)
+        fail($sformatf("enable of %s never %s", name.name(), unit_low[unit] == 0 ? "low" : "high"));
+    end
+    for (int lane = 0; lane < NUM_TYPES; lane++) begin
+      if (lane_split[lane] == 0)
+        fail($sformatf("lane %0d engine enable never low beside its other enables", lane));
+    end
     if (errors != 0) $fatal(1, "TEST FAILED: %0d errors", errors);
     $display("TEST PASSED");
     $finish;
