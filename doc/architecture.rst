@@ -54,8 +54,21 @@ Every unit except the host registers and the power controller runs on its own ga
 ``rk_clock_gate``. A unit reports busy while it holds any work, and the power controller raises its
 enable one cycle after a wake (an input valid) or while it is busy. The top ANDs every input ready and
 every statistics pulse of a unit with its enable, so that nothing is accepted or counted while its clock
-is stopped. The weight tables stay clocked while either lane is busy, because the lanes read them. All
-enables are forced high during reset.
+is stopped. The weight tables stay clocked while either growth engine is busy, because the engines read
+them. All enables are forced high during reset.
+
+A lane has three enables:
+
+- the predecoder with the commit merge,
+- the growth engine with the tracker, which the engine-enabled counters count,
+- the peeler with the clear behind it.
+
+The lane memories sit on a fourth gate, enabled while the engine or the peeler is. The engine clock
+stops while the peeler works, and a window that the predecoder resolves never wakes the engine or the
+peeler. Inside the lane a handshake between two of these units masks the valid with the sender's
+enable and the ready with the receiver's, so both sides see the same transfer. The peeler starts from
+the level of the engine's commit state and holds its done until the engine has left that state,
+because either clock may be stopped when the other changes.
 
 Decode lane
 -----------
@@ -77,5 +90,9 @@ pass over the fusion list until no cluster is odd without boundary contact.
   boundary.
 - The lane wrapper clears every touched node and its six edges behind the peeler's scan, so the clear
   mostly overlaps the peel.
+- The commit merge takes the predecoder's order records in job order. For an engine job it passes the
+  peeler's packet, adds the predecoder's toggles before the END and its cut toggles before the
+  CUT_DONE, and drops them when the window failed. For a window without the engine it makes the whole
+  packet and the CUT_DONE itself. Both lane outputs leave from two-entry queues.
 
 Nothing sweeps the node RAM or the edge banks except the scrub after reset, which takes 2,048 cycles.
