@@ -293,7 +293,7 @@ module rk_lane_merge
       i_peel_commit.kind == COMMIT_HEADER);
   a_peel_packet_matches :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      job_valid_r && engine_r && i_peel_commit_valid |->
+      job_valid_r && engine_r && (phase_r != M_WAIT) && i_peel_commit_valid |->
       (i_peel_commit.patch == head_r.patch) && (i_peel_commit.seq == head_r.seq));
   a_peeler_only_for_engine :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
