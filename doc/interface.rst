@@ -265,7 +265,8 @@ Peel
 
 Predecoder
     The predecoder runs when the job's predecoder enable is set and the patch's table weights for the
-    lane's type are all equal over the edges that exist at the window's distance. Otherwise every
+    lane's type are all equal over the space and time edges that exist at the window's distance. The
+    time weights count in single-round mode too, although those windows have no time edges. Otherwise every
     defect of the window is escalated, because the isolation argument counts hops and holds for equal
     weights only. With equal weights every edge is equally heavy, so the lightest edge of a node is its
     first edge in direction order.
@@ -303,10 +304,11 @@ Overrun
     window to window.
 
 Budget
-    The budget of a window is set when the lane starts it, as the larger of the budget register and
-    deadline - age - 80 - budget x queued, where age is the time since the window closed and queued is
-    the number of jobs waiting behind it for the same lane. The count stops when commit starts, so a
-    commit is never cut short.
+    The budget of a window is set when the lane's growth engine takes it, as the larger of the budget
+    register and deadline - age - 80 - budget x queued, where age is the time since the window closed
+    and queued is the number of jobs of that lane still waiting in the window manager's job list. A
+    job that the predecoder holds is not counted. The count stops when commit starts, so a commit is
+    never cut short. A window that is committed without the engine has no budget and cannot overrun.
 
 Resynchronisation
 -----------------
@@ -590,11 +592,18 @@ Requests that meet
      - accepted until the flush window has closed, dropped afterwards
    * - an AXI4-Lite read and write to the same register in the same cycle
      - order free, the read returns the old or the new value
+   * - FRAME_ADDR write and FRAME_DATA read in the same cycle
+     - order free, the read uses the old or the new address
+   * - FRAME_CLEAR and a FRAME_DATA read in the same cycle
+     - order free, the read returns the bits before or after the clear
+   * - FRAME_CLEAR in the cycle in which a window completes a waiting logical request of that patch
+     - order free, the result and the invalid flag are taken before or after the clear
 
 Reset
 -----
 
 While ``i_rst_n`` is low no port accepts a transfer. In the first cycle after reset ``o_syn_tready`` is
 high and the AXI4-Lite slave accepts. The lanes then scrub their node RAM and edge banks once, which
-takes about 2,100 cycles, and STATUS.ready rises when they are done. Packets received meanwhile wait in
+takes about 2,100 cycles, and STATUS.ready rises when they are done. The weight tables are scrubbed
+to the reset weight of 2 in the same time. Packets received meanwhile wait in
 the round buffer. Every register returns to its reset value and every stream is closed.
