@@ -304,11 +304,16 @@ Overrun
     window to window.
 
 Budget
-    The budget of a window is set when the lane's growth engine takes it, as the larger of the budget
-    register and deadline - age - 80 - budget x queued, where age is the time since the window closed
-    and queued is the number of jobs of that lane still waiting in the window manager's job list. A
-    job that the predecoder holds is not counted. The count stops when commit starts, so a commit is
-    never cut short. A window that is committed without the engine has no budget and cannot overrun.
+    A window's cycle count starts when the lane's growth engine takes it. In every cycle after that
+    the window overruns when its count passes the larger of the budget register and
+    deadline - age - 80 - budget x queued. Age is the time from the window's close to the engine's
+    start. Queued is the number of the lane's other windows that have closed and whose commit has not
+    started, wherever they wait (the window manager's job list, the predecoder or the commit merge),
+    taken one cycle late. A window that closes later therefore shortens the budget of the window in
+    the engine, down to the budget register, so one slow window cannot make the windows behind it
+    late, while a window alone keeps the time left to its deadline. The count stops when commit
+    starts, so a commit is never cut short. A window that is committed without the engine has no
+    budget and cannot overrun.
 
 Resynchronisation
 -----------------
