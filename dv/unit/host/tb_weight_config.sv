@@ -713,6 +713,24 @@ module tb_weight_config;
   endtask
 
   // Random traffic on every patch, lanes applying in parallel and in seal order
+  // Two writes to one edge in one window, back to back, then back to the reset weight. The second
+  // update must see the first one's weight as the old value, or the counts drift.
+  task automatic test_same_edge_twice();
+    for (int lane = 0; lane < NUM_TYPES; lane++) begin
+      send_command(weight_command(3, lane, 0, 2 * 16 + 3, 5), "same edge first");
+      send_command(weight_command(3, lane, 0, 2 * 16 + 3, 2), "same edge second");
+      send_command(weight_command(3, lane, 1, 2 * 8 + 1, 6), "same time edge first");
+      send_command(weight_command(3, lane, 1, 2 * 8 + 1, 2), "same time edge second");
+    end
+    send_seal(3, "same edge");
+    fork
+      run_apply(0, 3, "same edge x");
+      run_apply(1, 3, "same edge z");
+    join
+    wait_idle("same edge");
+    check_tables("same edge");
+  endtask
+
   task automatic test_random(input int rounds);
     for (int n = 0; n < rounds; n++) begin
       int choice;
@@ -803,6 +821,7 @@ module tb_weight_config;
     test_same_cycle();
     test_immediate_config();
     test_empty_apply();
+    test_same_edge_twice();
     test_random(600);
     test_reset_in_traffic();
     test_random(300);
