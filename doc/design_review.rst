@@ -4,7 +4,8 @@ Design review
 The plan was read by reviewers who had no part in it. They worked concrete cases through it and
 reported faults they could show. Each row below is one such case, the change it caused, and the test or
 run that covers it now. A second reading of the plan, done later on the same terms, added the rows from
-R2-1 on.
+R2-1 on, and a third reading of the predecoder, the split lane enables, the registered RAM writes and
+the frame read path added the rows from R3-1 on.
 
 .. list-table::
    :header-rows: 1
@@ -20,7 +21,8 @@ R2-1 on.
        resolves (3,1) alone to the left boundary leaves (4,4) to the right one, a logical Z.
      - high
      - Isolation radius R per patch with reset value (d-1)/2 for pairs and singles.
-     - Predecoder not built yet. Rule in the model and the specification.
+     - ``tb_predecoder`` (DR-1 case), top ``predecoder_dr1_d7``, ``predecoder_d7``,
+       ``single_round_d5_exhaustive_predecoder``, ``weight7_d15_predecoder``
    * - DR-2
      - A logical request is answered while the final round still waits in the round buffer, so a late
        error flips the answer.
@@ -38,7 +40,7 @@ R2-1 on.
      - A node with two boundary edges of equal weight gives the predecoder two answers.
      - medium
      - Ties go to the first edge in direction order.
-     - Predecoder not built yet. Rule in the model.
+     - ``tb_predecoder`` (two-boundary node), top ``predecoder_dr4_tie_d7``
    * - DR-5
      - A table weight of 0 starts full, but only erasures are fused at load, so the engine takes a
        detour.
@@ -58,7 +60,7 @@ R2-1 on.
        with a good header.
      - high
      - A ring overflow resynchronises the patch as a gap does.
-     - ``tb_window_manager`` (ring overflow). Not reached at the top level.
+     - ``tb_window_manager`` (ring overflow), top ``ring_overflow_d15`` (defect and erasure rings)
    * - DR-8
      - Two overrun windows drop their commit regions, and data errors whose only events lay there are
        never corrected.
@@ -76,7 +78,7 @@ R2-1 on.
      - Direct sampling at p = 0.1% needs days of simulation to see a failure at d = 7 or 9.
      - high
      - Stratified sampling by fault count on fixed seeds, weighted at p = 0.1%.
-     - Threshold run not built yet.
+     - ``make threshold``, and a short d = 5 stratum set in ``make test``
    * - DR-11
      - With a one-port node RAM a find and its root state take two accesses per frontier node, and a
        union five to eight.
@@ -89,8 +91,7 @@ R2-1 on.
        cycles.
      - medium
      - Budget register with reset value 340. See R2-3 for how a window's budget is now set.
-     - ``tb_power_ctrl`` (budget formula). The top-level run of a burst on one patch beside three
-       quiet ones is not built yet.
+     - ``tb_power_ctrl`` (budget formula), top ``burst_beside_quiet_d15``
    * - DR-13
      - Weight tables in flops cost about 37,000 cells with two read sets per lane.
      - low
@@ -141,4 +142,57 @@ R2-1 on.
      - high
      - A patch whose table weights are not all equal has every defect escalated until a radius in
        weight units is proved.
-     - Predecoder not built yet. Rule in the model and the specification.
+     - ``tb_predecoder`` (unequal weights), ``tb_weight_config`` (equal-weight flags), top
+       ``predecoder_weights_d3``
+   * - R3-1
+     - With the predecoder holding jobs, the budget was set when the lane took a job. A slow window in
+       the engine used up the budget of the next patch's window while the predecoder held it, so a
+       window the burst never touched failed.
+     - medium
+     - The count starts when the growth engine takes the window, and its limit is taken in every
+       cycle from the windows behind it, wherever they wait. A window committed without the engine
+       has no budget.
+     - ``tb_power_ctrl``, top ``burst_beside_quiet_d15``
+   * - R3-2
+     - The erasures of a window reach the lane after its defects, so the predecoder could not test
+       rounds t-1 to t+1 when a defect arrives.
+     - medium
+     - None needed. The job record already carries the rounds that hold erasures, and the predecoder
+       tests them.
+     - ``tb_predecoder`` (erasure one and two rounds away)
+   * - R3-3
+     - A one-port macro cannot take a registered write and a read of another address in the same
+       cycle.
+     - medium
+     - The one-port wrapper gives the port to the read and holds the write, and no unit uses a
+       one-port RAM today.
+     - ``tb_sram``
+   * - R3-4
+     - Weights written before a reset stay in the table macros while the equal-weight counts restart.
+     - high
+     - None needed. Both table copies are scrubbed to weight 2 after reset and the counts start from
+       the all-2 totals. The specification now says so.
+     - ``tb_weight_config`` (scrub, reset in traffic)
+   * - R3-5
+     - Single-round windows have no time edges, but the equal-weight flag counts time weights.
+     - low
+     - The specification states that time weights count in every mode, as the flag and the model do.
+     - ``tb_weight_config``
+   * - R3-6
+     - Two updates of one edge in one window, back to back, could read a stale old weight, and the
+       equal-weight counts would drift.
+     - low
+     - Each update reads its old weight after the previous write has reached the table.
+     - ``tb_weight_config`` (same edge twice)
+   * - R3-7
+     - FRAME_ADDR or FRAME_CLEAR meeting a FRAME_DATA read, and FRAME_CLEAR meeting the commit that
+       completes a logical request, had no stated outcome.
+     - low
+     - Three rows in the specification's table of requests that meet, each with the order free.
+     - none needed beyond accepting either outcome
+   * - R3-8
+     - With every table weight at 1, growth has no half step, and union-find alone fails some weight-2
+       errors at d = 5 in single-round mode (Z on (1, 1) and (2, 3)).
+     - low
+     - None in the design. The exhaustive weight-2 acceptance run uses the reset weight of 2.
+     - ``single_round_d5_exhaustive``

@@ -114,10 +114,17 @@ module rk_predecoder
   logic escalated_r;
 
   // INPUT BUFFER
+  // Load entries are taken only once the job's weights are applied, and a job that goes to the
+  // engine unchanged takes them only after the engine holds the job. The engine then sees its load
+  // in the same order against its own job as without the predecoder.
   logic in_valid;
   logic in_pop;
   load_t in_load;
   logic [$clog2(IN_DEPTH+1)-1:0] in_count;
+  logic load_open;
+  logic in_room;
+
+  assign o_load_ready = in_room && load_open;
 
   rk_fifo #(
       .WIDTH(LOAD_W),
@@ -125,8 +132,8 @@ module rk_predecoder
   ) u_in_fifo (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_push_valid(i_load_valid),
-      .o_push_ready(o_load_ready),
+      .i_push_valid(i_load_valid && load_open),
+      .o_push_ready(in_room),
       .i_push_data (i_load),
       .o_pop_valid (in_valid),
       .i_pop_ready (in_pop),
@@ -703,6 +710,9 @@ module rk_predecoder
   end
 
   // OUTPUTS
+  assign load_open = (state_r inside {S_DEFECTS, S_DRAIN, S_PASS, S_CONSUME}) ||
+      (!bypass_r && (state_r inside {S_ORDER, S_ENG_JOB, S_STREAM}));
+
   assign o_job_ready = (state_r == S_IDLE) && corr_room_r;
   assign o_wt_apply_req = (state_r == S_APPLY);
   assign o_wt_apply_patch = job_r.patch;
