@@ -376,9 +376,7 @@ module uf_merge_harness
   assign watch = {i_watch_b, i_watch_a};
 `endif
 
-  // The tracker may report idle in the cycle that writes the winner of its last union, so the RAM
-  // is checked only in idle cycles without a write.
-  assign check_on = i_rst_n && init_done_r && idle && !node_wr_en;
+  assign check_on = i_rst_n && init_done_r && idle;
 
   // Union by size keeps every tree of a cluster without the boundary within log2 of its size, and
   // the boundary adds one level, so CHASE_STEPS reaches every root. A cycle, or a tree that breaks

@@ -365,8 +365,7 @@ module rk_uf_tracker
   assign o_union_loser = loser;
   assign o_union_winner = winner;
   assign o_active_count = active_count_r;
-  // A winner write that reports no fresh node does not hold the engine, whose next reads come later.
-  assign o_idle = (state_r == T_IDLE) && !(win_valid_r && win_fresh_r);
+  assign o_idle = (state_r == T_IDLE) && !win_valid_r;
 
   // REGISTERS
   always_ff @(posedge i_clk) begin
@@ -455,6 +454,9 @@ module rk_uf_tracker
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       win_valid_r |-> !i_init && !i_create_valid && (state_r != T_UNION_LOSER) &&
       !(((state_r == T_FIND_X) || (state_r == T_FIND_Y)) && prev_valid_r));
+  a_idle_writes_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_idle && o_node_wr_en |-> i_init || i_create_valid);
   a_one_fresh_report :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_fresh_valid |-> o_fresh_node != BOUNDARY_NODE);
