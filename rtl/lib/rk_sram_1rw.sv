@@ -39,37 +39,92 @@ module rk_sram_1rw #(
     localparam int COLS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
     localparam int ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
     localparam int PAD_WIDTH = COLS * TILE_WIDTH;
+    localparam int GROUP_SHIFT = 2;
+    localparam int GROUP_ROWS = 1 << GROUP_SHIFT;
+    localparam int GROUPS = (ROWS + GROUP_ROWS - 1) / GROUP_ROWS;
+    localparam int GROUP_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
 
     logic [ADDR_W+TILE_ADDR_W-1:0] addr_ext;
     logic [ROW_W-1:0] row_sel;
+    logic [GROUP_W-1:0] group_sel;
     logic [ROW_W-1:0] rd_row_r;
-    logic [PAD_WIDTH-1:0] wr_data_pad;
     logic [PAD_WIDTH-1:0] row_data[ROWS];
+    logic rd;
+    logic wr;
 
     assign addr_ext = (ADDR_W + TILE_ADDR_W)'(i_addr);
     assign row_sel = ROW_W'(addr_ext >> TILE_ADDR_W);
-    assign wr_data_pad = PAD_WIDTH'(i_wr_data);
+    assign group_sel = GROUP_W'(addr_ext >> (TILE_ADDR_W + GROUP_SHIFT));
+    assign rd = i_en && !i_wr;
+    assign wr = i_en && i_wr;
 
+    // POSTED WRITE
+    // A write is held in flops and reaches the macros in the next cycle without a read, because a
+    // read owns the single port. Every group of four rows has its own copy of the write, so that no
+    // flop drives more than four macros. The copies are kept apart in synthesis, which would
+    // otherwise merge them into one flop.
+    logic [ROWS-1:0] row_pend_r;
+    logic pend_r;
+    logic [ADDR_W-1:0] pend_addr_r;
+    logic [GROUP_W-1:0] pend_group_r;
+    (* keep *) logic [TILE_ADDR_W-1:0] group_addr_r[GROUPS];
+    (* keep *) logic [PAD_WIDTH-1:0] group_data_r[GROUPS];
+
+    // The pending flags are not reset, as the wrapper has no reset. A stray first write only lands
+    // in contents that are undefined until the users write them.
     always_ff @(posedge i_clk) begin
-      if (i_en && !i_wr) begin
-        rd_row_r <= row_sel;
+      if (wr) begin
+        pend_r <= 1'b1;
+        pend_addr_r <= i_addr;
+        pend_group_r <= group_sel;
+      end else if (!rd) begin
+        pend_r <= 1'b0;
+      end
+      for (int row = 0; row < ROWS; row++) begin
+        if (wr) begin
+          row_pend_r[row] <= (row_sel == ROW_W'(row));
+        end else if (!rd) begin
+          row_pend_r[row] <= 1'b0;
+        end
       end
     end
 
+    for (genvar group = 0; group < GROUPS; group++) begin : g_group
+      always_ff @(posedge i_clk) begin
+        if (wr && (group_sel == GROUP_W'(group))) begin
+          group_addr_r[group] <= addr_ext[TILE_ADDR_W-1:0];
+          group_data_r[group] <= PAD_WIDTH'(i_wr_data);
+        end
+      end
+    end
+
+    // PENDING WRITE BYPASS
+    logic bypass_r;
+    logic [WIDTH-1:0] bypass_data_r;
+
+    always_ff @(posedge i_clk) begin
+      if (rd) begin
+        rd_row_r <= row_sel;
+        bypass_r <= pend_r && (i_addr == pend_addr_r);
+        bypass_data_r <= group_data_r[pend_group_r][WIDTH-1:0];
+      end
+    end
+
+    // MACROS
     for (genvar row = 0; row < ROWS; row++) begin : g_row
       for (genvar col = 0; col < COLS; col++) begin : g_col
         fakeram7_256x32 u_macro (
             .clk    (i_clk),
-            .ce_in  (i_en && (row_sel == ROW_W'(row))),
-            .we_in  (i_wr),
-            .addr_in(addr_ext[TILE_ADDR_W-1:0]),
-            .wd_in  (wr_data_pad[col*TILE_WIDTH+:TILE_WIDTH]),
+            .ce_in  (rd ? (row_sel == ROW_W'(row)) : row_pend_r[row]),
+            .we_in  (!rd),
+            .addr_in(rd ? addr_ext[TILE_ADDR_W-1:0] : group_addr_r[row/GROUP_ROWS]),
+            .wd_in  (group_data_r[row/GROUP_ROWS][col*TILE_WIDTH+:TILE_WIDTH]),
             .rd_out (row_data[row][col*TILE_WIDTH+:TILE_WIDTH])
         );
       end
     end
 
-    assign o_rd_data = row_data[rd_row_r][WIDTH-1:0];
+    assign o_rd_data = bypass_r ? bypass_data_r : row_data[rd_row_r][WIDTH-1:0];
 
   end
 
