@@ -40,8 +40,9 @@ $(foreach task,$(FORMAL_TASKS),$(eval $(call formal_rule,$(word 1,$(subst ., ,$(
 FORMAL_SIM_FLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
                     -Wno-MULTIDRIVEN --x-assign unique --x-initial unique
 FORMAL_SIM_FILES_window_order := rtl/pkg/rk_pkg.sv rtl/common/rk_fifo.sv rtl/lib/rk_sram_1r1w.sv \
-    dv/macros/fakeregfile_128x64.sv rtl/window/rk_window_jobs.sv rtl/window/rk_window_loader.sv \
-    rtl/window/rk_window_commit.sv rtl/window/rk_window_manager.sv
+    dv/macros/fakeregfile_128x64.sv rtl/window/rk_window_pkg.sv rtl/window/rk_window_jobs.sv \
+    rtl/window/rk_window_loader.sv rtl/window/rk_window_commit.sv rtl/window/rk_window_intake.sv \
+    rtl/window/rk_window_manager.sv
 FORMAL_SIM_FILES_uf_merge := rtl/pkg/rk_pkg.sv rtl/pkg/rk_lattice_pkg.sv rtl/lane/rk_uf_tracker.sv
 
 formal-sim: $(FORMAL_SIMS:%=formal-sim-%)

@@ -7,9 +7,11 @@ rtl/lib/rk_clock_gate.sv
 rtl/common/rk_fifo.sv
 rtl/ingress/rk_ingress.sv
 rtl/ingress/rk_defect_compressor.sv
+rtl/window/rk_window_pkg.sv
 rtl/window/rk_window_jobs.sv
 rtl/window/rk_window_loader.sv
 rtl/window/rk_window_commit.sv
+rtl/window/rk_window_intake.sv
 rtl/window/rk_window_manager.sv
 rtl/lane/rk_uf_tracker.sv
 rtl/lane/rk_engine_grow.sv

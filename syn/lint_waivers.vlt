@@ -6,11 +6,11 @@ lint_off -rule UNUSEDPARAM -file "*rtl/pkg/*.sv"
 // Black-box views have no body.
 lint_off -file "*syn/macros_bb.sv"
 // Configuration records are read field by field, so some fields of a copy stay unused.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/window/rk_window_manager.sv" -match "*'evt_active'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/window/rk_window_manager.sv" -match "*'evt_pending'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/window/rk_window_intake.sv" -match "*'evt_active'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/window/rk_window_intake.sv" -match "*'evt_pending'*"
 // Ring pointers carry a wrap bit that only the full and empty compares use.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/window/rk_window_manager.sv" -match "*'evt_dptr'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/window/rk_window_manager.sv" -match "*'evt_eptr'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/window/rk_window_intake.sv" -match "*'evt_dptr'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/window/rk_window_intake.sv" -match "*'evt_eptr'*"
 // Only the low bits of the first round are needed to turn ring stamps into window rounds.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/window/rk_window_loader.sv" -match "*'ld_first_r'*"
 // Only the marker and status of the last egress word are needed to spot a discard.
