@@ -63,12 +63,12 @@ module rk_sram_1r1w #(
 
     // WRITE REGISTERS
     // A write reaches the macros one cycle after it is presented. Every group of four rows has its
-    // own copy of the write, loaded only for its rows, so that no flop drives more than four macros.
-    // The copies are kept apart in synthesis, which would otherwise merge them into one flop.
+    // own copy of the write, loaded only for its rows, so synthesis cannot merge the copies and no
+    // flop drives more than four macros.
     logic [ROWS-1:0] row_wr_en_r;
-    (* keep *) logic [TILE_ADDR_W-1:0] group_addr_r[GROUPS];
-    (* keep *) logic [PAD_WIDTH-1:0] group_data_r[GROUPS];
-    (* keep *) logic [PAD_WIDTH-1:0] group_mask_r[GROUPS];
+    logic [TILE_ADDR_W-1:0] group_addr_r[GROUPS];
+    logic [PAD_WIDTH-1:0] group_data_r[GROUPS];
+    logic [PAD_WIDTH-1:0] group_mask_r[GROUPS];
 
     // The write enable is not reset, as the wrapper has no reset. A stray first write only lands in
     // contents that are undefined until the users write them.

@@ -60,15 +60,14 @@ module rk_sram_1rw #(
 
     // POSTED WRITE
     // A write is held in flops and reaches the macros in the next cycle without a read, because a
-    // read owns the single port. Every group of four rows has its own copy of the write, so that no
-    // flop drives more than four macros. The copies are kept apart in synthesis, which would
-    // otherwise merge them into one flop.
+    // read owns the single port. Every group of four rows has its own copy of the write, loaded only
+    // for its rows, so synthesis cannot merge the copies and no flop drives more than four macros.
     logic [ROWS-1:0] row_pend_r;
     logic pend_r;
     logic [ADDR_W-1:0] pend_addr_r;
     logic [GROUP_W-1:0] pend_group_r;
-    (* keep *) logic [TILE_ADDR_W-1:0] group_addr_r[GROUPS];
-    (* keep *) logic [PAD_WIDTH-1:0] group_data_r[GROUPS];
+    logic [TILE_ADDR_W-1:0] group_addr_r[GROUPS];
+    logic [PAD_WIDTH-1:0] group_data_r[GROUPS];
 
     // The pending flags are not reset, as the wrapper has no reset. A stray first write only lands
     // in contents that are undefined until the users write them.
