@@ -5,13 +5,14 @@ ORFS := $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(FL
 SYNTH_HOME := $(abspath $(BUILD))/synth
 PNR_HOME := $(abspath $(BUILD))/pnr
 SYNTH_VARS := $(SYNTH_HOME)/objects/asap7/rk_scd_top/base/vars.tcl
+SYNTH_UNITS := $(SYNTH_HOME)/reports/asap7/rk_scd_top/base/synth_units.txt
 PNR_UNITS ?= rk_ingress rk_defect_compressor rk_window_manager rk_decode_lane rk_pauli_frame \
              rk_weight_config rk_host_regs rk_power_ctrl
 RK_POWER_VCD ?=
 RK_POWER_SCOPE ?= tb_top/dut
 STA := FLOW_HOME=$(FLOW_HOME) sta -no_splash -exit syn/flow/sta.tcl
 
-.PHONY: synth pnr
+.PHONY: synth synth-units pnr
 
 synth:
 	@mkdir -p $(SYNTH_HOME)
@@ -25,6 +26,13 @@ synth:
 	  RK_POWER_SCOPE=$(RK_POWER_SCOPE) $(STA) > $(SYNTH_HOME)/sta.log 2>&1 \
 	  || { echo "synth: STA FAILED (see $(SYNTH_HOME)/sta.log)"; exit 1; }
 	@sed -n '/^design /,/^Startpoint/p' $(SYNTH_HOME)/sta.log | sed '$$d'
+	@$(MAKE) --no-print-directory synth-units
+
+# Cells and area per unit, from a second mapping of the last make synth with hierarchy kept
+synth-units:
+	@FLOW_HOME=$(FLOW_HOME) RK_VARS=$(SYNTH_VARS) yosys -c syn/flow/unit_stat.tcl > $(SYNTH_HOME)/units.log 2>&1 \
+	  || { echo "synth: unit table FAILED (see $(SYNTH_HOME)/units.log)"; exit 1; }
+	@cat $(SYNTH_UNITS)
 
 # Layout runs for hours and works on its own copy of the sources.
 pnr:
