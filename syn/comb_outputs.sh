@@ -8,8 +8,10 @@ files=$(grep -v '^\s*$' rtl/rk_scd.f | tr '\n' ' ')
 units=${*:-rk_ingress rk_defect_compressor rk_window_manager rk_decode_lane rk_pauli_frame \
   rk_weight_config rk_host_regs rk_power_ctrl}
 
-# Cones stop at every flop type left after proc and opt. Small memories are mapped to flops first.
+# Cones stop at every flop type left after proc and opt, and at the macros and clock-gate cells,
+# whose outputs are clocked. Small memories are mapped to flops first.
 flops='$dff,$dffe,$sdff,$sdffe,$sdffce,$adff,$adffe,$aldff,$aldffe,$dffsr,$dffsre,$ff'
+flops="$flops,fakeregfile_128x64,fakeram7_256x32,ICGx1_ASAP7_75t_R"
 status=0
 for unit in $units; do
   if ! yosys -q -l "$out/$unit.log" -p "
@@ -21,7 +23,7 @@ for unit in $units; do
       opt -fast;
       opt_clean;
       tee -q -o $out/$unit.inputs select -list i:* %co*:-$flops o:* %i;
-      tee -q -o $out/$unit.rams select -list t:fake* %co*:-$flops o:* %i
+      tee -q -o $out/$unit.rams select -list t:fake* %co1 %co*:-$flops o:* %i
     " > /dev/null 2>&1; then
     echo "$unit: FAILED (see $out/$unit.log)"
     status=1
