@@ -94,9 +94,9 @@ toggles for the commit merge, and only the escalated defects reach the engine.
 - Entries leave in load order once a defect above their round + R + 1 arrives, or when the defects end.
   By then the entry and its partner have seen every defect within R hops. A pair is decided by its
   first defect, which marks the second one taken.
-- A defect may enter in the cycle the oldest entry leaves, as long as no other entry is due. The array
-  then takes about one defect a cycle, and a full array with no entry due means more than 32 defects in
-  range, which is the overflow.
+- Entries that are due lie more than R + 1 rounds below every later defect, so defects keep entering
+  while they leave, one of each a cycle. A full array with no entry due holds 32 defects in range, and
+  the next defect is the overflow.
 - The first boundary edge and the erasure test are worked out as a defect enters, to keep the retire
   step short.
 
@@ -110,18 +110,29 @@ toggles for the commit merge, and only the escalated defects reach the engine.
      - 32 entries in flops
      - defect, near count, partner slot, direction to a later partner, first boundary edge
    * - Defect store
-     - 320 x 13 bits, four to a word, one macro
-     - every retired defect of the current job with its escalate bit
+     - two regions of 320 x 13 bits, four to a word, two macros
+     - every retired defect of a job with its escalate bit, one region filling while the other streams
    * - Correction store
      - 1,024 x 15 bits, four to a word, two macros
      - correction records of up to three jobs, read out in job order (a cut keeps its stabilizer in
        the qubit field)
 
-An escalating job streams the escalated entries of the defect store to the engine and then passes the
-erasures and ``LOAD_END`` through. A job with nothing escalated consumes them and goes to the merge
-only. After an overflow the write pointer of the correction store is rewound to the start of the job,
-the array drains into the defect store with every entry escalated, and the whole store is sent before
-the rest of the load.
+The unit is split into an input side and an output side. The input side applies the weights, runs
+the array and writes the order record and ``PRE_END``. For a job that goes to the engine it then
+hands the job over and moves the rest of the load (erasures and ``LOAD_END``) into a 4-entry tail
+FIFO. The output side sends the engine job, streams the escalated entries of the job's region, and
+then empties the tail FIFO up to ``LOAD_END``. The input side can therefore take the next job while
+the engine still receives the previous one, which brings a heavy d = 15 window (p = 0.3%) to about
+1.65 cycles per defect in ``make run-tb_predecoder``.
+
+- A job that bypasses the array is handed over with an empty region, and its whole load goes through
+  the tail FIFO.
+- A job with nothing escalated consumes its erasures and ``LOAD_END`` and goes to the merge only.
+- After an overflow the write pointer of the correction store is rewound to the start of the job, the
+  array drains into the defect store with every entry escalated, and the whole region is sent before
+  the rest of the load.
+- A job's defects enter only when no handoff is waiting, so its region is never the one being
+  streamed.
 
 A job is accepted only when the correction store has room for 321 more records, so a slow merge stalls
 the predecoder's input and nothing is dropped. Because the window manager starts no window of a patch

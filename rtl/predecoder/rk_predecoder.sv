@@ -52,6 +52,7 @@ module rk_predecoder
   localparam int JOB_CORR_MAX = STORE_DEPTH + 1;  // one record per defect, then PRE_END
   localparam int IN_DEPTH = 2;
   localparam int ENG_DEPTH = 4;
+  localparam int TAIL_DEPTH = 4;
   localparam int ENG_COUNT_W = $clog2(ENG_DEPTH + 1);
   localparam int CORR_OUT_DEPTH = 4;
   localparam int CORR_OUT_COUNT_W = $clog2(CORR_OUT_DEPTH + 1);
@@ -82,7 +83,8 @@ module rk_predecoder
   } store_entry_t;
 
   localparam int STORE_W = $bits(store_entry_t);
-  localparam int STORE_WORDS = STORE_DEPTH / PACK;
+  localparam int REGION_WORDS = 1 << (STORE_ADDR_W - PACK_W);
+  localparam int STORE_WORDS = 2 * REGION_WORDS;  // one region fills while the other streams
 
   // Correction record as stored, with the stabilizer of a cut in the qubit field
   typedef struct packed {
@@ -96,14 +98,29 @@ module rk_predecoder
   typedef enum logic [3:0] {
     S_IDLE,
     S_APPLY,
+    S_WAIT,
     S_DEFECTS,
     S_DRAIN,
     S_ORDER,
-    S_ENG_JOB,
-    S_STREAM,
-    S_PASS,
+    S_HANDOFF,
+    S_TAIL,
     S_CONSUME
   } state_e;
+
+  typedef enum logic [1:0] {
+    O_IDLE,
+    O_ENG_JOB,
+    O_STREAM,
+    O_TAIL
+  } out_state_e;
+
+  // Engine job waiting for the output side
+  typedef struct packed {
+    job_t job;
+    logic [STORE_COUNT_W-1:0] count;
+    logic overflow;
+    logic region;
+  } handoff_t;
 
   state_e state_r;
   job_t job_r;
@@ -112,6 +129,11 @@ module rk_predecoder
   logic bypass_r;
   logic overflow_r;
   logic escalated_r;
+  logic region_r;
+  logic hand_valid_r;
+  handoff_t hand_r;
+  out_state_e out_state_r;
+  handoff_t out_r;
 
   // INPUT BUFFER
   logic in_valid;
@@ -193,11 +215,10 @@ module rk_predecoder
   assign array_full = (array_count_r == SLOT_COUNT_W'(SLOTS));
   assign array_empty = (array_count_r == '0);
 
-  // An entry has every defect it depends on once a defect above its horizon is seen. A defect
-  // may enter in the cycle the oldest entry leaves only when no other entry is due, so that a full
-  // array always means more than 32 defects in range.
+  // An entry has every defect it depends on once a defect above its horizon is seen. Due entries
+  // are the oldest ones and never lie within R hops of a later defect, so defects keep entering
+  // while they leave. A full array without a due entry holds 32 defects in range.
   logic [SLOTS-1:0] due;
-  logic next_due;
 
   always_comb begin
     for (int k = 0; k < SLOTS; k++) begin
@@ -206,7 +227,6 @@ module rk_predecoder
   end
 
   assign oldest_due = due[oldest_r];
-  assign next_due   = due[oldest_r+1'b1];
 
   always_comb begin
     retire = 1'b0;
@@ -215,7 +235,7 @@ module rk_predecoder
     case (state_r)
       S_DEFECTS: begin
         retire = oldest_due;
-        insert = in_defect && !next_due && !array_full;
+        insert = in_defect && !array_full;
         overflow_hit = in_defect && !oldest_due && array_full;
       end
       S_DRAIN: retire = !array_empty;
@@ -371,6 +391,7 @@ module rk_predecoder
   logic store_wr_en_r;
   logic store_wr_en;
   logic [STORE_ADDR_W-1:0] store_wr_index_r;
+  logic store_wr_region_r;
   store_entry_t store_wr_data_r;
   logic store_rd_en;
   logic [STORE_COUNT_W-1:0] stream_index_r;
@@ -386,7 +407,7 @@ module rk_predecoder
   assign store_wr_en = store_wr_en_r && i_rst_n;
   assign store_wr_mask = (PACK * STORE_W)'({STORE_W{1'b1}}) <<
       (STORE_W * store_wr_index_r[PACK_W-1:0]);
-  assign store_rd_en = (state_r == S_STREAM) && (stream_index_r < store_count_r) &&
+  assign store_rd_en = (out_state_r == O_STREAM) && (stream_index_r < out_r.count) &&
       (32'(eng_count) + 32'(stream_pending_r) < ENG_DEPTH);
 
   always_ff @(posedge i_clk) begin
@@ -407,8 +428,9 @@ module rk_predecoder
 
   always_ff @(posedge i_clk) begin
     if (retire) begin
-      store_wr_index_r <= store_count_r[STORE_ADDR_W-1:0];
-      store_wr_data_r  <= '{escalate: !resolved, node: {oldest.t, oldest.i, oldest.jj}};
+      store_wr_index_r  <= store_count_r[STORE_ADDR_W-1:0];
+      store_wr_region_r <= region_r;
+      store_wr_data_r   <= '{escalate: !resolved, node: {oldest.t, oldest.i, oldest.jj}};
     end
   end
 
@@ -418,10 +440,10 @@ module rk_predecoder
   ) u_store (
       .i_clk    (i_clk),
       .i_rd_en  (store_rd_en),
-      .i_rd_addr(stream_index_r[STORE_ADDR_W-1:PACK_W]),
+      .i_rd_addr({out_r.region, stream_index_r[STORE_ADDR_W-1:PACK_W]}),
       .o_rd_data(store_rd_word),
       .i_wr_en  (store_wr_en),
-      .i_wr_addr(store_wr_index_r[STORE_ADDR_W-1:PACK_W]),
+      .i_wr_addr({store_wr_region_r, store_wr_index_r[STORE_ADDR_W-1:PACK_W]}),
       .i_wr_data({PACK{store_wr_data_r}}),
       .i_wr_mask(store_wr_mask)
   );
@@ -585,19 +607,48 @@ module rk_predecoder
       .o_count     (order_count)
   );
 
+  // TAIL
+  // The rest of a job's load after its stored defects, or all of it when the job bypasses the
+  // array, goes through this FIFO. The input side can then take the next job while the output side
+  // still streams the stored defects.
+  logic tail_push;
+  logic tail_ready;
+  logic tail_valid;
+  logic tail_pop;
+  load_t tail_load;
+  logic [$clog2(TAIL_DEPTH+1)-1:0] tail_count;
+
+  assign tail_push = (state_r == S_TAIL) && in_valid;
+
+  rk_fifo #(
+      .WIDTH(LOAD_W),
+      .DEPTH(TAIL_DEPTH)
+  ) u_tail_fifo (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(tail_push),
+      .o_push_ready(tail_ready),
+      .i_push_data (in_load),
+      .o_pop_valid (tail_valid),
+      .i_pop_ready (tail_pop),
+      .o_pop_data  (tail_load),
+      .o_count     (tail_count)
+  );
+
+  assign in_pop = insert || (tail_push && tail_ready) || ((state_r == S_CONSUME) && in_valid);
+
   // ENGINE LOAD
   logic  eng_push;
   load_t eng_push_data;
   logic  eng_ready;
   logic  stream_push;
-  logic  pass_push;
 
-  assign stream_push = stream_pending_r && (store_rd_data.escalate || overflow_r);
-  assign pass_push = (state_r == S_PASS) && in_valid && eng_ready;
-  assign eng_push = stream_push || pass_push;
+  assign stream_push = stream_pending_r && (store_rd_data.escalate || out_r.overflow);
+  assign tail_pop = (out_state_r == O_TAIL) && eng_ready;
+  assign eng_push = stream_push || (tail_pop && tail_valid);
 
   always_comb begin
-    eng_push_data = in_load;
+    eng_push_data = tail_load;
     if (stream_pending_r) begin
       eng_push_data.kind = LOAD_DEFECT;
       eng_push_data.t = store_rd_data.node[NODE_W-1-:T_W];
@@ -621,9 +672,9 @@ module rk_predecoder
       .o_count     (eng_count)
   );
 
-  assign in_pop = insert || pass_push || ((state_r == S_CONSUME) && in_valid);
-
-  // SEQUENCER
+  // INPUT SEQUENCER
+  // A job's defects enter only while no handoff waits, so the region they fill is never the one
+  // being streamed.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= S_IDLE;
@@ -631,7 +682,8 @@ module rk_predecoder
       overflow_r <= 1'b0;
       escalated_r <= 1'b0;
       store_count_r <= '0;
-      stream_index_r <= '0;
+      region_r <= 1'b0;
+      hand_valid_r <= 1'b0;
     end else begin
       if (retire) begin
         store_count_r <= store_count_r + 1'b1;
@@ -639,8 +691,8 @@ module rk_predecoder
           escalated_r <= 1'b1;
         end
       end
-      if (store_rd_en) begin
-        stream_index_r <= stream_index_r + 1'b1;
+      if ((out_state_r == O_IDLE) && hand_valid_r) begin
+        hand_valid_r <= 1'b0;
       end
       case (state_r)
         S_IDLE: begin
@@ -649,14 +701,18 @@ module rk_predecoder
             overflow_r <= 1'b0;
             escalated_r <= 1'b0;
             store_count_r <= '0;
-            stream_index_r <= '0;
             state_r <= S_APPLY;
           end
         end
         S_APPLY: begin
           if (apply_finish) begin
             bypass_r <= bypass;
-            state_r  <= bypass ? S_ORDER : S_DEFECTS;
+            state_r  <= bypass ? S_ORDER : S_WAIT;
+          end
+        end
+        S_WAIT: begin
+          if (!hand_valid_r) begin
+            state_r <= S_DEFECTS;
           end
         end
         S_DEFECTS: begin
@@ -674,21 +730,18 @@ module rk_predecoder
         end
         S_ORDER: begin
           if (order_push) begin
-            state_r <= engine ? S_ENG_JOB : S_CONSUME;
+            state_r <= engine ? S_HANDOFF : S_CONSUME;
           end
         end
-        S_ENG_JOB: begin
-          if (i_eng_job_ready) begin
-            state_r <= S_STREAM;
+        S_HANDOFF: begin
+          if (!hand_valid_r) begin
+            hand_valid_r <= 1'b1;
+            region_r <= !region_r;
+            state_r <= S_TAIL;
           end
         end
-        S_STREAM: begin
-          if ((stream_index_r == store_count_r) && !stream_pending_r) begin
-            state_r <= S_PASS;
-          end
-        end
-        S_PASS: begin
-          if (pass_push && (in_load.kind == LOAD_END)) begin
+        S_TAIL: begin
+          if (tail_push && tail_ready && (in_load.kind == LOAD_END)) begin
             state_r <= S_IDLE;
           end
         end
@@ -702,16 +755,64 @@ module rk_predecoder
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if ((state_r == S_HANDOFF) && !hand_valid_r) begin
+      hand_r <= '{job: job_r, count: store_count_r, overflow: overflow_r, region: region_r};
+    end
+  end
+
+  // OUTPUT SEQUENCER
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_state_r <= O_IDLE;
+      stream_index_r <= '0;
+    end else begin
+      if (store_rd_en) begin
+        stream_index_r <= stream_index_r + 1'b1;
+      end
+      case (out_state_r)
+        O_IDLE: begin
+          if (hand_valid_r) begin
+            stream_index_r <= '0;
+            out_state_r <= O_ENG_JOB;
+          end
+        end
+        O_ENG_JOB: begin
+          if (i_eng_job_ready) begin
+            out_state_r <= O_STREAM;
+          end
+        end
+        O_STREAM: begin
+          if ((stream_index_r == out_r.count) && !stream_pending_r) begin
+            out_state_r <= O_TAIL;
+          end
+        end
+        O_TAIL: begin
+          if (tail_pop && tail_valid && (tail_load.kind == LOAD_END)) begin
+            out_state_r <= O_IDLE;
+          end
+        end
+        default: out_state_r <= O_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if ((out_state_r == O_IDLE) && hand_valid_r) begin
+      out_r <= hand_r;
+    end
+  end
+
   // OUTPUTS
   assign o_job_ready = (state_r == S_IDLE) && corr_room_r;
   assign o_wt_apply_req = (state_r == S_APPLY);
   assign o_wt_apply_patch = job_r.patch;
   assign o_wt_apply_seq = job_r.seq;
-  assign o_eng_job_valid = (state_r == S_ENG_JOB);
-  assign o_eng_job = job_r;
-  assign o_busy = (state_r != S_IDLE) || (in_count != '0) || (eng_count != '0) ||
-      (order_count != '0) || (corr_rd_ptr_r != corr_wr_ptr_r) || corr_pending_r ||
-      (corr_out_count != '0);
+  assign o_eng_job_valid = (out_state_r == O_ENG_JOB);
+  assign o_eng_job = out_r.job;
+  assign o_busy = (state_r != S_IDLE) || (out_state_r != O_IDLE) || hand_valid_r ||
+      (in_count != '0) || (tail_count != '0) || (eng_count != '0) || (order_count != '0) ||
+      (corr_rd_ptr_r != corr_wr_ptr_r) || corr_pending_r || (corr_out_count != '0);
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -775,10 +876,9 @@ module rk_predecoder
   )));
   a_overflow_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) overflow_hit |-> !insert && !retire);
-  a_insert_after_due :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) insert |-> $countones(
-      due
-  ) <= 32'(retire));
+  a_region_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      retire && (out_state_r != O_IDLE) |-> region_r != out_r.region);
   a_store_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       retire |-> 32'(store_count_r) < STORE_DEPTH);
