@@ -16,6 +16,7 @@ rtl/lane/rk_engine_grow.sv
 rtl/lane/rk_engine_fusion.sv
 rtl/lane/rk_cluster_engine.sv
 rtl/lane/rk_peeler.sv
+rtl/predecoder/rk_predecoder_array.sv
 rtl/predecoder/rk_predecoder.sv
 rtl/lane/rk_decode_lane.sv
 rtl/frame/rk_frame_lane.sv

@@ -38,9 +38,6 @@ module rk_predecoder
 );
 
   // SIZES
-  localparam int SLOTS = 32;
-  localparam int SLOT_W = $clog2(SLOTS);
-  localparam int SLOT_COUNT_W = SLOT_W + 1;
   localparam int STORE_DEPTH = 320;  // defects of a window that fits the array
   localparam int STORE_ADDR_W = $clog2(STORE_DEPTH);
   localparam int STORE_COUNT_W = STORE_ADDR_W + 1;
@@ -61,21 +58,6 @@ module rk_predecoder
   localparam int CORR_W = $bits(pre_corr_t);
   localparam int CORR_WORDS = CORR_DEPTH / PACK;
   localparam int ORDER_W = $bits(pre_order_t);
-
-  typedef struct packed {
-    wround_t t;
-    logic [I_W-1:0] i;
-    logic [JJ_W-1:0] jj;
-    logic [1:0] nearby;  // defects within R hops, saturating at 2
-    logic [SLOT_W-1:0] partner;  // first defect within R hops
-    logic adjacent;  // partner one hop away
-    logic later;  // partner arrived after this entry
-    dir_e dir;  // towards a later partner
-    logic taken;  // paired when the partner retired
-    logic erased;  // erasure in rounds t-1 to t+1
-    logic boundary;
-    dir_e boundary_dir;  // first boundary edge in direction order
-  } slot_t;
 
   typedef struct packed {
     logic  escalate;
@@ -192,198 +174,41 @@ module rk_predecoder
   end
 
   // ISOLATION ARRAY
-  slot_t slots_r[SLOTS];
-  logic [T_W:0] horizon_r[SLOTS];  // t + R + 1
-  logic [SLOTS-1:0] slot_valid_r;
-  logic [SLOT_W-1:0] oldest_r;
-  logic [SLOT_W-1:0] newest_r;
-  logic [SLOT_COUNT_W-1:0] array_count_r;
-
-  slot_t oldest;
-  logic [1:0] partner_nearby;
-  logic partner_erased;
-  logic array_full;
-  logic array_empty;
-  logic oldest_due;
-  logic retire;
   logic insert;
   logic overflow_hit;
-
-  assign oldest = slots_r[oldest_r];
-  assign partner_nearby = slots_r[oldest.partner].nearby;
-  assign partner_erased = slots_r[oldest.partner].erased;
-  assign array_full = (array_count_r == SLOT_COUNT_W'(SLOTS));
-  assign array_empty = (array_count_r == '0);
-
-  // An entry has every defect it depends on once a defect above its horizon is seen. Due entries
-  // are the oldest ones and never lie within R hops of a later defect, so defects keep entering
-  // while they leave. A full array without a due entry holds 32 defects in range.
-  logic [SLOTS-1:0] due;
-
-  always_comb begin
-    for (int k = 0; k < SLOTS; k++) begin
-      due[k] = slot_valid_r[k] && in_defect && ((T_W + 1)'(in_load.t) > horizon_r[k]);
-    end
-  end
-
-  assign oldest_due = due[oldest_r];
-
-  always_comb begin
-    retire = 1'b0;
-    insert = 1'b0;
-    overflow_hit = 1'b0;
-    case (state_r)
-      S_DEFECTS: begin
-        retire = oldest_due;
-        insert = in_defect && !array_full;
-        overflow_hit = in_defect && !oldest_due && array_full;
-      end
-      S_DRAIN: retire = !array_empty;
-      default: ;
-    endcase
-  end
-
-  // Hops to the incoming defect
-  logic [SLOTS-1:0] near_hit;
-  logic [SLOTS-1:0] adjacent_hit;
-  dir_e toward[SLOTS];
-
-  always_comb begin
-    node_t slot_node;
-    logic [T_W:0] hops;
-    coord_t slot_j;
-    coord_t in_j;
-    in_j = coord_t'(stab_j(TYPE, in_load.a, in_load.b[JJ_W-1:0]));
-    for (int k = 0; k < SLOTS; k++) begin
-      slot_node = {slots_r[k].t, slots_r[k].i, slots_r[k].jj};
-      slot_j = coord_t'(stab_j(TYPE, slots_r[k].i, slots_r[k].jj));
-      hops = hop_distance(TYPE, in_node, slot_node);
-      near_hit[k] = slot_valid_r[k] && (hops <= (T_W + 1)'(radius_r));
-      adjacent_hit[k] = (hops == (T_W + 1)'(1));
-      if (in_load.t != slots_r[k].t) begin
-        toward[k] = DIR_UP;
-      end else if (in_load.a > slots_r[k].i) begin
-        toward[k] = (in_j > slot_j) ? DIR_PP : DIR_PM;
-      end else begin
-        toward[k] = (in_j > slot_j) ? DIR_MP : DIR_MM;
-      end
-    end
-  end
-
-  // New entry
-  slot_t fresh;
-  logic [NUM_DIRS-1:0] fresh_boundary;
-
-  always_comb begin
-    logic [SLOT_W-1:0] index;
-    coord_t in_i;
-    coord_t in_j;
-    index = '0;
-    for (int k = 0; k < SLOTS; k++) begin
-      if (near_hit[k]) index |= SLOT_W'(k);
-    end
-    in_i = coord_t'(in_load.a);
-    in_j = coord_t'(stab_j(TYPE, in_load.a, in_load.b[JJ_W-1:0]));
-    fresh_boundary[DIR_UP] = !job_r.single_round && job_r.top_open &&
-        (in_load.t == job_r.length - 1'b1);
-    fresh_boundary[DIR_DOWN] = !job_r.single_round && job_r.bottom_open && (in_load.t == '0);
-    for (int d = 2; d < NUM_DIRS; d++) begin
-      fresh_boundary[d] = diag_is_boundary(TYPE, job_r.distance, in_i, in_j, dir_e'(d));
-    end
-    fresh.t = in_load.t;
-    fresh.i = in_load.a;
-    fresh.jj = in_load.b[JJ_W-1:0];
-    fresh.nearby = (|(near_hit & (near_hit - 1'b1))) ? 2'd2 : 2'(|near_hit);
-    fresh.partner = index;
-    fresh.adjacent = |(near_hit & adjacent_hit);
-    fresh.later = 1'b0;
-    fresh.dir = DIR_UP;
-    fresh.taken = 1'b0;
-    fresh.erased = erased_rounds_r[in_load.t];
-    fresh.boundary = |fresh_boundary;
-    fresh.boundary_dir = DIR_UP;
-    for (int d = NUM_DIRS - 1; d >= 0; d--) begin
-      if (fresh_boundary[d]) fresh.boundary_dir = dir_e'(d);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      slot_valid_r <= '0;
-      oldest_r <= '0;
-      newest_r <= '0;
-      array_count_r <= '0;
-    end else begin
-      if (insert) begin
-        slot_valid_r[newest_r] <= 1'b1;
-        newest_r <= newest_r + 1'b1;
-      end
-      if (retire) begin
-        slot_valid_r[oldest_r] <= 1'b0;
-        oldest_r <= oldest_r + 1'b1;
-      end
-      array_count_r <= array_count_r + SLOT_COUNT_W'(insert) - SLOT_COUNT_W'(retire);
-    end
-  end
-
-  logic pair_first;
-  logic pair_second;
-  logic single;
+  logic array_empty;
+  logic retire;
+  node_t retire_node;
   logic resolved;
-
-  always_ff @(posedge i_clk) begin
-    if (insert) begin
-      slots_r[newest_r]   <= fresh;
-      horizon_r[newest_r] <= (T_W + 1)'(in_load.t) + (T_W + 1)'(radius_r) + 1'b1;
-      for (int k = 0; k < SLOTS; k++) begin
-        if (near_hit[k]) begin
-          slots_r[k].nearby <= (slots_r[k].nearby == 2'd0) ? 2'd1 : 2'd2;
-          if (slots_r[k].nearby == 2'd0) begin
-            slots_r[k].partner <= newest_r;
-            slots_r[k].adjacent <= adjacent_hit[k];
-            slots_r[k].later <= 1'b1;
-            slots_r[k].dir <= toward[k];
-          end
-        end
-      end
-    end
-    if (retire && pair_first) begin
-      slots_r[oldest.partner].taken <= 1'b1;
-    end
-  end
-
-  // RETIRE
-  // A pair is decided by its first defect, when both have exactly one defect within R hops.
-  assign pair_first = (oldest.nearby == 2'd1) && oldest.adjacent && oldest.later &&
-      (partner_nearby == 2'd1) && !oldest.erased && !partner_erased;
-  assign pair_second = (oldest.nearby == 2'd1) && oldest.adjacent && !oldest.later && oldest.taken;
-  assign single = (oldest.nearby == 2'd0) && !oldest.erased && oldest.boundary;
-  assign resolved = !overflow_r && (pair_first || pair_second || single);
-
-  dir_e edge_dir;
-  logic edge_toggle;
-  logic edge_cut;
+  logic edge_valid;
   pre_corr_t edge_corr;
 
-  always_comb begin
-    logic [RC_W-1:0] column;
-    edge_dir = pair_first ? oldest.dir : oldest.boundary_dir;
-    column = {oldest.jj, oldest.i[0] ^ TYPE};
-    edge_toggle = !overflow_r && (pair_first || single) && (edge_dir >= DIR_PP) &&
-        (oldest.t < job_r.commit_len);
-    edge_cut = !overflow_r && (pair_first || single) && (edge_dir == DIR_UP) &&
-        ((T_W + 1)'(oldest.t) + 1'b1 == (T_W + 1)'(job_r.commit_len));
-    edge_corr = '0;
-    if (edge_cut) begin
-      edge_corr.kind = PRE_CUT;
-      edge_corr.stab = {oldest.i, oldest.jj};
-    end else begin
-      edge_corr.kind = PRE_TOGGLE;
-      edge_corr.t = oldest.t;
-      edge_corr.qubit[QUBIT_W-1:RC_W] = oldest.i - RC_W'(edge_dir == DIR_MP || edge_dir == DIR_MM);
-      edge_corr.qubit[RC_W-1:0] = column - RC_W'(edge_dir == DIR_PM || edge_dir == DIR_MM);
-    end
-  end
+  rk_predecoder_array #(
+      .TYPE(TYPE)
+  ) u_array (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_distance     (job_r.distance),
+      .i_length       (job_r.length),
+      .i_commit_len   (job_r.commit_len),
+      .i_top_open     (job_r.top_open),
+      .i_bottom_open  (job_r.bottom_open),
+      .i_single_round (job_r.single_round),
+      .i_radius       (radius_r),
+      .i_erased_rounds(erased_rounds_r),
+      .i_overflow     (overflow_r),
+      .i_defect_valid ((state_r == S_DEFECTS) && in_defect),
+      .i_defect       (in_node),
+      .i_drain        (state_r == S_DRAIN),
+      .o_insert       (insert),
+      .o_overflow     (overflow_hit),
+      .o_empty        (array_empty),
+      .o_retire       (retire),
+      .o_retire_node  (retire_node),
+      .o_resolved     (resolved),
+      .o_corr_valid   (edge_valid),
+      .o_corr         (edge_corr)
+  );
 
   // DEFECT STORE
   // Every retired defect is kept with its decision, so an overflow can still send all of them.
@@ -430,7 +255,7 @@ module rk_predecoder
     if (retire) begin
       store_wr_index_r  <= store_count_r[STORE_ADDR_W-1:0];
       store_wr_region_r <= region_r;
-      store_wr_data_r   <= '{escalate: !resolved, node: {oldest.t, oldest.i, oldest.jj}};
+      store_wr_data_r   <= '{escalate: !resolved, node: retire_node};
     end
   end
 
@@ -475,7 +300,7 @@ module rk_predecoder
   logic order_ready;
   logic [CORR_PTR_W-1:0] corr_used;
 
-  assign corr_issue = (retire && (edge_toggle || edge_cut)) || order_push;
+  assign corr_issue = edge_valid || order_push;
 
   always_comb begin
     corr_issue_data = edge_corr;
@@ -868,14 +693,6 @@ module rk_predecoder
   ));
   a_apply_done_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wt_apply_done |-> o_wt_apply_req);
-  a_array_occupancy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (array_count_r <= SLOT_COUNT_W'(SLOTS)) &&
-      (32'(array_count_r) == $countones(
-      slot_valid_r
-  )));
-  a_overflow_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) overflow_hit |-> !insert && !retire);
   a_region_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       retire && (out_state_r != O_IDLE) |-> region_r != out_r.region);
