@@ -103,7 +103,8 @@ Predecoder
 The predecoder sits in front of the engine in each lane. It takes the job from the window manager,
 asks for the job's weight apply, and then either hands the job to the engine unchanged or runs its
 defects through a 32-entry isolation array. Pairs and singles that it resolves become frame and cut
-toggles for the commit merge, and only the escalated defects reach the engine.
+toggles for the commit merge, and only the escalated defects reach the engine. The unit is
+``rk_predecoder``, with the array in ``rk_predecoder_array``.
 
 - Every entry holds a defect, the number of other defects within R hops (0, 1 or more), the slot of the
   first of them and whether that one is adjacent. An incoming defect is compared with all 32 entries in
