@@ -636,8 +636,9 @@ module rk_predecoder
   end
 
   // OUTPUTS
-  assign load_open = (state_r inside {S_DEFECTS, S_DRAIN, S_PASS, S_CONSUME}) ||
-      (!bypass_r && (state_r inside {S_ORDER, S_ENG_JOB, S_STREAM}));
+  assign load_open = bypass_r ?
+      ((state_r == S_TAIL) && !hand_valid_r && (out_state_r inside {O_STREAM, O_TAIL})) :
+      !(state_r inside {S_IDLE, S_APPLY});
 
   assign o_job_ready = (state_r == S_IDLE) && corr_room_r;
   assign o_wt_apply_req = (state_r == S_APPLY);
