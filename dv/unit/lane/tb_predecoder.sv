@@ -9,6 +9,7 @@ module tb_predecoder;
   localparam int RANDOM_WINDOWS = 400;
   localparam int MEASURE_WINDOWS = 40;
   localparam int MEASURE_PPM = 3000;
+  localparam int MEASURE_GAP = 500;
   localparam int RUN_AHEAD_HOLD = 2_000;
   localparam int MAX_MESSAGES = 40;
   localparam real CYCLES_PER_DEFECT_TARGET = 2.0;
@@ -468,6 +469,9 @@ module tb_predecoder;
       add_defects(w, e);
       c = add(new_case($sformatf("measured_%0d", k), w));
       c.measure = 1;
+
+      // Start from an empty pipeline
+      if (k == 0) c.job_gap = MEASURE_GAP;
     end
   endfunction
 
