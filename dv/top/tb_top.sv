@@ -415,10 +415,13 @@ module tb_top;
     return value;
   endfunction
 
+  // Patches named by +PREDECODER (hex mask) run the predecoder in every configuration they are given.
+  bit [NUM_PATCHES-1:0] predecoder_patches;
+
   task automatic configure(int p, bit enable, bit single_round, int distance, bit predecoder = 0,
                            int radius = 0);
     write_reg(REG_PATCH_CFG + 12'(4 * p), cfg_word(
-              enable, single_round, distance, predecoder, radius));
+              enable, single_round, distance, predecoder || predecoder_patches[p], radius));
   endtask
 
   function automatic bit [31:0] weight_word(int p, int stype, bit is_time, int location,
@@ -607,6 +610,7 @@ module tb_top;
   // TESTS
 
   `include "tb_top_tests.svh"
+  `include "tb_top_tests_predecoder.svh"
 
   initial begin : main
     longint dump_fd = 0;
@@ -614,6 +618,7 @@ module tb_top;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke_d3";
     void'($value$plusargs("SEED=%d", seed));
     void'($value$plusargs("WATCHDOG=%d", watchdog_cycles));
+    void'($value$plusargs("PREDECODER=%h", predecoder_patches));
     selfcheck = $test$plusargs("SELFCHECK");
     verbose = $test$plusargs("VERBOSE");
     model = new();

@@ -169,9 +169,10 @@ task automatic test_weight7();
   drain();
 endtask
 
-// Four d = 15 patches at p = 0.1 %, rounds staggered over the round period.
+// Four d = 15 patches at p = 0.1 %, rounds staggered over the round period, with the predecoder on
+// as a user would run them.
 task automatic test_four_patch(int rounds);
-  for (int p = 0; p < NUM_PATCHES; p++) configure(p, 1, 0, 15);
+  for (int p = 0; p < NUM_PATCHES; p++) configure(p, 1, 0, 15, 1);
   wait_ready();
   egress_stall_percent = 30;
   for (int p = 0; p < NUM_PATCHES; p++) set_noise(p, 0.001, 0.001);
@@ -198,40 +199,6 @@ task automatic test_erasure_d7();
   end
   run_patch(0, 14 + 21 * 8 + 2);
   drain();
-endtask
-
-// PREDECODER
-
-// Patch 0 runs the predecoder and patch 1 sees the same noise without it. The DR-1 pattern
-// (Z errors on data (3,1), (3,2) and (3,3) at d = 7) is placed on both.
-task automatic test_predecoder_d7();
-  int base;
-  int radius = 0;
-  void'($value$plusargs("RADIUS=%d", radius));
-  configure(0, 1, 0, 7, 1, radius);
-  configure(1, 1, 0, 7, 0, 0);
-  wait_ready();
-  plants[1].rng = new(seed * 16);
-  for (int p = 0; p < 2; p++) begin
-    set_noise(p, 0.002, 0.002);
-    plants[p].set_distance(7);
-    base = plants[p].round;
-    plants[p].inject_z[base+30] = (256'(1) << qubit(3, 1)) | (256'(1) << qubit(3, 2)) |
-        (256'(1) << qubit(3, 3));
-  end
-  fork
-    run_patch(0, 120, 1, 0);
-    run_patch(1, 120, 1, ROUND_CYCLES / 2);
-  join
-  drain();
-  if (frame_check.stream_flips[0] > frame_check.stream_flips[1])
-    error($sformatf(
-          "predecoder adds logical failures: %0d with, %0d without",
-          frame_check.stream_flips[0],
-          frame_check.stream_flips[1]
-          ));
-  $display("FIGURE defects %0d/%0d, escalated %0d/%0d", model.cnt_defects[0], model.cnt_defects[1],
-           model.cnt_escalations[0], model.cnt_escalations[1]);
 endtask
 
 // MIXED PATCHES
@@ -1222,9 +1189,8 @@ task automatic run_test(string name);
     "single_round_d5_exhaustive": test_exhaustive_d5();
     "weight7_d15": test_weight7();
     "four_patch_d15": test_four_patch(150);
-    "four_patch_d15_long": test_four_patch(2000);
+    "four_patch_d15_long": test_four_patch_long();
     "erasure_d7": test_erasure_d7();
-    "predecoder_d7": test_predecoder_d7();
     "mixed_patches": test_mixed_patches();
     "random_weights_d9": test_random_weights();
     "reconfigure_storm": test_reconfigure_storm();
@@ -1252,6 +1218,10 @@ task automatic run_test(string name);
     "ingress_backpressure": test_ingress_backpressure();
     "logical_request_held": test_logical_request_held();
     "idle_weight_buffer": test_idle_weight_buffer();
-    default: error($sformatf("unknown test %s", name));
+    default: begin
+      bit known;
+      run_predecoder_test(name, known);
+      if (!known) error($sformatf("unknown test %s", name));
+    end
   endcase
 endtask

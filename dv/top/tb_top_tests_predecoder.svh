@@ -1,0 +1,299 @@
+// HELPERS
+
+function automatic qubit_bits_t dr1_pattern();
+  return (256'(1) << qubit(3, 1)) | (256'(1) << qubit(3, 2)) | (256'(1) << qubit(3, 3));
+endfunction
+
+// Counter values worked out from the specification, which the model must reach as well.
+task automatic expect_counter(bit [11:0] addr, longint expected, longint modelled, string name);
+  bit [31:0] value;
+  if (modelled != expected)
+    error($sformatf("model %s counter %0d, expected %0d", name, modelled, expected));
+  if (selfcheck) return;
+  read_reg(addr, value);
+  if (value != expected) error($sformatf("%s counter %0d, expected %0d", name, value, expected));
+endtask
+
+// PREDECODER COMPARISON
+
+// Patches 0 and 1 see the same errors, one with the predecoder and one without, and swap roles
+// between streams. The DR-1 pattern is placed in every stream of both. A stream adds a logical
+// failure when errors and frame end it with odd logical parity on the patch with the predecoder
+// and even on the other. A stream end with a residual syndrome (a match to the open bottom) is left
+// out of the comparison. Between streams the plant errors are set to the frame, so every stream
+// starts in the code space and both patches keep seeing the same detection events.
+task automatic test_predecoder_d7();
+  int  radius = 0;
+  int  streams = 6;
+  int  flips_with = 0;
+  int  flips_without = 0;
+  int  unpaired = 0;
+  real noise = 0.005;
+  void'($value$plusargs("RADIUS=%d", radius));
+  void'($value$plusargs("NOISE=%f", noise));
+  void'($value$plusargs("STREAMS=%d", streams));
+  wait_ready();
+
+  // Patch 1 draws the same numbers as patch 0
+  plants[1].rng = new(seed * 16);
+  for (int p = 0; p < 2; p++) begin
+    set_noise(p, noise, noise);
+    plants[p].set_distance(7);
+  end
+
+  for (int k = 0; k < streams; k++) begin
+    int on = k % 2;
+    bit flipped[2][NUM_TYPES];
+    bit clean[2][NUM_TYPES];
+    configure(on, 1, 0, 7, 1, radius);
+    configure(1 - on, 1, 0, 7, 0, 0);
+    for (int p = 0; p < 2; p++) plants[p].inject_z[plants[p].round+30] = dr1_pattern();
+    fork
+      run_patch(0, 120, 1, 0);
+      run_patch(1, 120, 1, ROUND_CYCLES / 2);
+    join
+    drain();
+
+    // Logical parity of errors and frame on each patch
+    for (int p = 0; p < 2; p++)
+    for (int s = 0; s < NUM_TYPES; s++) begin
+      qubit_bits_t errors = (s == 0) ? plants[p].error_z : plants[p].error_x;
+      qubit_bits_t net = errors ^ frame_check.frame[p][s];
+      clean[p][s]   = syndrome(s, 7, net) == 0;
+      flipped[p][s] = clean[p][s] && ^(net & logical_support(s, 7));
+    end
+
+    for (int s = 0; s < NUM_TYPES; s++) begin
+      if (!clean[0][s] || !clean[1][s]) begin
+        unpaired++;
+        continue;
+      end
+      flips_with += flipped[on][s];
+      flips_without += flipped[1-on][s];
+      if (flipped[on][s] && !flipped[1-on][s])
+        error($sformatf(
+              "stream %0d type %0d: the predecoder on patch %0d adds a logical failure", k, s, on));
+    end
+
+    // Prepare the next stream
+    for (int p = 0; p < 2; p++) begin
+      plants[p].error_z = frame_check.frame[p][0];
+      plants[p].error_x = frame_check.frame[p][1];
+    end
+  end
+
+  $display("FIGURE %0d streams, logical failures %0d with the predecoder, %0d without", streams,
+           flips_with, flips_without);
+  $display("FIGURE %0d of %0d stream ends left out with a residual syndrome", unpaired,
+           streams * NUM_TYPES);
+  $display("FIGURE defects %0d/%0d, escalated %0d/%0d", model.cnt_defects[0], model.cnt_defects[1],
+           model.cnt_escalations[0], model.cnt_escalations[1]);
+endtask
+
+// DESIGN REVIEW CASES
+
+// Z errors on data (3,1), (3,2) and (3,3) leave X defects (3,1) and (4,4), three hops apart. With
+// the radius at its reset value on patch 0 and written as 3 on patch 1, neither defect is isolated,
+// so both go to the engine in the two windows that hold them.
+task automatic test_dr1_d7();
+  configure(0, 1, 0, 7, 1, 0);
+  configure(1, 1, 0, 7, 1, 3);
+  wait_ready();
+  frame_check.require_corrected = 1;
+  for (int p = 0; p < 2; p++) begin
+    plants[p].set_distance(7);
+    plants[p].inject_z[stream_round(p, 10)] = dr1_pattern();
+  end
+  fork
+    run_patch(0, 30);
+    run_patch(1, 30, 1, ROUND_CYCLES / 2);
+  join
+  drain();
+
+  // Round 10 is in the buffer region of window 0 and the commit region of window 1
+  expect_counter(REG_CNT_DEFECTS_X, 4, model.cnt_defects[0], "defects X");
+  expect_counter(REG_CNT_DEFECTS_Z, 0, model.cnt_defects[1], "defects Z");
+  expect_counter(REG_CNT_ESCALATIONS_X, 8, model.cnt_escalations[0], "escalations X");
+  expect_counter(REG_CNT_ESCALATIONS_Z, 0, model.cnt_escalations[1], "escalations Z");
+  if (frame_check.stream_ends != 4 || frame_check.logical_failures != 0)
+    error($sformatf(
+          "%0d stream ends, %0d logical failures",
+          frame_check.stream_ends,
+          frame_check.logical_failures
+          ));
+endtask
+
+// A defect with two boundary edges of equal weight is resolved to the first of them in direction
+// order. Each single lies in window rounds 10 to 24, so it is resolved in a buffer region first and
+// committed by the next window.
+//   Z on (0,0): X defect (1,1), boundary edges (+1,-1) on (1,0) and (-1,-1) on (0,0), takes (1,0)
+//   Z on (1,6): X defect (2,6), boundary edges (+1,+1) on (2,6) and (-1,+1) on (1,6), takes (2,6)
+//   X on (0,1): Z defect (1,2), boundary edges (-1,+1) on (0,2) and (-1,-1) on (0,1), takes (0,2)
+// A measurement error on X plaquette (3,3) in window round 20 is a time pair across the cut of
+// window 2, which goes into the cut bitmap and cancels in window 3.
+task automatic test_dr4_tie_d7();
+  qubit_bits_t z_frame;
+  qubit_bits_t x_frame;
+  configure(0, 1, 0, 7, 1, 0);
+  wait_ready();
+  frame_check.require_corrected = 1;
+  plants[0].set_distance(7);
+  plants[0].inject_z[stream_round(0, 10)] = 256'(1) << qubit(0, 0);
+  plants[0].inject_x[stream_round(0, 10)] = 256'(1) << qubit(0, 1);
+  plants[0].inject_z[stream_round(0, 17)] = 256'(1) << qubit(1, 6);
+  plants[0].inject_meas[0][stream_round(0, 20)] = 128'(1) << stab(3, 3);
+  run_patch(0, 40);
+  drain();
+
+  z_frame = (256'(1) << qubit(1, 0)) | (256'(1) << qubit(2, 6));
+  x_frame = 256'(1) << qubit(0, 2);
+  if (frame_check.frame[0][0] != z_frame)
+    error($sformatf(
+          "Z frame %s, expected { 16 38 }", frame_check.qubit_list(frame_check.frame[0][0])));
+  if (frame_check.frame[0][1] != x_frame)
+    error($sformatf("X frame %s, expected { 2 }", frame_check.qubit_list(frame_check.frame[0][1])));
+  expect_counter(REG_CNT_DEFECTS_X, 4, model.cnt_defects[0], "defects X");
+  expect_counter(REG_CNT_DEFECTS_Z, 1, model.cnt_defects[1], "defects Z");
+  expect_counter(REG_CNT_ESCALATIONS_X, 0, model.cnt_escalations[0], "escalations X");
+  expect_counter(REG_CNT_ESCALATIONS_Z, 0, model.cnt_escalations[1], "escalations Z");
+endtask
+
+// MID-STREAM CHANGES
+
+// One predecoder setting of patch 0 and how it is written relative to the patch's window closes.
+typedef enum {
+  WRITE_BETWEEN,
+  WRITE_AFTER_CLOSE,
+  WRITE_BEFORE_CLOSE,
+  WRITE_TWICE,
+  WRITE_HELD
+} write_timing_e;
+
+// Sends rounds of patch 0 until its model has closed one more window.
+task automatic run_to_close(int limit = 40);
+  int closes = model.seq[0];
+  for (int k = 0; k < limit && model.seq[0] == closes; k++) begin
+    send_round(0);
+    while (model.seq[0] == closes && !front_end_idle()) @(negedge clk);
+    if (model.seq[0] == closes) wait_cycles(ROUND_CYCLES);
+  end
+endtask
+
+// Patch 0 (d = 7) goes through predecoder enables and radii while patches 1 to 3 stream with fixed
+// settings. The DR-1 pattern in every commit region of patch 0 is resolved differently at radius 1
+// or 2 than by the engine, so a setting taken one window early or late changes the toggles. Writes
+// land shortly after a close, just before the closing round is sent, twice between two closes, and
+// while earlier windows of the patch are still held at egress.
+task automatic test_predecoder_switch();
+  int enables[$] = '{1, 1, 1, 0, 1, 1, 0, 1, 0};
+  int radii[$] = '{1, 0, 2, 2, 3, 1, 0, 2, 1};
+  write_timing_e timings[$] = '{
+      WRITE_BETWEEN,
+      WRITE_AFTER_CLOSE,
+      WRITE_BEFORE_CLOSE,
+      WRITE_TWICE,
+      WRITE_HELD,
+      WRITE_AFTER_CLOSE,
+      WRITE_BEFORE_CLOSE,
+      WRITE_HELD,
+      WRITE_BETWEEN
+  };
+  int rounds_other = 40 + 14 * enables.size();
+  configure(0, 1, 0, 7, 0, 0);
+  configure(1, 1, 0, 7, 1, 0);
+  configure(2, 1, 0, 9, 1, 2);
+  configure(3, 1, 1, 5, 1, 0);
+  wait_ready();
+  egress_stall_percent = 20;
+  set_noise(0, 0.001, 0.001);
+  set_noise(1, 0.002, 0.002);
+  set_noise(2, 0.002, 0.002);
+  set_noise(3, 0.002, 0);
+  plants[0].set_distance(7);
+  for (int k = 1; k <= 2 * enables.size() + 4; k++)
+    plants[0].inject_z[stream_round(0, 7*k+3)] = dr1_pattern();
+
+  fork
+    run_patch(1, rounds_other, 1, ROUND_CYCLES / 4);
+    run_patch(2, rounds_other, 1, ROUND_CYCLES / 2);
+    run_patch(3, rounds_other, 1, 3 * ROUND_CYCLES / 4);
+    begin
+      run_patch(0, 10, 0);
+      foreach (enables[k]) begin
+        case (timings[k])
+          WRITE_BETWEEN: begin
+            run_patch(0, 3, 0, 0, 0);
+            configure(0, 1, 0, 7, enables[k], radii[k]);
+          end
+          WRITE_AFTER_CLOSE: begin
+            run_to_close();
+            wait_cycles(96);
+            configure(0, 1, 0, 7, enables[k], radii[k]);
+          end
+          WRITE_BEFORE_CLOSE: begin
+            run_to_close();
+            run_patch(0, 6, 0, 0, 0);
+            configure(0, 1, 0, 7, enables[k], radii[k]);
+          end
+          WRITE_TWICE: begin
+            run_to_close();
+            configure(0, 1, 0, 7, !enables[k], 1);
+            run_patch(0, 3, 0, 0, 0);
+            configure(0, 1, 0, 7, enables[k], radii[k]);
+          end
+          default: begin
+            run_to_close();
+            run_patch(0, 4, 0, 0, 0);
+            egress_hold = 1;
+            run_to_close();
+            wait_cycles(96);
+            configure(0, 1, 0, 7, enables[k], radii[k]);
+            wait_cycles(ROUND_CYCLES);
+            egress_hold = 0;
+          end
+        endcase
+        run_to_close();
+      end
+      run_patch(0, 12, 1, 0, 0);
+    end
+  join
+  drain();
+  $display("FIGURE patch 0 closed %0d windows over %0d settings", model.seq[0], enables.size());
+endtask
+
+// LONG RUN
+
+// The use-case run, checked against the targets of the requirements.
+task automatic test_four_patch_long();
+  bit [31:0] engine[NUM_TYPES];
+  bit [31:0] total;
+  real mean;
+  longint max;
+  longint p999;
+  test_four_patch(2000);
+  latency_figures(frame_check.latencies, mean, max, p999);
+  if (p999 > 1440) error($sformatf("99.9th-percentile latency %0d cycles, target 1440", p999));
+  if (frame_check.windows_late_one != 0)
+    error($sformatf("%0d windows started more than one window late", frame_check.windows_late_one));
+  if (selfcheck) return;
+  read_reg(REG_CNT_ENGINE_CYCLES_X, engine[0]);
+  read_reg(REG_CNT_ENGINE_CYCLES_Z, engine[1]);
+  read_reg(REG_CNT_TOTAL_CYCLES, total);
+  for (int s = 0; s < NUM_TYPES; s++)
+    if (100.0 * engine[s] > 25.0 * total)
+      error($sformatf(
+            "engine enable duty %0.1f%% on type %0d, target 25%%", 100.0 * engine[s] / total, s));
+endtask
+
+// DISPATCH
+
+task automatic run_predecoder_test(string name, output bit known);
+  known = 1;
+  case (name)
+    "predecoder_d7": test_predecoder_d7();
+    "predecoder_dr1_d7": test_dr1_d7();
+    "predecoder_dr4_tie_d7": test_dr4_tie_d7();
+    "predecoder_switch": test_predecoder_switch();
+    default: known = 0;
+  endcase
+endtask
