@@ -762,6 +762,7 @@ task automatic test_overload();
       if (value == 0) error("burst raised no overrun");
       read_reg(REG_CNT_FAILED_WINDOWS, value);
       if (value == 0) error("burst failed no window");
+      expect_escalations_at_least();
       expect_reg(REG_IRQ_STATUS, 32'h18, 32'h18);
       if (!irq) error("o_irq low after the overrun");
 
@@ -953,6 +954,7 @@ task automatic test_burst_refail();
   expect_reg(REG_CNT_COMMITTED_WINDOWS, 32'(good_total + model.cnt_committed));
   expect_reg(REG_CNT_LOST_ROUNDS, 0);
   expect_reg(REG_CNT_RING_OVERFLOWS, 0);
+  expect_escalations_at_least();
   expect_reg(REG_IRQ_STATUS, 32'h18, 32'h1F);
   if (!irq) error("o_irq low after the overrun");
 endtask

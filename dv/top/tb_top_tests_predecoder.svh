@@ -14,6 +14,23 @@ task automatic expect_counter(bit [11:0] addr, longint expected, longint modelle
   if (value != expected) error($sformatf("%s counter %0d, expected %0d", name, value, expected));
 endtask
 
+// Windows checked loosely are not modelled, so the escalation counters can only be bounded by the
+// windows the model has decoded.
+task automatic expect_escalations_at_least();
+  bit [31:0] value;
+  if (selfcheck) return;
+  for (int s = 0; s < NUM_TYPES; s++) begin
+    read_reg(s == 0 ? REG_CNT_ESCALATIONS_X : REG_CNT_ESCALATIONS_Z, value);
+    if (value < model.cnt_escalations[s])
+      error($sformatf(
+            "escalations %0d on type %0d, fewer than the %0d of modelled windows",
+            value,
+            s,
+            model.cnt_escalations[s]
+            ));
+  end
+endtask
+
 // PREDECODER COMPARISON
 
 // Patches 0 and 1 see the same errors, one with the predecoder and one without, and swap roles
