@@ -175,6 +175,49 @@ task automatic test_dr4_tie_d7();
   expect_counter(REG_CNT_ESCALATIONS_Z, 0, model.cnt_escalations[1], "escalations Z");
 endtask
 
+// EQUAL WEIGHTS
+
+// Sets every X-graph weight of patch 0 that exists at d = 3, and two outside the lattice.
+task automatic write_x_weights_d3(int weight);
+  int plaquettes[4] = '{stab(0, 2), stab(1, 1), stab(2, 2), stab(3, 1)};
+  for (int q = 0; q < 9; q++)
+    write_reg(REG_WEIGHT_CMD, weight_word(0, 0, 0, qubit(q / 3, q % 3), weight));
+  foreach (plaquettes[k]) write_reg(REG_WEIGHT_CMD, weight_word(0, 0, 1, plaquettes[k], weight));
+  write_reg(REG_WEIGHT_CMD, weight_word(0, 0, 0, qubit(4, 4), 7));
+  write_reg(REG_WEIGHT_CMD, weight_word(0, 0, 1, stab(4, 2), 1));
+endtask
+
+// The X graph of a d = 3 patch goes from the reset weights to all 5 (with other values outside the
+// lattice), then one edge at 3, then all 5 again. Each weight change is sealed by the close at
+// window round 11, 20 or 29. A single X defect at (1,1) from Z on data (0,0) sits in window rounds
+// 4, 13, 22 and 31, so it lies in two windows under one table each time, and a single Z defect at
+// (1,2) from X on data (0,1) sits beside it. Only the third is escalated, in both of its windows.
+task automatic test_predecoder_weights_d3();
+  int rounds[4] = '{4, 13, 22, 31};
+  configure(0, 1, 0, 3, 1, 0);
+  wait_ready();
+  frame_check.require_corrected = 1;
+  plants[0].set_distance(3);
+  foreach (rounds[k]) begin
+    plants[0].inject_z[stream_round(0, rounds[k])] = 256'(1) << qubit(0, 0);
+    plants[0].inject_x[stream_round(0, rounds[k])] = 256'(1) << qubit(0, 1);
+  end
+
+  run_patch(0, 11, 0);
+  write_x_weights_d3(5);
+  run_patch(0, 9, 0, 0, 0);
+  write_reg(REG_WEIGHT_CMD, weight_word(0, 0, 0, qubit(1, 1), 3));
+  run_patch(0, 9, 0, 0, 0);
+  write_reg(REG_WEIGHT_CMD, weight_word(0, 0, 0, qubit(1, 1), 5));
+  run_patch(0, 11, 1, 0, 0);
+  drain();
+
+  expect_counter(REG_CNT_DEFECTS_X, 4, model.cnt_defects[0], "defects X");
+  expect_counter(REG_CNT_DEFECTS_Z, 4, model.cnt_defects[1], "defects Z");
+  expect_counter(REG_CNT_ESCALATIONS_X, 2, model.cnt_escalations[0], "escalations X");
+  expect_counter(REG_CNT_ESCALATIONS_Z, 0, model.cnt_escalations[1], "escalations Z");
+endtask
+
 // MID-STREAM CHANGES
 
 // One predecoder setting of patch 0 and how it is written relative to the patch's window closes.
@@ -311,6 +354,7 @@ task automatic run_predecoder_test(string name, output bit known);
     "predecoder_dr1_d7": test_dr1_d7();
     "predecoder_dr4_tie_d7": test_dr4_tie_d7();
     "predecoder_switch": test_predecoder_switch();
+    "predecoder_weights_d3": test_predecoder_weights_d3();
     default: known = 0;
   endcase
 endtask
