@@ -54,8 +54,21 @@ Every unit except the host registers and the power controller runs on its own ga
 ``rk_clock_gate``. A unit reports busy while it holds any work, and the power controller raises its
 enable one cycle after a wake (an input valid) or while it is busy. The top ANDs every input ready and
 every statistics pulse of a unit with its enable, so that nothing is accepted or counted while its clock
-is stopped. The weight tables stay clocked while either lane is busy, because the lanes read them. All
-enables are forced high during reset.
+is stopped. The weight tables stay clocked while either growth engine is busy, because the engines read
+them. All enables are forced high during reset.
+
+A lane has three enables:
+
+- the predecoder with the commit merge,
+- the growth engine with the tracker, which the engine-enabled counters count,
+- the peeler with the clear behind it.
+
+The lane memories sit on a fourth gate, enabled while the engine or the peeler is. The engine clock
+stops while the peeler works, and a window that the predecoder resolves never wakes the engine or the
+peeler. Inside the lane a handshake between two of these units masks the valid with the sender's
+enable and the ready with the receiver's, so both sides see the same transfer. The peeler starts from
+the level of the engine's commit state and holds its done until the engine has left that state,
+because either clock may be stopped when the other changes.
 
 Decode lane
 -----------
@@ -77,5 +90,57 @@ pass over the fusion list until no cluster is odd without boundary contact.
   boundary.
 - The lane wrapper clears every touched node and its six edges behind the peeler's scan, so the clear
   mostly overlaps the peel.
+- The commit merge takes the predecoder's order records in job order. For an engine job it passes the
+  peeler's packet, adds the predecoder's toggles before the END and its cut toggles before the
+  CUT_DONE, and drops them when the window failed. For a window without the engine it makes the whole
+  packet and the CUT_DONE itself. Both lane outputs leave from two-entry queues.
 
 Nothing sweeps the node RAM or the edge banks except the scrub after reset, which takes 2,048 cycles.
+
+Predecoder
+----------
+
+The predecoder sits in front of the engine in each lane. It takes the job from the window manager,
+asks for the job's weight apply, and then either hands the job to the engine unchanged or runs its
+defects through a 32-entry isolation array. Pairs and singles that it resolves become frame and cut
+toggles for the commit merge, and only the escalated defects reach the engine.
+
+- Every entry holds a defect, the number of other defects within R hops (0, 1 or more), the slot of the
+  first of them and whether that one is adjacent. An incoming defect is compared with all 32 entries in
+  one cycle, which updates both sides of each count.
+- Entries leave in load order once a defect above their round + R + 1 arrives, or when the defects end.
+  By then the entry and its partner have seen every defect within R hops. A pair is decided by its
+  first defect, which marks the second one taken.
+- A defect may enter in the cycle the oldest entry leaves, as long as no other entry is due. The array
+  then takes about one defect a cycle, and a full array with no entry due means more than 32 defects in
+  range, which is the overflow.
+- The first boundary edge and the erasure test are worked out as a defect enters, to keep the retire
+  step short.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Store
+     - Size
+     - Holds
+   * - Isolation array
+     - 32 entries in flops
+     - defect, near count, partner slot, direction to a later partner, first boundary edge
+   * - Defect store
+     - 320 x 13 bits, four to a word, one macro
+     - every retired defect of the current job with its escalate bit
+   * - Correction store
+     - 1,024 x 15 bits, four to a word, two macros
+     - correction records of up to three jobs, read out in job order (a cut keeps its stabilizer in
+       the qubit field)
+
+An escalating job streams the escalated entries of the defect store to the engine and then passes the
+erasures and ``LOAD_END`` through. A job with nothing escalated consumes them and goes to the merge
+only. After an overflow the write pointer of the correction store is rewound to the start of the job,
+the array drains into the defect store with every entry escalated, and the whole store is sent before
+the rest of the load.
+
+A job is accepted only when the correction store has room for 321 more records, so a slow merge stalls
+the predecoder's input and nothing is dropped. Because the window manager starts no window of a patch
+before the previous one has committed in that lane, a weight apply made while the engine still works
+on the previous job never touches that job's patch.

@@ -239,11 +239,33 @@ task automatic run_to_close(int limit = 40);
   end
 endtask
 
+// Waits for the handshake of the first header of a window's update packets, after which a write
+// belongs to the next window whatever the round buffer and job list hold. The shadow model of a
+// self-check run has no egress, so there the wait is for the window to be checked.
+task automatic wait_update_started(int p, int seq_closed, int limit = 20000);
+  for (int k = 0; k < limit; k++) begin
+    @(negedge clk);
+    if (selfcheck) begin
+      bit waiting = 0;
+      for (int s = 0; s < NUM_TYPES; s++)
+      foreach (model.jobs[p][s][m]) waiting |= model.jobs[p][s][m].seq == seq_closed;
+      if (!waiting) return;
+      continue;
+    end
+    sample_point();
+    if (frm_tvalid && frm_tready && frm_tdata[31] && frm_tdata[25:24] == p[1:0] &&
+        frm_tdata[23:16] == seq_closed[7:0])
+      return;
+  end
+  error($sformatf("no update packet of patch %0d window %0d", p, seq_closed));
+endtask
+
 // Patch 0 (d = 7) goes through predecoder enables and radii while patches 1 to 3 stream with fixed
 // settings. The DR-1 pattern in every commit region of patch 0 is resolved differently at radius 1
 // or 2 than by the engine, so a setting taken one window early or late changes the toggles. Writes
-// land shortly after a close, just before the closing round is sent, twice between two closes, and
-// while earlier windows of the patch are still held at egress.
+// land as the update of the last window starts, just before the closing round is sent, twice
+// between two closes, and while the last window is held at egress. No write falls between a closing
+// round and the start of its update, where the specification leaves the order free.
 task automatic test_predecoder_switch();
   int enables[$] = '{1, 1, 1, 0, 1, 1, 0, 1, 0};
   int radii[$] = '{1, 0, 2, 2, 3, 1, 0, 2, 1};
@@ -287,7 +309,7 @@ task automatic test_predecoder_switch();
           end
           WRITE_AFTER_CLOSE: begin
             run_to_close();
-            wait_cycles(96);
+            wait_update_started(0, model.seq[0] - 1);
             configure(0, 1, 0, 7, enables[k], radii[k]);
           end
           WRITE_BEFORE_CLOSE: begin
@@ -297,17 +319,17 @@ task automatic test_predecoder_switch();
           end
           WRITE_TWICE: begin
             run_to_close();
+            wait_update_started(0, model.seq[0] - 1);
             configure(0, 1, 0, 7, !enables[k], 1);
             run_patch(0, 3, 0, 0, 0);
             configure(0, 1, 0, 7, enables[k], radii[k]);
           end
           default: begin
             run_to_close();
-            run_patch(0, 4, 0, 0, 0);
+            wait_update_started(0, model.seq[0] - 1);
             egress_hold = 1;
-            run_to_close();
-            wait_cycles(96);
             configure(0, 1, 0, 7, enables[k], radii[k]);
+            run_to_close();
             wait_cycles(ROUND_CYCLES);
             egress_hold = 0;
           end
