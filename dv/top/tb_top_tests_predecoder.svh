@@ -264,8 +264,10 @@ endtask
 // settings. The DR-1 pattern in every commit region of patch 0 is resolved differently at radius 1
 // or 2 than by the engine, so a setting taken one window early or late changes the toggles. Writes
 // land as the update of the last window starts, just before the closing round is sent, twice
-// between two closes, and while the last window is held at egress. No write falls between a closing
-// round and the start of its update, where the specification leaves the order free.
+// between two closes, and while the update of the last window is held at egress. No write falls
+// between a closing round and the start of its update, where the specification leaves the order
+// free. Egress is held for 200 cycles only, because a longer hold overruns the windows that finish
+// decoding behind it.
 task automatic test_predecoder_switch();
   int enables[$] = '{1, 1, 1, 0, 1, 1, 0, 1, 0};
   int radii[$] = '{1, 0, 2, 2, 3, 1, 0, 2, 1};
@@ -329,8 +331,7 @@ task automatic test_predecoder_switch();
             wait_update_started(0, model.seq[0] - 1);
             egress_hold = 1;
             configure(0, 1, 0, 7, enables[k], radii[k]);
-            run_to_close();
-            wait_cycles(ROUND_CYCLES);
+            wait_cycles(200);
             egress_hold = 0;
           end
         endcase
