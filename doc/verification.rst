@@ -17,7 +17,7 @@ The model has two layers.
 - ``rk_ref_model_pkg`` models everything around it: streams and reference rounds, round order, drops,
   windows and flushes, cut bitmaps, sequence numbers, update packets, resynchronisation, shadowed
   weights and configuration, the logical history and the counters. The predecoder is modelled and
-  switchable, and is off in every test because it is not built yet.
+  switchable per patch.
 
 Testbench
 ---------
@@ -99,9 +99,28 @@ Every test runs on a fixed seed (``dv/top/tests.list``) and is run by ``make tes
      - configuration of an idle patch takes effect at once, its weight updates wait for the next close
    * - ``ingress_backpressure``
      - egress held until the round buffer fills and TREADY stays low, nothing accepted is lost
+   * - ``predecoder_d7``
+     - two d = 7 patches see the same errors, one with the predecoder and one without, swapping roles
+       over 6 streams. No stream may fail logically with the predecoder and not without it
+   * - ``predecoder_dr1_d7``, ``predecoder_dr4_tie_d7``
+     - design review cases DR-1 and DR-4 with the predecoder on, with the expected frame bits and
+       escalation counts worked out by hand
+   * - ``predecoder_weights_d3``
+     - the predecoder runs while the X weights are all equal (also when weights outside the lattice
+       differ) and escalates every X defect while one differs
+   * - ``predecoder_switch``
+     - predecoder enable and radius changed mid-stream on one patch while three others stream, the
+       change taking effect from the patch's next window close
+   * - ``single_round_d5_exhaustive_predecoder``, ``weight7_d15_predecoder``
+     - the two correction tests again with the predecoder on
 
-Two runs are kept out of CI for their length: ``four_patch_d15_long`` (the 2,000-round use-case run) and
-``predecoder_d7`` (needs the predecoder RTL).
+The predecoder is also on in ``four_patch_d15`` and the long run, and on some patches of about half of
+the other tests. ``+PREDECODER=<hex mask>`` turns it on for the patches in the mask in every
+configuration a test writes.
+
+``four_patch_d15_long``, the 2,000-round use-case run, is kept out of CI for its length. It fails when
+the 99.9th-percentile latency is over 1,440 cycles, a window is more than one window late or a lane's
+engine enable duty is over 25%.
 
 Targets
 -------
@@ -115,4 +134,3 @@ Not run yet
 - Coverage collection, gate-level simulation and ``make pnr`` with power. The SymbiYosys proofs run
   with ``make formal`` (see ``formal/README.rst``) and are not in CI yet.
 - The stratified threshold run of use case 3.
-- Predecoder comparisons against the RTL.
