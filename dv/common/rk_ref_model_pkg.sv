@@ -533,8 +533,10 @@ package rk_ref_model_pkg;
     longint cnt_dropped;
     longint cnt_committed;
     longint cnt_outside_bits;
+    longint cnt_ring_overflows;  // charged by the test that causes the overflow
 
-    bit failures_allowed;  // overload tests take the failed status from the design
+    bit failures_allowed[NUM_PATCHES];  // take the failed status from the design
+    bit failed_last[NUM_PATCHES][NUM_TYPES];  // the previous window of the lane failed
     bit keep_packets[NUM_PATCHES];
     rk_syn_packet accepted[NUM_PATCHES][$];
     bit verbose;
@@ -560,6 +562,7 @@ package rk_ref_model_pkg;
           jobs[p][s].delete();
           cut[p][s] = '0;
           offset[p][s] = '0;
+          failed_last[p][s] = 0;
           history[p][s] = new();
           for (int q = 0; q < 256; q++) weight_space[p][s][q] = 2;
           for (int b = 0; b < 128; b++) weight_time[p][s][b] = 2;
@@ -579,6 +582,7 @@ package rk_ref_model_pkg;
       cnt_dropped = 0;
       cnt_committed = 0;
       cnt_outside_bits = 0;
+      cnt_ring_overflows = 0;
     endfunction
 
     local function void clear_buffer(int p);
@@ -839,6 +843,35 @@ package rk_ref_model_pkg;
       clear_buffer(p);
     endfunction
 
+    // A ring overflow on the last round the patch received. The ring sizes are not specified, so the
+    // test names that round from the interrupt it raised. The round leaves the window it was in and
+    // becomes the reference of the new stream.
+    function void ring_overflow(int p, rk_syn_packet pkt);
+      int last = buffered_tags[p].size() - 1;
+      if (!stream_open[p] || last < 0 || buffered_tags[p][last] != pkt.tag) begin
+        errors.push_back($sformatf(
+                         "patch %0d round %0d: ring overflow on a round that is not the last open one",
+                         p,
+                         pkt.round
+                         ));
+        return;
+      end
+      for (int s = 0; s < NUM_TYPES; s++) void'(buffered[p][s].pop_back());
+      void'(buffered_erasures[p].pop_back());
+      void'(buffered_tags[p].pop_back());
+      cnt_ring_overflows++;
+      resynchronise(p);
+
+      stream_open[p]  = 1;
+      new_stream[p]   = 1;
+      first_window[p] = !cfg_active[p].single_round;
+      for (int s = 0; s < NUM_TYPES; s++) reference_for_residual[p][s] = previous[p][s];
+      expected_round[p] = pkt.round + 16'd1;
+      base_round[p] = pkt.round + 16'd1;
+      uncovered_round[p] = pkt.round + 16'd1;
+      if (pkt.final_round) close_stream(p);
+    endfunction
+
     // Overload tests cannot predict when a patch resynchronises, so they close its stream and take
     // the frame and sequence number from what the design sent.
     function void restart_patch(int p, int next_seq, qubit_bits_t frames[NUM_TYPES]);
@@ -918,6 +951,7 @@ package rk_ref_model_pkg;
 
       if (job.discard) begin
         exp.status = STATUS_DISCARDED;
+        failed_last[p][s] = 0;
         cnt_failed++;
         exp.close_cycle = -1;
         frame_invalid[p] = 1;
@@ -928,6 +962,7 @@ package rk_ref_model_pkg;
 
       // Window graph
       if (job.new_stream) begin
+        failed_last[p][s] = 0;
         cut_in = '0;
         offset[p][s] = job.reference ^ syndrome(s, job.distance, frame[p][s]);
       end else begin
@@ -983,10 +1018,12 @@ package rk_ref_model_pkg;
         foreach (predecoder.cut[k]) cut_out[predecoder.cut[k]] ^= 1;
       end
 
-      failed = failures_allowed && design_status == STATUS_FAILED;
+      failed = failures_allowed[p] && design_status == STATUS_FAILED;
+      // A second failure in a row resynchronises the patch instead of folding. The windows that
+      // had already closed then see no cut from it.
       if (failed) begin
         toggle_list.delete();
-        cut_out = loaded_sum;
+        cut_out = failed_last[p][s] ? '0 : loaded_sum;
         exp.status = STATUS_FAILED;
         cnt_failed++;
         cnt_overruns++;
@@ -1016,7 +1053,7 @@ package rk_ref_model_pkg;
 
       // Corrections must account for every committed defect except those matched to the bottom.
       bottom = loaded_sum ^ syndrome(s, job.distance, exp.toggles) ^ cut_out;
-      if (bottom != 0 && !job.bottom_open)
+      if (bottom != 0 && !job.bottom_open && !failed)
         errors.push_back(
             $sformatf(
             "patch %0d type %0d seq %0d: corrections leave syndrome %h", p, s, job.seq, bottom));
@@ -1027,7 +1064,9 @@ package rk_ref_model_pkg;
       exp.residual_tag = job.tags[job.commit_len-1];
       exp.pending = offset[p][s] ^ cut_out;
       exp.stream_end = job.flush && !job.top_open;
-      cut[p][s] = job.keep_cut ? cut_out : '0;
+      // A failed window folds into the cut bitmap in every mode. A new stream ignores the bitmap.
+      cut[p][s] = (job.keep_cut || failed) ? cut_out : '0;
+      failed_last[p][s] = failed;
       return exp;
     endfunction
 

@@ -191,9 +191,18 @@ package rk_tb_env_pkg;
     bit [31:0] loose_header[NUM_PATCHES][NUM_TYPES][$];
     longint loose_cycle[NUM_PATCHES][NUM_TYPES][$];  // TLAST handshake
     bit reanchor[NUM_PATCHES];  // go strict again at the first good window after a discard
+    bit resync_watch[NUM_PATCHES];  // a discard the model did not predict makes that lane loose
+    bit lane_loose[NUM_PATCHES][NUM_TYPES];
     bit resync_seen[NUM_PATCHES][NUM_TYPES];
     int anchor_round[NUM_PATCHES];
     stab_bits_t last_residual[NUM_PATCHES][NUM_TYPES];
+    int status_log[NUM_PATCHES][NUM_TYPES][$];  // every packet, strict or loose
+    bit [31:0] header_log[NUM_PATCHES][NUM_TYPES][$];
+    longint cycle_log[NUM_PATCHES][NUM_TYPES][$];  // TLAST handshake
+    longint max_latency[NUM_PATCHES];
+    int deadline = 1440;  // DEADLINE register as the host last wrote it
+    int latency_deadlines[$];  // deadline in force for each entry of latencies
+    longint latency_log[NUM_PATCHES][NUM_TYPES][$];  // -1 for a packet without a sample
 
     function new(rk_block_model block_model, rk_plant_log plant_log);
       model = block_model;
@@ -227,7 +236,23 @@ package rk_tb_env_pkg;
         return null;
       end
       last_seq[p][s] = header[23:16];
-      if (loose[p]) begin
+      status_log[p][s].push_back(status);
+      header_log[p][s].push_back(header);
+      cycle_log[p][s].push_back(tlast_cycle);
+      latency_log[p][s].push_back(-1);
+
+      // Resynchronisation the model could not time, such as a ring overflow or a second failure
+      if (resync_watch[p] && !loose[p] && !lane_loose[p][s] && status == STATUS_DISCARDED &&
+          (!model.has_job(
+              p, s
+          ) || !model.peek_job(
+              p, s
+          ).discard)) begin
+        lane_loose[p][s] = 1;
+        reanchor[p] = 1;
+      end
+
+      if (loose[p] || lane_loose[p][s]) begin
         if (status == STATUS_FAILED && words.size() != 1)
           fail($sformatf("failed window carries %0d toggles (%s)", words.size() - 1, where));
         if (status == STATUS_DISCARDED) resync_seen[p][s] = 1;
@@ -235,6 +260,7 @@ package rk_tb_env_pkg;
           loose_status[p][s].push_back(status);
           loose_header[p][s].push_back(header);
           loose_cycle[p][s].push_back(tlast_cycle);
+          if (lane_loose[p][s]) count_loose(status);
           for (int k = 1; k < words.size(); k++) frame[p][s][words[k][7:0]] ^= 1;
           return null;
         end
@@ -286,6 +312,9 @@ package rk_tb_env_pkg;
         longint latency = tlast_cycle - exp.close_cycle;
         longint period = 384 * ((exp.commit_len > 0) ? exp.commit_len : 1);
         latencies.push_back(latency);
+        latency_deadlines.push_back(deadline);
+        latency_log[p][s][latency_log[p][s].size()-1] = latency;
+        if (latency > max_latency[p]) max_latency[p] = latency;
         if (latency > period) windows_late_one++;
         if (latency > 2 * period) windows_late_two++;
       end
@@ -311,7 +340,18 @@ package rk_tb_env_pkg;
       anchor_round[p] = reference;
       loose[p] = 0;
       reanchor[p] = 0;
+      for (int s = 0; s < NUM_TYPES; s++) begin
+        lane_loose[p][s]  = 0;
+        resync_seen[p][s] = 0;
+      end
       return 1;
+    endfunction
+
+    // Packets of a loose lane still count as the design's counters see them.
+    function void count_loose(int status);
+      if (status == STATUS_OK) model.cnt_committed++;
+      else model.cnt_failed++;
+      if (status == STATUS_FAILED) model.cnt_overruns++;
     endfunction
 
     // Data errors XOR frame must leave exactly the syndrome the model still holds.
