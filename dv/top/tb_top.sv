@@ -201,6 +201,7 @@ module tb_top;
 
   int egress_stall_percent;
   bit egress_hold;
+  longint egress_grant_cycle = -1;  // one ready cycle through a hold
   bit [31:0] egress_words[$];
 
   // Self-check mode answers each closed window from the shadow model a fixed time after its close.
@@ -234,7 +235,7 @@ module tb_top;
     bit last_last;
     forever begin
       @(negedge clk);
-      frm_tready = rst_n && !egress_hold &&
+      frm_tready = rst_n && (!egress_hold || cycle == egress_grant_cycle) &&
           (egress_stall_percent == 0 || egress_rng.below(100) >= egress_stall_percent);
       sample_point();
       if (selfcheck) continue;
@@ -293,6 +294,10 @@ module tb_top;
       return target.write_patch_cfg((word - REG_PATCH_CFG) >> 2, data);
     case (word)
       REG_WEIGHT_CMD: return target.write_weight(data);
+      REG_DEADLINE: begin
+        if (target == model) frame_check.deadline = data[15:0];
+        return RESP_OKAY;
+      end
       REG_FRAME_CLEAR: begin
         target.frame_clear(data[3:0]);
         return RESP_OKAY;
@@ -301,6 +306,7 @@ module tb_top;
         if (data[0] && target == model) begin
           model.clear_counters();
           frame_check.latencies.delete();
+          frame_check.latency_deadlines.delete();
           stats_clear_cycle = cycle;
         end
         return RESP_OKAY;
@@ -442,6 +448,8 @@ module tb_top;
     shadow.reset();
     logical_outstanding = 0;
     frame_check.latencies.delete();
+    frame_check.latency_deadlines.delete();
+    frame_check.deadline = 1440;
     rst_n = 1;
     stats_clear_cycle = cycle;
   endtask
@@ -529,11 +537,11 @@ module tb_top;
     expect_reg(REG_CNT_ESCALATIONS_Z, 32'(model.cnt_escalations[1]));
     expect_reg(REG_CNT_FAILED_WINDOWS, 32'(model.cnt_failed));
     expect_reg(REG_CNT_OVERRUNS, 32'(model.cnt_overruns));
-    expect_reg(REG_CNT_RING_OVERFLOWS, 0);
+    expect_reg(REG_CNT_RING_OVERFLOWS, 32'(model.cnt_ring_overflows));
 
     // Late windows and histogram, with two cycles of slack on each side of a boundary
-    read_reg(REG_DEADLINE, deadline);
     foreach (frame_check.latencies[k]) begin
+      deadline = frame_check.latency_deadlines[k];
       if (frame_check.latencies[k] > deadline + 2) late_low++;
       if (frame_check.latencies[k] > deadline - 2) late_high++;
     end
@@ -607,6 +615,7 @@ module tb_top;
   // TESTS
 
   `include "tb_top_tests.svh"
+  `include "tb_top_tests_errors.svh"
 
   initial begin : main
     longint dump_fd = 0;
