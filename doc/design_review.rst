@@ -58,20 +58,20 @@ R2-1 on.
        with a good header.
      - high
      - A ring overflow resynchronises the patch as a gap does.
-     - ``tb_window_manager`` (ring overflow). Not reached at the top level.
+     - ``tb_window_manager`` (ring overflow), top ``ring_overflow_d15`` and ``irq_causes``
    * - DR-8
      - Two overrun windows drop their commit regions, and data errors whose only events lay there are
        never corrected.
      - high
      - A failed window folds the incoming cut and every defect of its commit region into the outgoing
        cut.
-     - ``tb_window_manager`` (fold), top ``overload_burst``
+     - ``tb_window_manager`` (fold), top ``overload_burst`` and ``commit_fold_refail_d15``
    * - DR-9
      - The egress stalls in a commit, the budget passes, and an overrun would fail a half-committed
        window.
      - medium
      - The budget counter stops when commit starts.
-     - ``tb_power_ctrl`` (counter stops at commit start)
+     - ``tb_power_ctrl`` (counter stops at commit start), top ``commit_fold_refail_d15``
    * - DR-10
      - Direct sampling at p = 0.1% needs days of simulation to see a failure at d = 7 or 9.
      - high
@@ -89,8 +89,8 @@ R2-1 on.
        cycles.
      - medium
      - Budget register with reset value 340. See R2-3 for how a window's budget is now set.
-     - ``tb_power_ctrl`` (budget formula). The top-level run of a burst on one patch beside three
-       quiet ones is not built yet.
+     - ``tb_power_ctrl`` (budget formula), top ``burst_beside_quiet_d15``, which fails: a quiet
+       window that closes after the failing window has started still waits for its whole budget.
    * - DR-13
      - Weight tables in flops cost about 37,000 cells with two read sets per lane.
      - low
@@ -114,7 +114,8 @@ R2-1 on.
        next window, which fails the same way, forever.
      - high
      - A second failed window of a patch and type in a row resynchronises the patch instead of folding.
-     - top ``burst_refail_d15`` and ``burst_refail_first_window_d15``, ``tb_window_manager``
+     - top ``burst_refail_d15``, ``burst_refail_first_window_d15`` and ``commit_fold_refail_d15``,
+       ``tb_window_manager``
    * - R2-3
      - At d = 15 in single-round mode a weight-7 chain needs about 470 cycles on an idle lane, the flat
        budget of 340 trips, and nothing is committed.

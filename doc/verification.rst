@@ -19,6 +19,16 @@ The model has two layers.
   weights and configuration, the logical history and the counters. The predecoder is modelled and
   switchable, and is off in every test because it is not built yet.
 
+Some outcomes depend on timing that the specification leaves open. A test then takes them from what the
+ports show:
+
+- a failed window from the status in its header, after which the model folds it as the specification
+  says,
+- a ring overflow from the round that raised the ring-overflow interrupt while it was the only round in
+  flight, because the ring sizes are not specified,
+- the reference round after a second failure from the first good window after the discard, from which
+  the model replays the packets it kept.
+
 Testbench
 ---------
 
@@ -99,6 +109,17 @@ Every test runs on a fixed seed (``dv/top/tests.list``) and is run by ``make tes
      - configuration of an idle patch takes effect at once, its weight updates wait for the next close
    * - ``ingress_backpressure``
      - egress held until the round buffer fills and TREADY stays low, nothing accepted is lost
+   * - ``ring_overflow_d15``
+     - a defect-ring and an erasure-ring overflow, the second while a closed window waits at egress
+   * - ``burst_beside_quiet_d15``
+     - a burst on one d = 15 patch beside three quiet ones, which must stay within 1,440 cycles
+   * - ``commit_fold_refail_d15``
+     - egress held over commits with a 300-cycle budget, one failed window folded into the next and
+       a second failure that resynchronises the patch
+   * - ``latency_histogram_d3``
+     - every histogram bin and every counter, before and after STATS_CLEAR
+   * - ``irq_causes``
+     - every interrupt cause set, masked and cleared, and W1C writes placed around a late window
 
 Two runs are kept out of CI for their length: ``four_patch_d15_long`` (the 2,000-round use-case run) and
 ``predecoder_d7`` (needs the predecoder RTL).
