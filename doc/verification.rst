@@ -25,7 +25,7 @@ ports show:
 - a failed window from the status in its header, after which the model folds it as the specification
   says,
 - a ring overflow from the round that raised the ring-overflow interrupt while it was the only round in
-  flight, because the ring sizes are not specified,
+  flight, because the ring sizes are left to the design,
 - the reference round after a second failure from the first good window after the discard, from which
   the model replays the packets it kept.
 

@@ -843,17 +843,16 @@ package rk_ref_model_pkg;
       clear_buffer(p);
     endfunction
 
-    // A ring overflow on the last round the patch received. The ring sizes are not specified, so the
-    // test names that round from the interrupt it raised. The round leaves the window it was in and
-    // becomes the reference of the new stream.
+    // A ring overflow on the last round the patch received. The ring sizes are left to the design,
+    // so the test names that round from the interrupt it raised. The round leaves the window it was
+    // in and becomes the reference of the new stream.
     function void ring_overflow(int p, rk_syn_packet pkt);
       int last = buffered_tags[p].size() - 1;
       if (!stream_open[p] || last < 0 || buffered_tags[p][last] != pkt.tag) begin
-        errors.push_back($sformatf(
-                         "patch %0d round %0d: ring overflow on a round that is not the last open one",
-                         p,
-                         pkt.round
-                         ));
+        errors.push_back(
+            $sformatf(
+            "patch %0d round %0d: ring overflow on a round that is not the last one", p, pkt.round
+            ));
         return;
       end
       for (int s = 0; s < NUM_TYPES; s++) void'(buffered[p][s].pop_back());

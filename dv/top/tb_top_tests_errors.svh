@@ -59,10 +59,10 @@ task automatic axil_write_at(bit [11:0] addr, bit [31:0] data, longint at, outpu
 endtask
 
 // Sends dense rounds one at a time until IRQ_STATUS shows a ring overflow, and returns the round
-// that raised it. The ring sizes are not part of the specification, so the test names the round
-// that did not fit from the interrupt. Each round is sent only after the previous one has had two
-// round periods to pass the compressor. Egress is held meanwhile, because the discard packets
-// must not reach the checker before the model has been told.
+// that raised it. The ring sizes are left to the design, so the round that did not fit is named
+// from the interrupt. Each round is sent only after the previous one has had two round periods to
+// pass the compressor. Egress is held meanwhile so that the discard packets cannot reach the
+// checker before the model has been told.
 task automatic burst_until_overflow(int p, int max_rounds, bit erasures,
                                     output rk_syn_packet overflowed);
   qubit_bits_t pattern = every_x_plaquette_d15();
@@ -212,15 +212,13 @@ task automatic test_burst_beside_quiet();
     $display("FIGURE patch %0d maximum latency %0d cycles", p, frame_check.max_latency[p]);
     if (frame_check.max_latency[p] > 1440)
       error($sformatf("patch %0d: latency %0d over 1,440 cycles", p, frame_check.max_latency[p]));
-    for (int s = 0; s < NUM_TYPES; s++)
-    if (first_status(
-            p, s, STATUS_OK
-        ) < 0 || first_status(
-            p, s, STATUS_FAILED
-        ) >= 0 || first_status(
-            p, s, STATUS_DISCARDED
-        ) >= 0)
-      error($sformatf("patch %0d type %0d: statuses %p", p, s, frame_check.status_log[p][s]));
+    for (int s = 0; s < NUM_TYPES; s++) begin
+      bit all_good = first_status(p, s, STATUS_OK) == 0;
+      all_good &= first_status(p, s, STATUS_FAILED) < 0;
+      all_good &= first_status(p, s, STATUS_DISCARDED) < 0;
+      if (!all_good)
+        error($sformatf("patch %0d type %0d: statuses %p", p, s, frame_check.status_log[p][s]));
+    end
   end
 
   // Burst patch: the first failure is followed by at most one more window before the discard
@@ -258,8 +256,8 @@ endtask
 
 // Single-round d = 15 with a budget and deadline of 300 cycles. The heavy rounds apply Z errors on
 // every X plaquette, which no lane decodes in 300 cycles, while a round with one or two defects
-// decodes well within it. Which window fails is taken from the design. The spec fixes what the
-// next window then sees, and the model checks it.
+// decodes well within it. Which window fails is taken from the design, and the model checks what
+// the next window then sees.
 task automatic test_commit_fold_refail();
   qubit_bits_t pattern = every_x_plaquette_d15();
   longint held_from;
@@ -267,6 +265,7 @@ task automatic test_commit_fold_refail();
   int discard_index;
   int failed_index;
   int phase_start;
+  bit sequence_ok;
   bit [31:0] value;
   configure(0, 1, 1, 15);
   wait_ready();
@@ -332,11 +331,10 @@ task automatic test_commit_fold_refail();
   discard_index = first_status(0, 0, STATUS_DISCARDED, phase_start);
   $display("FIGURE type 0 statuses from the second burst %p",
            frame_check.status_log[0][0][phase_start:$]);
-  if (failed_index < 0 || discard_index < failed_index + 2 ||
-      frame_check.status_log[0][0][failed_index+1] != STATUS_FAILED ||
-      first_status(
-          0, 0, STATUS_FAILED, failed_index + 2
-      ) >= 0)
+  sequence_ok = failed_index >= 0 && discard_index >= failed_index + 2;
+  if (sequence_ok) sequence_ok = frame_check.status_log[0][0][failed_index+1] == STATUS_FAILED;
+  if (sequence_ok) sequence_ok = first_status(0, 0, STATUS_FAILED, failed_index + 2) < 0;
+  if (!sequence_ok)
     error($sformatf(
           "type 0: statuses %p, expected two failures then a discard", frame_check.status_log[0][0]
           ));

@@ -53,6 +53,7 @@ Every figure below names the make target that measured it. The targets are the r
 | 99.9th-percentile latency, four d = 15 patches, p = 0.1%, 2,000 rounds | <= 1,440 cycles | 1,116 cycles (mean 457, max 1,155, 1,064 windows) | `make long` (`four_patch_d15_long`) |
 | Windows started more than one window late, same run | none | none | `make long` |
 | Engine enable duty, same run | <= 25% | 17.0% (X), 16.9% (Z) | `make long` |
+| Latency of three quiet d = 15 patches beside a burst on a fourth | <= 1,440 cycles | 1,522 cycles (1,645 at seed 102) | `make top-burst_beside_quiet_d15` |
 | Committed windows matching the model bit for bit | all | all, in every top-level test | `make test` |
 | Residual syndrome after corrections (NumPy) | zero | 72 checks, 0 mismatches, 0 logical flips | `make residual` |
 | d = 5 single-round, every X and Z error of weight <= 2 | corrected | 652 windows corrected | `make top-single_round_d5_exhaustive` |
