@@ -265,7 +265,8 @@ Peel
 
 Predecoder
     The predecoder runs when the job's predecoder enable is set and the patch's table weights for the
-    lane's type are all equal over the edges that exist at the window's distance. Otherwise every
+    lane's type are all equal over the space and time edges that exist at the window's distance. The
+    time weights count in single-round mode too, although those windows have no time edges. Otherwise every
     defect of the window is escalated, because the isolation argument counts hops and holds for equal
     weights only. With equal weights every edge is equally heavy, so the lightest edge of a node is its
     first edge in direction order.
@@ -303,10 +304,11 @@ Overrun
     window to window.
 
 Budget
-    The budget of a window is set when the lane starts it, as the larger of the budget register and
-    deadline - age - 80 - budget x queued, where age is the time since the window closed and queued is
-    the number of jobs waiting behind it for the same lane. The count stops when commit starts, so a
-    commit is never cut short.
+    The budget of a window is set when the lane's growth engine takes it, as the larger of the budget
+    register and deadline - age - 80 - budget x queued, where age is the time since the window closed
+    and queued is the number of jobs of that lane still waiting in the window manager's job list. A
+    job that the predecoder holds is not counted. The count stops when commit starts, so a commit is
+    never cut short. A window that is committed without the engine has no budget and cannot overrun.
 
 Resynchronisation
 -----------------
@@ -505,8 +507,27 @@ A PATCH_CFG or WEIGHT_CMD write lands in the patch's pending state. Weight updat
 16-entry pending buffer per patch. When the patch's next window closes, its pending entries are sealed
 to that window, and each lane applies its entries before decoding that window. The predecoder enable
 and radius also take effect from that window. A pending change of enable, distance or mode takes effect
-after that window, which is decoded with the old configuration (see Flush window). A write in the same
-cycle as the close belongs to the next window. Other patches never see the change.
+after that window, which is decoded with the old configuration (see Flush window). A write taken in the
+same cycle as the close belongs to the next window. Other patches never see the change.
+
+Writes near a close
+    A write is placed by two port events. T is the cycle of the TLAST handshake of the packet that
+    closes the window, and H is the cycle of the later of the write's AW and W handshakes. The closing
+    round reaches the compressor 5 cycles after T, and when it has no detection event or erasure its
+    end reaches the window manager 14 cycles after T. The close is taken in the next cycle, one cycle
+    later when the window manager wakes from idle and one more when the weight unit does. The write is
+    taken 2 cycles after H, or 3 when the weight unit wakes from idle.
+
+    - A write with H <= T + 11 belongs to the closing window.
+    - When the closing packet finds the round buffer empty, the compressor and the window manager done
+      with every earlier round and room in the job list, and the round has no detection event and no
+      erasure flag, a write with H >= T + 14 belongs to the next window. For H = T + 12 and T + 13 the
+      order is free.
+    - The close comes later while the closing packet waits in the round buffer behind other packets,
+      while the compressor passes on the round's detection events and erasures, and while the job list
+      is full. The order is free for every write from H = T + 12 until the close is taken.
+    - A write with H after the handshake of the first word of either update packet of that window
+      belongs to the next window in every case.
 
 When a patch has no open stream anywhere in the block (after reset, after its final round's window has
 closed, or while disabled), a pending configuration takes effect at once, before the next stream's
@@ -520,14 +541,18 @@ Logical readout
 A request names a patch, a basis, the raw outcome and the round in which it was measured. A Z-basis
 request uses the X frame bits on data row 0, which the Z lane commits. An X-basis request uses the Z
 frame bits on data column 0, which the X lane commits. The request is answered once that lane has
-committed the patch through the named round. The frame keeps, per patch and basis, the parity of the
-committed corrections on the logical support for each of the last 32 committed rounds and the parity of
-everything older. The result is the raw outcome XOR the parity of all corrections up to and including
-the named round. If the named round is older than the held history, expired is set and the result uses
-all corrections older than the held rounds. Invalid is set if a window of the patch failed or was
-discarded since the patch's last frame clear. Round numbers are compared modulo 2^16 against the
-patch's committed-through round. When the committed rounds of a new stream jump backwards or forwards
-by 32 or more, every held round is folded into the older parity.
+committed the patch through the named round. A window is committed to the frame bits, the logical
+history, the committed-through round and the invalid flag of its patch in the cycle after the handshake
+of the TLAST word of its update packet. A response therefore never comes before the frame consumer has
+accepted the update packet it depends on, and a stalled frame stream holds back the requests that wait
+for it. The frame keeps, per patch and basis, the parity of the committed corrections on the logical
+support for each of the last 32 committed rounds and the parity of everything older. The result is the
+raw outcome XOR the parity of all corrections up to and including the named round. If the named round is
+older than the held history, expired is set and the result uses all corrections older than the held
+rounds. Invalid is set if a window of the patch failed or was discarded since the patch's last frame
+clear. Round numbers are compared modulo 2^16 against the patch's committed-through round. When the
+committed rounds of a new stream jump backwards or forwards by 32 or more, every held round is folded
+into the older parity.
 
 Requests that meet
 ------------------
@@ -537,8 +562,9 @@ Requests that meet
 
    * - Meeting
      - Outcome
-   * - PATCH_CFG or WEIGHT_CMD write in the same cycle as the patch's window close
-     - the write belongs to the next window
+   * - PATCH_CFG or WEIGHT_CMD write that meets the patch's window close
+     - the write belongs to the next window when it is taken in the same cycle as the close. The port
+       cycles and the free ones are given under Writes near a close
    * - pending configuration and the first packet of a stream in the same cycle on an idle patch
      - the configuration stays pending and takes effect at the first window close of that stream
    * - two WEIGHT_CMD writes for the same edge before one close
@@ -547,9 +573,15 @@ Requests that meet
      - SLVERR, not taken, STATUS weight error and ``IRQ_WEIGHT_ERROR``
    * - LOGICAL_REQ while a request is outstanding
      - SLVERR, not taken
-   * - FRAME_CLEAR in the same cycle as the end of a window's commit for that patch
-     - the commit is applied first and then cleared. A clear keeps the committed-through round, so a
+   * - FRAME_CLEAR in the cycle in which a window of that patch is committed (the cycle after its
+       TLAST handshake)
+     - the window is applied first and then cleared. A clear keeps the committed-through round, so a
        waiting logical request still completes
+   * - FRAME_DATA read whose bits are taken in the cycle in which a window of that patch is
+       committed
+     - the read returns the frame bits without that window's toggles. A read takes its bits in the
+       cycle after its AR handshake, so it includes a window only when its AR handshake is at least
+       one cycle after the window's TLAST handshake
    * - STATS_CLEAR in the same cycle as a counted event
      - the clear wins and the event is not counted
    * - IRQ_STATUS write of 1 in the same cycle as a new event of that bit
@@ -560,11 +592,18 @@ Requests that meet
      - accepted until the flush window has closed, dropped afterwards
    * - an AXI4-Lite read and write to the same register in the same cycle
      - order free, the read returns the old or the new value
+   * - FRAME_ADDR write and FRAME_DATA read in the same cycle
+     - order free, the read uses the old or the new address
+   * - FRAME_CLEAR and a FRAME_DATA read in the same cycle
+     - order free, the read returns the bits before or after the clear
+   * - FRAME_CLEAR in the cycle in which a window completes a waiting logical request of that patch
+     - order free, the result and the invalid flag are taken before or after the clear
 
 Reset
 -----
 
 While ``i_rst_n`` is low no port accepts a transfer. In the first cycle after reset ``o_syn_tready`` is
 high and the AXI4-Lite slave accepts. The lanes then scrub their node RAM and edge banks once, which
-takes about 2,100 cycles, and STATUS.ready rises when they are done. Packets received meanwhile wait in
+takes about 2,100 cycles, and STATUS.ready rises when they are done. The weight tables are scrubbed
+to the reset weight of 2 in the same time. Packets received meanwhile wait in
 the round buffer. Every register returns to its reset value and every stream is closed.

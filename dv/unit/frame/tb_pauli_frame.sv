@@ -1,6 +1,7 @@
 // Unit testbench of the Pauli frame behind a gated clock.
 module tb_pauli_frame;
   import rk_pkg::*;
+  import rk_regs_pkg::*;
 
   int seed = 7;  // +seed=N overrides
   localparam int WATCHDOG = 400_000;
@@ -55,6 +56,8 @@ module tb_pauli_frame;
   logic ev_late_raw;
   logic ev_latency_valid_raw;
   stamp_t ev_latency;
+  frame_addr_t frame_rd_addr = '0;
+  logic [FRM_DATA_W-1:0] frame_rd_data;
 
   rk_pauli_frame u_dut (
       .i_clk                (gclk),
@@ -74,6 +77,8 @@ module tb_pauli_frame;
       .i_lreq               (lreq),
       .o_lresp_valid        (lresp_valid_raw),
       .o_lresp              (lresp),
+      .i_frame_rd_addr      (frame_rd_addr),
+      .o_frame_rd_data      (frame_rd_data),
       .i_now                (now),
       .i_deadline           (deadline),
       .o_ev_failed_window   (ev_failed_raw),
@@ -156,9 +161,17 @@ module tb_pauli_frame;
     stamp_t close_time;
     bit failed;
     bit discarded;
+    commit_t commit_header;
+    bit parity[HELD];
   } packet_t;
 
+  // The frame, the history and the invalid flag take a window in the cycle after its TLAST handshake.
+  bit apply_due = 1'b0;
+  packet_t apply_packet;
+  int apply_lane;
+
   history_c history[NUM_PATCHES][NUM_TYPES];
+  bit frame_bits[NUM_PATCHES][NUM_TYPES][256];  // indexed by the lane that commits them
   bit invalid[NUM_PATCHES];
   packet_t expected[NUM_TYPES][$];
   packet_t building[NUM_TYPES];
@@ -184,6 +197,7 @@ module tb_pauli_frame;
   task automatic model_reset();
     foreach (history[p, l]) history[p][l] = new();
     foreach (invalid[p]) invalid[p] = 1'b0;
+    foreach (frame_bits[p, l, q]) frame_bits[p][l][q] = 1'b0;
     foreach (expected[l]) expected[l].delete();
   endtask
 
@@ -215,6 +229,8 @@ module tb_pauli_frame;
   int clears = 0;
   int resets = 0;
   int events_seen = 0;
+  int frame_reads = 0;
+  int frame_reads_set = 0;
 
   task automatic fail(string msg);
     $display("ERROR @%0d: %s", cycles, msg);
@@ -261,6 +277,7 @@ module tb_pauli_frame;
       req_open   = 1'b0;
       cand_valid = 1'b0;
       stat_due   = 1'b0;
+      apply_due  = 1'b0;
       rx_words.delete();
       model_reset();
       in_reset = 1'b1;
@@ -284,6 +301,20 @@ module tb_pauli_frame;
       end else if ((ev_committed_raw || ev_failed_raw || ev_late_raw || ev_latency_valid_raw) && en)
         fail("stray event");
       stat_due = 1'b0;
+
+      // Frame read port, against the frame before this edge's commits and clears
+      begin
+        automatic int lane = frame_rd_addr.frame ? TYPE_X : TYPE_Z;
+        automatic logic [31:0] exp_word;
+        for (int b = 0; b < 32; b++) begin
+          exp_word[b] = frame_bits[frame_rd_addr.patch][lane][frame_rd_addr.word*32+b];
+        end
+        frame_reads++;
+        if (exp_word != 0) frame_reads_set++;
+        if (frame_rd_data !== exp_word)
+          fail($sformatf(
+               "frame read %p: %08h, expected %08h", frame_rd_addr, frame_rd_data, exp_word));
+      end
 
       // Logical response, checked against the model as of the previous cycle
       if (lresp_valid) begin
@@ -320,6 +351,16 @@ module tb_pauli_frame;
         cand.invalid = invalid[pending_req.patch];
       end else cand_valid = 1'b0;
 
+      if (apply_due) begin
+        automatic commit_t h = apply_packet.commit_header;
+        foreach (apply_packet.toggles[q]) begin
+          frame_bits[h.patch][apply_lane][q] = !frame_bits[h.patch][apply_lane][q];
+        end
+        history[h.patch][apply_lane].commit(h.first_round, h.commit_len, apply_packet.parity);
+        if (apply_packet.failed) invalid[h.patch] = 1'b1;
+        apply_due = 1'b0;
+      end
+
       if (lreq_fire) begin
         automatic int lane = basis_lane(lreq.basis);
         pending_req = lreq;
@@ -350,10 +391,9 @@ module tb_pauli_frame;
               if (on_support(lane, b.qubit)) building_parity[lane][b.t] ^= 1'b1;
             end
             default: begin
-              automatic commit_t h = building_header[lane];
+              building[lane].commit_header = building_header[lane];
+              building[lane].parity = building_parity[lane];
               expected[lane].push_back(building[lane]);
-              history[h.patch][lane].commit(h.first_round, h.commit_len, building_parity[lane]);
-              if (building[lane].failed) invalid[h.patch] = 1'b1;
             end
           endcase
         end
@@ -364,6 +404,9 @@ module tb_pauli_frame;
         for (int p = 0; p < NUM_PATCHES; p++) begin
           if (clear_patches[p]) begin
             foreach (history[p][l]) history[p][l].clear();
+            for (int l = 0; l < NUM_TYPES; l++) begin
+              foreach (frame_bits[p][l][q]) frame_bits[p][l][q] = 1'b0;
+            end
             invalid[p] = 1'b0;
           end
         end
@@ -398,6 +441,9 @@ module tb_pauli_frame;
       return;
     end
     exp = expected[lane].pop_front();
+    apply_due = 1'b1;
+    apply_packet = exp;
+    apply_lane = lane;
     if (rx_words[0] !== exp.header)
       fail($sformatf("header %h, expected %h", rx_words[0], exp.header));
     for (int w = 1; w < rx_words.size(); w++) begin
@@ -523,11 +569,12 @@ module tb_pauli_frame;
     end
   end
 
-  // Egress backpressure: always ready, random, or long stalls
+  // Egress backpressure: always ready, random, long stalls or held
   always @(negedge clk) begin
     if (ready_mode == 0) frm_tready = 1'b1;
     else if (ready_mode == 1) frm_tready = ($urandom_range(0, 99) < 60);
-    else frm_tready = ($urandom_range(0, 99) < 4);
+    else if (ready_mode == 2) frm_tready = ($urandom_range(0, 99) < 4);
+    else frm_tready = 1'b0;
   end
 
   // Host requests
@@ -568,6 +615,9 @@ module tb_pauli_frame;
       end
     end
   end
+
+  // A new frame word is read every cycle.
+  always @(negedge clk) frame_rd_addr = frame_addr_t'($urandom);
 
   // Requests stop restarts, so that a waiting round is reached again soon.
   always @(negedge clk) restart_ok = !req_open && !lreq_valid;
@@ -665,6 +715,20 @@ module tb_pauli_frame;
     next_round[TYPE_Z][1] = 4;
     next_round[TYPE_X][2] = 10;
     next_round[TYPE_Z][3] = 11;
+
+    // A request waits while the packet that commits its round is held at the egress. Row 0 then
+    // has odd parity in rounds 101, 103, 104, 107 and 111.
+    ready_mode = 3;
+    request(0, 0, 0, 112);
+    qubits = '{8'h02};
+    rounds = '{1};
+    add_window(TYPE_Z, 0, 110, 3, STATUS_OK, 1'b0, qubits, rounds);
+    wait_cycles(200);
+    if (responses != 6) fail("logical response before the update packet left the egress");
+    ready_mode = 0;
+    wait_quiet();
+    check_response(6, 1'b1, 1'b0, 1'b0);
+    next_round[TYPE_Z][0] = 113;
   endtask
 
   // Full-rate egress of one large window
@@ -746,10 +810,12 @@ module tb_pauli_frame;
              both_lane_cycles, stall_cycles, clears, resets);
     $display("responses %0d (waited %0d, expired %0d, invalid %0d)", responses, waited_responses,
              expired_responses, invalid_responses);
+    $display("frame reads %0d, %0d of them with set bits", frame_reads, frame_reads_set);
 
     if (packets != events_seen) fail("packet and event counts differ");
     if (both_lane_cycles == 0 || repeat_windows == 0 || expired_responses == 0 ||
-        invalid_responses == 0 || waited_responses == 0 || clears == 0 || late_packets == 0)
+        invalid_responses == 0 || waited_responses == 0 || clears == 0 || late_packets == 0 ||
+        frame_reads_set == 0)
       fail("coverage goal missed");
     if (errors != 0) $fatal(1, "TEST FAILED: %0d errors", errors);
     $display("TEST PASSED");
