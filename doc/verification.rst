@@ -19,6 +19,16 @@ The model has two layers.
   weights and configuration, the logical history and the counters. The predecoder is modelled and
   switchable per patch.
 
+Some outcomes depend on timing that the specification leaves open. A test then takes them from what the
+ports show:
+
+- a failed window from the status in its header, after which the model folds it as the specification
+  says,
+- a ring overflow from the round that raised the ring-overflow interrupt while it was the only round in
+  flight, because the ring sizes are left to the design,
+- the reference round after a second failure from the first good window after the discard, from which
+  the model replays the packets it kept.
+
 Testbench
 ---------
 
@@ -113,6 +123,17 @@ Every test runs on a fixed seed (``dv/top/tests.list``) and is run by ``make tes
        change taking effect from the patch's next window close
    * - ``single_round_d5_exhaustive_predecoder``, ``weight7_d15_predecoder``
      - the two correction tests again with the predecoder on
+   * - ``ring_overflow_d15``
+     - a defect-ring and an erasure-ring overflow, the second while a closed window waits at egress
+   * - ``burst_beside_quiet_d15``
+     - a burst on one d = 15 patch beside three quiet ones, which must stay within 1,440 cycles
+   * - ``commit_fold_refail_d15``
+     - egress held over commits with a 300-cycle budget, one failed window folded into the next and
+       a second failure that resynchronises the patch
+   * - ``latency_histogram_d3``
+     - every histogram bin and every counter, before and after STATS_CLEAR
+   * - ``irq_causes``
+     - every interrupt cause set, masked and cleared, and W1C writes placed around a late window
 
 The predecoder is also on in ``four_patch_d15`` and the long run, and on some patches of about half of
 the other tests. ``+PREDECODER=<hex mask>`` turns it on for the patches in the mask in every

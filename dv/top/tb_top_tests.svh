@@ -1226,6 +1226,7 @@ task automatic run_test(string name);
     default: begin
       bit known;
       run_predecoder_test(name, known);
+      if (!known) run_error_test(name, known);
       if (!known) error($sformatf("unknown test %s", name));
     end
   endcase
