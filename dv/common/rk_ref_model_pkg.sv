@@ -520,6 +520,7 @@ package rk_ref_model_pkg;
     rk_job jobs[NUM_PATCHES][NUM_TYPES][$];
     stab_bits_t cut[NUM_PATCHES][NUM_TYPES];
     qubit_bits_t frame[NUM_PATCHES][NUM_TYPES];
+    qubit_bits_t frame_bits[NUM_PATCHES][NUM_TYPES];  // as the host reads them, by lane type
     stab_bits_t offset[NUM_PATCHES][NUM_TYPES];
     rk_logical_history history[NUM_PATCHES][NUM_TYPES];
     bit frame_invalid[NUM_PATCHES];
@@ -560,6 +561,7 @@ package rk_ref_model_pkg;
           jobs[p][s].delete();
           cut[p][s] = '0;
           offset[p][s] = '0;
+          frame_bits[p][s] = '0;
           history[p][s] = new();
           for (int q = 0; q < 256; q++) weight_space[p][s][q] = 2;
           for (int b = 0; b < 128; b++) weight_time[p][s][b] = 2;
@@ -639,7 +641,10 @@ package rk_ref_model_pkg;
       for (int p = 0; p < NUM_PATCHES; p++) begin
         if (!patches[p]) continue;
         frame_invalid[p] = 0;
-        for (int s = 0; s < NUM_TYPES; s++) history[p][s].clear();
+        for (int s = 0; s < NUM_TYPES; s++) begin
+          history[p][s].clear();
+          frame_bits[p][s] = '0;
+        end
       end
     endfunction
 
@@ -849,6 +854,7 @@ package rk_ref_model_pkg;
       for (int s = 0; s < NUM_TYPES; s++) begin
         jobs[p][s].delete();
         cut[p][s] = '0;
+        frame_bits[p][s] ^= frame[p][s] ^ frames[s];
         frame[p][s] = frames[s];
         history[p][s].invalid = 1;
       end
@@ -1022,6 +1028,7 @@ package rk_ref_model_pkg;
             "patch %0d type %0d seq %0d: corrections leave syndrome %h", p, s, job.seq, bottom));
       offset[p][s] ^= bottom;
       frame[p][s] ^= exp.toggles;
+      frame_bits[p][s] ^= exp.toggles;
 
       exp.check_residual = 1;
       exp.residual_tag = job.tags[job.commit_len-1];
@@ -1029,6 +1036,14 @@ package rk_ref_model_pkg;
       exp.stream_end = job.flush && !job.top_open;
       cut[p][s] = job.keep_cut ? cut_out : '0;
       return exp;
+    endfunction
+
+    // FRAME READOUT
+
+    // Frame 0 holds the X frame bits, which the Z lane commits. Row and column 15 read 0.
+    function bit [31:0] frame_word(int p, int frame_select, int word);
+      qubit_bits_t bits = frame_bits[p][(frame_select==0)?1 : 0] & qubit_mask(15);
+      return bits[word*32+:32];
     endfunction
 
     // LOGICAL READOUT

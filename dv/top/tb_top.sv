@@ -10,6 +10,8 @@ module tb_top;
   localparam int ROUND_CYCLES = 384;
   localparam int RESP_OKAY = 0;
   localparam int RESP_SLVERR = 2;
+  localparam logic [AXIL_ADDR_W-1:0] REG_FRAME_ADDR = 12'h070;
+  localparam logic [AXIL_ADDR_W-1:0] REG_FRAME_DATA = 12'h074;
 
   // CLOCK AND RESET
 
@@ -280,7 +282,8 @@ module tb_top;
     if (word >= REG_HIST_BASE && word < REG_HIST_BASE + 4 * HIST_BINS) return 1;
     return word inside {REG_ID, REG_VERSION, REG_STATUS, REG_IRQ_STATUS, REG_IRQ_ENABLE,
                         REG_BUDGET_X, REG_BUDGET_Z, REG_DEADLINE, REG_FRAME_CLEAR, REG_STATS_CLEAR,
-                        REG_WEIGHT_CMD, REG_LOGICAL_REQ, REG_LOGICAL_RESP};
+                        REG_WEIGHT_CMD, REG_LOGICAL_REQ, REG_LOGICAL_RESP, REG_FRAME_ADDR,
+                        REG_FRAME_DATA};
   endfunction
 
   // Address bits [1:0] are ignored. A partial strobe or a read-only target takes nothing.
@@ -607,6 +610,7 @@ module tb_top;
   // TESTS
 
   `include "tb_top_tests.svh"
+  `include "tb_top_tests_host.svh"
 
   initial begin : main
     longint dump_fd = 0;

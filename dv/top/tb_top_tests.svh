@@ -1252,6 +1252,10 @@ task automatic run_test(string name);
     "ingress_backpressure": test_ingress_backpressure();
     "logical_request_held": test_logical_request_held();
     "idle_weight_buffer": test_idle_weight_buffer();
-    default: error($sformatf("unknown test %s", name));
+    default: begin
+      bit found;
+      run_host_test(name, found);
+      if (!found) error($sformatf("unknown test %s", name));
+    end
   endcase
 endtask

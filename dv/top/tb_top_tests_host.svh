@@ -1,0 +1,535 @@
+// HOST HELPERS
+
+localparam int FRAME_WORDS = 8;
+localparam bit [31:0] FRAME_ADDR_MASK = 32'h3F;
+
+function automatic bit [31:0] frame_addr_word(int p, int frame_select, int word);
+  bit [31:0] value = '0;
+  value[1:0] = p[1:0];
+  value[2]   = frame_select[0];
+  value[5:3] = word[2:0];
+  return value;
+endfunction
+
+function automatic bit [31:0] logical_word(int p, int basis, bit raw, bit [15:0] round);
+  bit [31:0] value = '0;
+  value[LREQ_PATCH_LSB+:2] = p[1:0];
+  value[LREQ_BASIS_BIT] = basis[0];
+  value[LREQ_RAW_BIT] = raw;
+  value[LREQ_ROUND_LSB+:16] = round;
+  return value;
+endfunction
+
+int frame_checks;
+
+// Reads both frames of every patch through FRAME_ADDR and FRAME_DATA.
+task automatic check_frames(string when);
+  bit [31:0] data;
+  int wrong = 0;
+  if (selfcheck) return;
+  for (int p = 0; p < NUM_PATCHES; p++)
+    for (int f = 0; f < NUM_TYPES; f++)
+      for (int w = 0; w < FRAME_WORDS; w++) begin
+        bit [31:0] expected = model.frame_word(p, f, w);
+        write_reg(REG_FRAME_ADDR, frame_addr_word(p, f, w));
+        read_reg(REG_FRAME_DATA, data);
+        if (data == expected) continue;
+        wrong++;
+        if (wrong <= 4)
+          error($sformatf(
+                "%s: patch %0d frame %0d word %0d reads %08h, expected %08h",
+                when,
+                p,
+                f,
+                w,
+                data,
+                expected
+                ));
+      end
+  if (wrong > 4) error($sformatf("%s: %0d frame words differ in all", when, wrong));
+  frame_checks++;
+endtask
+
+// Polls until valid and compares with the model. The size of the history at the request decides
+// how far the held rounds had moved by then.
+task automatic expect_logical(int p, int basis, bit raw, bit [15:0] round, int size_at_request);
+  bit [31:0] resp;
+  bit result;
+  bit invalid;
+  bit expired;
+  poll_logical(resp, 40000);
+  logical_outstanding = 0;
+  if (!model.logical_answer(p, basis, raw, round, size_at_request, result, invalid, expired)) begin
+    error($sformatf(
+          "logical response for patch %0d round %0d before the model committed it", p, round));
+    return;
+  end
+  if (resp[LRESP_RESULT_BIT] != result || resp[LRESP_INVALID_BIT] != invalid ||
+      resp[LRESP_EXPIRED_BIT] != expired || resp[LRESP_BUSY_BIT])
+    error($sformatf(
+          "logical response %h for patch %0d basis %0d round %0d, expected result %0d invalid %0d expired %0d",
+          resp,
+          p,
+          basis,
+          round,
+          result,
+          invalid,
+          expired
+          ));
+endtask
+
+// RESET WITH FIRST-CYCLE ACCESSES
+
+// Starts a syndrome packet, a host write and a host read in the first cycle after reset. The drives
+// go out one unit after the falling edge, once the ingress and frame drivers have seen reset for
+// that cycle, so the packet is taken over by the ingress driver from its second beat.
+task automatic reset_with_accesses(input int cycles, input rk_syn_packet packet,
+                                   input bit [11:0] write_addr, input bit [31:0] write_data,
+                                   input bit [11:0] read_addr, output int write_resp,
+                                   output bit [31:0] read_data, output int read_resp);
+  bit aw_done = 0;
+  bit w_done = 0;
+  bit ar_done = 0;
+  bit b_done = 0;
+  bit r_done = 0;
+  int expected = -1;
+  int waited = 0;
+
+  @(negedge clk);
+  rst_n = 0;
+  repeat (cycles) @(negedge clk);
+  model.reset();
+  shadow.reset();
+  logical_outstanding = 0;
+  frame_check.latencies.delete();
+
+  #1;
+  rst_n = 1;
+  stats_clear_cycle = cycle;
+  packet.id = packet_count++;
+  in_flight = packet;
+  in_flight_beat = 0;
+  syn_tvalid = 1;
+  syn_tdata = packet.beat_data(0);
+  syn_tlast = 0;
+  syn_tuser = packet.user();
+  axil_awvalid = 1;
+  axil_awaddr = write_addr;
+  axil_wvalid = 1;
+  axil_wdata = write_data;
+  axil_wstrb = 4'hF;
+  axil_arvalid = 1;
+  axil_araddr = read_addr;
+
+  #3;
+  if (!syn_tready) error("o_syn_tready low in the first cycle after reset");
+  if (!axil_awready || !axil_wready)
+    error("AW or W channel not ready in the first cycle after reset");
+  if (!axil_arready) error("AR channel not ready in the first cycle after reset");
+
+  // Both transfers run to their responses
+  forever begin
+    if (axil_awvalid && axil_awready) aw_done = 1;
+    if (axil_wvalid && axil_wready) w_done = 1;
+    if (axil_arvalid && axil_arready) ar_done = 1;
+    if (aw_done && w_done && expected < 0)
+      expected = host_write_effect(write_addr, write_data, 4'hF);
+    if (axil_bvalid && axil_bready) begin
+      b_done = 1;
+      write_resp = axil_bresp;
+    end
+    if (axil_rvalid && axil_rready) begin
+      r_done = 1;
+      read_data = axil_rdata;
+      read_resp = axil_rresp;
+    end
+    if ((b_done && r_done) || waited++ > 200) break;
+    @(negedge clk);
+    if (aw_done) axil_awvalid = 0;
+    if (w_done) axil_wvalid = 0;
+    if (ar_done) axil_arvalid = 0;
+    axil_bready = aw_done && w_done && !b_done;
+    axil_rready = ar_done && !r_done;
+    sample_point();
+  end
+  @(negedge clk);
+  axil_awvalid = 0;
+  axil_wvalid  = 0;
+  axil_arvalid = 0;
+  axil_bready  = 0;
+  axil_rready  = 0;
+  if (!b_done || !r_done) error("first-cycle host accesses got no response");
+  else if (write_resp != expected)
+    error($sformatf(
+          "first-cycle write %03h = %08h: response %0d, expected %0d",
+          write_addr,
+          write_data,
+          write_resp,
+          expected
+          ));
+endtask
+
+// Registers that reset and the writes of the first cycle leave alone. Counters must have restarted.
+task automatic check_reset_registers(bit [3:0] cfg_written, bit logical_busy);
+  bit [31:0] value;
+  expect_reg(REG_ID, ID_VALUE);
+  expect_reg(REG_IRQ_ENABLE, 0);
+  expect_reg(REG_BUDGET_X, 340, 32'hFFFF);
+  expect_reg(REG_BUDGET_Z, 340, 32'hFFFF);
+  expect_reg(REG_DEADLINE, 1440, 32'hFFFF);
+  for (int p = 0; p < NUM_PATCHES; p++) begin
+    if (cfg_written[p]) continue;
+    expect_reg(REG_PATCH_CFG + 12'(4 * p), cfg_word(0, 0, 3), 32'hFFF);
+    expect_reg(REG_PATCH_ACTIVE + 12'(4 * p), cfg_word(0, 0, 3), 32'hFFF);
+  end
+  expect_reg(REG_STATUS, 0, 32'h100);
+  expect_reg(REG_IRQ_STATUS, 0, 32'hFE);
+  expect_reg(REG_LOGICAL_RESP, {27'b0, logical_busy, 4'b0}, 32'h1F);
+  expect_reg(REG_FRAME_ADDR, 0);
+  expect_reg(REG_CNT_LOST_ROUNDS, 0);
+  expect_reg(REG_CNT_COMMITTED_WINDOWS, 0);
+  expect_reg(REG_CNT_FAILED_WINDOWS, 0);
+  expect_reg(REG_CNT_LATE_WINDOWS, 0);
+  read_reg(REG_CNT_TOTAL_CYCLES, value);
+  if (value > cycle - stats_clear_cycle + 16)
+    error($sformatf("total cycles %0d only %0d cycles after reset", value, cycle - stats_clear_cycle
+          ));
+  check_frames("after reset");
+endtask
+
+task automatic wait_accepted(rk_syn_packet packet);
+  repeat (400) begin
+    if (packet.accept_cycle != 0) return;
+    @(negedge clk);
+  end
+  error($sformatf("first-cycle packet of patch %0d was never taken", packet.patch));
+endtask
+
+// Non-reset values in the registers that reset must restore.
+task automatic scramble_registers();
+  write_reg(REG_IRQ_ENABLE, 32'hFF);
+  write_reg(REG_BUDGET_X, 700);
+  write_reg(REG_BUDGET_Z, 900);
+  write_reg(REG_DEADLINE, 3000);
+  write_reg(REG_FRAME_ADDR, frame_addr_word(3, 1, 6));
+  write_reg(REG_WEIGHT_CMD, weight_word(0, 0, 0, qubit(1, 1), 0));
+endtask
+
+// From idle: a stream leaves frame bits, weights fill a pending buffer and registers hold other
+// values. The first reset starts with a logical request, the second with a write and a read of the
+// same PATCH_CFG, whose read may return the old or the new value.
+task automatic test_reset_first_cycle_idle();
+  rk_syn_packet packet;
+  int write_resp;
+  int read_resp;
+  int resp;
+  int size_at_request;
+  bit [31:0] read_data;
+  bit [15:0] round;
+  bit raw = test_rng.below(2);
+
+  configure(0, 1, 0, 3);
+  configure(2, 1, 1, 9, 1, 2);
+  wait_ready();
+  set_noise(0, 0.01, 0.005);
+  run_patch(0, 24);
+  drain();
+  check_frames("after the first stream");
+  scramble_registers();
+  write_random_weights(1, 7, 16);
+
+  // Logical request first
+  packet = plants[1].next_round();
+  round  = plants[0].round + 16'd5;
+  reset_with_accesses(6, packet, REG_LOGICAL_REQ, logical_word(0, 0, raw, round), REG_STATUS,
+                      write_resp, read_data, read_resp);
+  if (read_resp != RESP_OKAY || (read_data & 32'h101) != 0)
+    error($sformatf(
+          "first-cycle STATUS read %08h resp %0d, expected ready and weight error low",
+          read_data,
+          read_resp
+          ));
+  wait_accepted(packet);
+  check_reset_registers(4'b0000, 1);
+  expect_reg(REG_IRQ_STATUS, 32'h1, 32'h1);
+  axil_write(REG_LOGICAL_REQ, logical_word(1, 1, 0, 16'd9), resp);
+  write_random_weights(1, 7, 16);
+  axil_write(REG_WEIGHT_CMD, weight_word(1, 1, 0, qubit(2, 2), 4), resp);
+  write_reg(REG_STATUS, 32'h100);
+
+  // Configuration first
+  packet = plants[2].next_round();
+  reset_with_accesses(4, packet, REG_PATCH_CFG, cfg_word(1, 0, 3), REG_PATCH_CFG, write_resp,
+                      read_data, read_resp);
+  if (read_resp != RESP_OKAY || !((read_data & 32'hFFF) inside {cfg_word(
+          0, 0, 3
+      ), cfg_word(
+          1, 0, 3
+      )}))
+    error($sformatf("first-cycle PATCH_CFG read %08h resp %0d", read_data, read_resp));
+  wait_accepted(packet);
+  check_reset_registers(4'b0001, 0);
+  expect_reg(REG_PATCH_ACTIVE, cfg_word(1, 0, 3), 32'hFFF);
+  size_at_request = model.history_size(0, 0);
+  write_reg(REG_LOGICAL_REQ, logical_word(0, 0, raw, round));
+  wait_ready();
+
+  // The next stream answers the request
+  run_patch(0, 20);
+  expect_logical(0, 0, raw, round, size_at_request);
+  drain();
+  check_frames("after the stream that followed reset");
+endtask
+
+// In mid-traffic, with a logical request outstanding and windows on their way out. Patch 0 comes
+// back with a round that the old stream would have dropped as late and patch 1 with one that would
+// have been a gap, so both are accepted only as the reference of a closed stream.
+task automatic test_reset_first_cycle_traffic();
+  rk_syn_packet packet;
+  int write_resp;
+  int read_resp;
+  int size_at_request;
+  bit [31:0] read_data;
+  bit [15:0] round;
+  bit raw;
+
+  configure(0, 1, 0, 5);
+  configure(1, 1, 0, 7);
+  wait_ready();
+  egress_stall_percent = 20;
+  set_noise(0, 0.003, 0.002);
+  set_noise(1, 0.003, 0.002);
+  fork
+    run_patch(0, 110, 1, 0);
+    run_patch(1, 110, 1, ROUND_CYCLES / 3);
+    begin
+      // Logical request first, with an old one outstanding
+      wait_cycles(24 * ROUND_CYCLES + test_rng.below(ROUND_CYCLES));
+      write_reg(REG_LOGICAL_REQ, logical_word(0, 0, 0, plants[0].round + 16'd300));
+      scramble_registers();
+      wait_cycles(test_rng.below(ROUND_CYCLES));
+      packet = plants[3].next_round();
+      raw = test_rng.below(2);
+      round = plants[0].round + 16'd12;
+      reset_with_accesses(6, packet, REG_LOGICAL_REQ, logical_word(0, 1, raw, round),
+                          REG_PATCH_ACTIVE, write_resp, read_data, read_resp);
+      plants[0].round -= 16'd8;
+      plants[1].round += 16'd5;
+      if (read_resp != RESP_OKAY || (read_data & 32'hFFF) != cfg_word(0, 0, 3))
+        error($sformatf("first-cycle PATCH_ACTIVE read %08h resp %0d", read_data, read_resp));
+      wait_accepted(packet);
+      check_reset_registers(4'b0000, 1);
+      expect_reg(REG_IRQ_STATUS, 32'h1, 32'h1);
+      configure(0, 1, 0, 5);
+      configure(1, 1, 0, 7);
+      expect_logical(0, 1, raw, round, 0);
+
+      // Configuration first, with a request outstanding again
+      wait_cycles(6 * ROUND_CYCLES + test_rng.below(ROUND_CYCLES));
+      write_reg(REG_LOGICAL_REQ, logical_word(1, 0, 0, plants[1].round + 16'd300));
+      scramble_registers();
+      packet = plants[3].next_round();
+      reset_with_accesses(5, packet, REG_PATCH_CFG + 12'd4, cfg_word(1, 0, 7), REG_LOGICAL_RESP,
+                          write_resp, read_data, read_resp);
+      plants[0].round -= 16'd8;
+      plants[1].round += 16'd5;
+      if (read_resp != RESP_OKAY || read_data[4:0] != 0)
+        error($sformatf("first-cycle LOGICAL_RESP read %08h resp %0d", read_data, read_resp));
+      raw = test_rng.below(2);
+      round = plants[1].round + 16'd9;
+      size_at_request = model.history_size(1, 0);
+      write_reg(REG_LOGICAL_REQ, logical_word(1, 0, raw, round));
+      wait_accepted(packet);
+      check_reset_registers(4'b0010, 1);
+      configure(0, 1, 0, 5);
+      expect_logical(1, 0, raw, round, size_at_request);
+    end
+  join
+  drain();
+  check_frames("after the streams");
+endtask
+
+// FRAME READOUT
+
+// Four patches at different distances and modes. The frames are read after the streams, after
+// a clear of idle patches while the others stream, after a clear between windows of an open
+// stream, after a resynchronisation and after a reset.
+task automatic test_frame_readout();
+  configure(0, 1, 0, 3);
+  configure(1, 1, 0, 7);
+  configure(2, 1, 1, 5);
+  configure(3, 1, 0, 15);
+  wait_ready();
+  egress_stall_percent = 30;
+  set_noise(0, 0.01, 0.005);
+  set_noise(1, 0.004, 0.003);
+  set_noise(2, 0.004, 0);
+  set_noise(3, 0.001, 0.001);
+  fork
+    run_patch(0, 60, 1, 0);
+    run_patch(1, 60, 1, ROUND_CYCLES / 4);
+    run_patch(2, 60, 1, ROUND_CYCLES / 2);
+    run_patch(3, 45, 1, 3 * ROUND_CYCLES / 4);
+  join
+  drain();
+  check_frames("after four streams");
+
+  // FRAME_ADDR reads back
+  repeat (4) begin
+    bit [31:0] value = 32'(test_rng.below(64));
+    write_reg(REG_FRAME_ADDR, value);
+    expect_reg(REG_FRAME_ADDR, value, FRAME_ADDR_MASK);
+  end
+
+  // Clear of idle patches while patch 0 streams
+  fork
+    run_patch(0, 30, 1, 0);
+    begin
+      wait_cycles(7 * ROUND_CYCLES + 100);
+      write_reg(REG_FRAME_CLEAR, 32'b0110);
+    end
+  join
+  drain();
+  check_frames("after a clear of patches 1 and 2");
+
+  // Clear between two windows of an open stream
+  run_patch(1, 30, 0);
+  drain();
+  write_reg(REG_FRAME_CLEAR, 32'b0010);
+  run_patch(1, 20, 1, 0, 0);
+  drain();
+  check_frames("after a clear inside a stream");
+
+  // Resynchronisation by a gap of four rounds on patch 2
+  fork
+    begin
+      run_patch(2, 20, 0);
+      repeat (4) void'(plants[2].next_round());
+      run_patch(2, 20, 1, 0, 0);
+    end
+    run_patch(0, 40, 1, ROUND_CYCLES / 2);
+  join
+  drain();
+  check_frames("after a resynchronisation of patch 2");
+
+  // Reset, then a stream on patch 3
+  apply_reset();
+  check_frames("after reset");
+  configure(3, 1, 0, 9);
+  wait_ready();
+  run_patch(3, 40);
+  drain();
+  check_frames("after the stream that followed reset");
+endtask
+
+// LOGICAL ORDERING
+
+// A logical result may only be seen once the frame consumer has taken the TLAST of the window that
+// commits the named round. LOGICAL_RESP is polled back to back, so the model, which commits at that
+// TLAST, must already hold the round when valid is read.
+int ordering_requests;
+int answered_while_held;
+
+task automatic ordered_logical_request(int p, int basis, bit raw, bit [15:0] round);
+  bit [31:0] resp;
+  int resp_code;
+  bit result;
+  bit invalid;
+  bit expired;
+  bit held;
+  longint issued;
+  int size_at_request = model.history_size(p, basis);
+
+  write_reg(REG_LOGICAL_REQ, logical_word(p, basis, raw, round));
+  issued = cycle;
+  forever begin
+    axil_read(REG_LOGICAL_RESP, resp, resp_code);
+    held = egress_hold;
+    if (resp[LRESP_VALID_BIT]) break;
+    if (cycle > issued + 200_000) begin
+      error($sformatf("logical request for patch %0d round %0d never answered", p, round));
+      return;
+    end
+  end
+  logical_outstanding = 0;
+  ordering_requests++;
+  answered_while_held += held;
+  if (!model.logical_answer(p, basis, raw, round, size_at_request, result, invalid, expired)) begin
+    error($sformatf(
+          "LOGICAL_RESP valid at cycle %0d for patch %0d basis %0d round %0d before the frame consumer took the update packet that commits it",
+          cycle,
+          p,
+          basis,
+          round
+          ));
+    return;
+  end
+  if (resp[LRESP_RESULT_BIT] != result || resp[LRESP_INVALID_BIT] != invalid ||
+      resp[LRESP_EXPIRED_BIT] != expired)
+    error($sformatf(
+          "logical response %h for patch %0d basis %0d round %0d, expected result %0d invalid %0d expired %0d",
+          resp,
+          p,
+          basis,
+          round,
+          result,
+          invalid,
+          expired
+          ));
+endtask
+
+task automatic test_logical_ordering();
+  bit requests_done = 0;
+  int last_round[2];
+  configure(0, 1, 0, 5);
+  configure(1, 1, 0, 3);
+  wait_ready();
+  egress_stall_percent = 30;
+  set_noise(0, 0.004, 0.003);
+  set_noise(1, 0.004, 0.003);
+  for (int p = 0; p < 2; p++) last_round[p] = plants[p].round + 200;
+  fork
+    run_patch(0, 200, 1, 0);
+    run_patch(1, 200, 1, ROUND_CYCLES / 2);
+
+    // Frame consumer stalls in long stretches
+    begin
+      wait_cycles(6 * ROUND_CYCLES);
+      while (!requests_done) begin
+        egress_hold = 1;
+        wait_cycles(800 + test_rng.below(1600));
+        egress_hold = 0;
+        wait_cycles(50 + test_rng.below(300));
+      end
+    end
+
+    begin
+      wait_cycles(8 * ROUND_CYCLES);
+      for (int k = 0; k < 16; k++) begin
+        int p = k % 2;
+        bit [15:0] round = plants[p].round + 16'(test_rng.below(6));
+        if (16'(last_round[p] - 1 - round) >= 16'h8000) continue;
+        ordered_logical_request(p, test_rng.below(2), test_rng.below(2), round);
+      end
+      requests_done = 1;
+    end
+  join
+  drain();
+  $display("FIGURE logical requests %0d, answered while the consumer stalled %0d",
+           ordering_requests, answered_while_held);
+  if (ordering_requests < 10)
+    error($sformatf("only %0d logical requests answered", ordering_requests));
+endtask
+
+// DISPATCH
+
+task automatic run_host_test(input string name, output bit found);
+  found = 1;
+  case (name)
+    "reset_first_cycle_idle": test_reset_first_cycle_idle();
+    "reset_first_cycle_traffic": test_reset_first_cycle_traffic();
+    "frame_readout": test_frame_readout();
+    "logical_ordering": test_logical_ordering();
+    default: found = 0;
+  endcase
+endtask
