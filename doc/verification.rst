@@ -16,8 +16,8 @@ The model has two layers.
   acyclic forest, and that every defect is covered an odd number of times by the corrections.
 - ``rk_ref_model_pkg`` models everything around it: streams and reference rounds, round order, drops,
   windows and flushes, cut bitmaps, sequence numbers, update packets, resynchronisation, shadowed
-  weights and configuration, the logical history and the counters. The predecoder is modelled and
-  switchable, and is off in every test because it is not built yet.
+  weights and configuration, the logical history, the frame bits the host reads and the counters. The
+  predecoder is modelled and switchable, and is off in every test because it is not built yet.
 
 Testbench
 ---------
@@ -33,6 +33,11 @@ The top-level testbench (``dv/top/tb_top.sv``) contains:
 - an AXI4-Lite bus-functional model,
 - a residual check after every commit, logical parity at every stream end, a cycle watchdog and the RTL
   assertions.
+
+When a host write and the window close it meets are both seen, the testbench applies them to the
+model in the order the specification gives and to a copy of the model in the other order. Where the
+order is free, the copy that matches the design is kept. Every such case is logged with its distance
+in cycles from the close, so a test also shows which cases the two orders tell apart.
 
 A run can dump errors and corrections (``+DUMP=<file>``), and ``dv/scripts/residual_check.py`` confirms
 zero residual syndrome and reports logical parity from the dump with NumPy.
@@ -99,6 +104,17 @@ Every test runs on a fixed seed (``dv/top/tests.list``) and is run by ``make tes
      - configuration of an idle patch takes effect at once, its weight updates wait for the next close
    * - ``ingress_backpressure``
      - egress held until the round buffer fills and TREADY stays low, nothing accepted is lost
+   * - ``reset_first_cycle_idle``, ``reset_first_cycle_traffic``
+     - a syndrome packet, a host write, a host read and a logical request in the first cycle after
+       reset, from idle and in mid-traffic, then reset values, closed streams and cleared frames
+   * - ``frame_readout``
+     - every frame word of every patch read through FRAME_DATA after streams, clears, a
+       resynchronisation and a reset
+   * - ``logical_ordering``
+     - LOGICAL_RESP polled back to back while the frame consumer stalls for long stretches
+   * - ``write_meets_close``
+     - weight and mode writes on, just before and just after a window close of one patch while the
+       other patches stream
 
 Two runs are kept out of CI for their length: ``four_patch_d15_long`` (the 2,000-round use-case run) and
 ``predecoder_d7`` (needs the predecoder RTL).

@@ -395,6 +395,16 @@ package rk_ref_model_pkg;
     bit kept_valid;  // committed-through round left by a frame clear
     bit [15:0] kept_through;
 
+    function rk_logical_history copy();
+      copy = new();
+      copy.rounds = rounds;
+      copy.parities = parities;
+      copy.window_end = window_end;
+      copy.invalid = invalid;
+      copy.kept_valid = kept_valid;
+      copy.kept_through = kept_through;
+    endfunction
+
     function void clear();
       bit [15:0] through;
       bit valid;
@@ -543,6 +553,55 @@ package rk_ref_model_pkg;
 
     function new();
       reset();
+    endfunction
+
+    // Closed windows, weight updates and kept packets are never changed once made, so the copy
+    // shares them.
+    function rk_block_model clone();
+      clone = new();
+      for (int p = 0; p < NUM_PATCHES; p++) begin
+        clone.cfg_written[p] = cfg_written[p].copy();
+        clone.cfg_active[p] = cfg_active[p].copy();
+        clone.cfg_pending[p] = cfg_pending[p];
+        clone.stream_open[p] = stream_open[p];
+        clone.expected_round[p] = expected_round[p];
+        clone.new_stream[p] = new_stream[p];
+        clone.marked_reference[p] = marked_reference[p];
+        clone.first_window[p] = first_window[p];
+        clone.base_round[p] = base_round[p];
+        clone.uncovered_round[p] = uncovered_round[p];
+        clone.buffered_erasures[p] = buffered_erasures[p];
+        clone.buffered_tags[p] = buffered_tags[p];
+        clone.seq[p] = seq[p];
+        clone.weight_pending[p] = weight_pending[p];
+        clone.frame_invalid[p] = frame_invalid[p];
+        clone.keep_packets[p] = keep_packets[p];
+        clone.accepted[p] = accepted[p];
+        for (int s = 0; s < NUM_TYPES; s++) begin
+          clone.previous[p][s] = previous[p][s];
+          clone.buffered[p][s] = buffered[p][s];
+          clone.weight_space[p][s] = weight_space[p][s];
+          clone.weight_time[p][s] = weight_time[p][s];
+          clone.reference_for_residual[p][s] = reference_for_residual[p][s];
+          clone.jobs[p][s] = jobs[p][s];
+          clone.cut[p][s] = cut[p][s];
+          clone.frame[p][s] = frame[p][s];
+          clone.frame_bits[p][s] = frame_bits[p][s];
+          clone.offset[p][s] = offset[p][s];
+          clone.history[p][s] = history[p][s].copy();
+        end
+      end
+      clone.cnt_defects = cnt_defects;
+      clone.cnt_escalations = cnt_escalations;
+      clone.cnt_overruns = cnt_overruns;
+      clone.cnt_failed = cnt_failed;
+      clone.cnt_lost_rounds = cnt_lost_rounds;
+      clone.cnt_dropped = cnt_dropped;
+      clone.cnt_committed = cnt_committed;
+      clone.cnt_outside_bits = cnt_outside_bits;
+      clone.failures_allowed = failures_allowed;
+      clone.verbose = verbose;
+      clone.errors = errors;
     endfunction
 
     // The frame copy follows the plant, which a block reset does not touch.

@@ -204,10 +204,43 @@ package rk_tb_env_pkg;
       end
     endfunction
 
+    // Copy that checks against another model, used where the specification leaves an order free.
+    function rk_frame_checker clone(rk_block_model other_model);
+      clone = new(other_model, log);
+      clone.frame = frame;
+      clone.latencies = latencies;
+      clone.windows_checked = windows_checked;
+      clone.windows_late_one = windows_late_one;
+      clone.windows_late_two = windows_late_two;
+      clone.residual_checks = residual_checks;
+      clone.stream_ends = stream_ends;
+      clone.logical_failures = logical_failures;
+      clone.clean_points = clean_points;
+      clone.stream_flips = stream_flips;
+      clone.require_corrected = require_corrected;
+      clone.mismatches = mismatches;
+      clone.fd = fd;
+      clone.failures = failures;
+      clone.last_seq = last_seq;
+      clone.loose = loose;
+      clone.reanchor = reanchor;
+      clone.resync_seen = resync_seen;
+      clone.anchor_round = anchor_round;
+      clone.last_residual = last_residual;
+      for (int p = 0; p < NUM_PATCHES; p++)
+      for (int s = 0; s < NUM_TYPES; s++) begin
+        clone.loose_status[p][s] = loose_status[p][s];
+        clone.loose_header[p][s] = loose_header[p][s];
+        clone.loose_cycle[p][s]  = loose_cycle[p][s];
+      end
+    endfunction
+
+    bit silent;  // one of two outcomes the specification allows, reported once it is chosen
+
     function void fail(string message);
       mismatches++;
       if (failures.size() < 50) failures.push_back(message);
-      $display("[%0t] MISMATCH %s", $time, message);
+      if (!silent) $display("[%0t] MISMATCH %s", $time, message);
     endfunction
 
     // Returns the expected record, or null when the packet was not expected at all.

@@ -188,7 +188,7 @@ module tb_top;
                 in_flight.outcomes[1],
                 in_flight.erasures
             );
-          model.accept_packet(in_flight);
+          deliver_packet(in_flight);
           if (selfcheck) shadow.accept_packet(in_flight);
           packets_accepted++;
           in_flight = null;
@@ -255,6 +255,7 @@ module tb_top;
         if (frm_tlast) begin
           if (verbose) $display("[%0d] out %p", cycle, egress_words);
           void'(frame_check.check_packet(egress_words, cycle));
+          alternate_update(egress_words, cycle);
           egress_words.delete();
         end
       end
@@ -271,7 +272,10 @@ module tb_top;
 
   // Applies a write to the model at the cycle the block takes it and returns the expected response.
   function automatic int host_write_effect(bit [11:0] addr, bit [31:0] data, bit [3:0] strb);
+    int held_resp;
     if (selfcheck) void'(apply_write(shadow, addr, data, strb));
+    if (hold_tracked_write(addr, data, strb, held_resp)) return held_resp;
+    alternate_write(addr, data, strb);
     return apply_write(model, addr, data, strb);
   endfunction
 

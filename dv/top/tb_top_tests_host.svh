@@ -455,14 +455,19 @@ task automatic ordered_logical_request(int p, int basis, bit raw, bit [15:0] rou
   ordering_requests++;
   answered_while_held += held;
   if (!model.logical_answer(p, basis, raw, round, size_at_request, result, invalid, expired)) begin
+    longint seen = cycle;
+    while (!model.logical_answer(
+        p, basis, raw, round, size_at_request, result, invalid, expired
+    ) && cycle < seen + 50_000)
+    @(negedge clk);
     error($sformatf(
-          "LOGICAL_RESP valid at cycle %0d for patch %0d basis %0d round %0d before the frame consumer took the update packet that commits it",
-          cycle,
+          "LOGICAL_RESP valid at cycle %0d for patch %0d basis %0d round %0d, %0d cycles before the frame consumer took the update packet that commits it",
+          seen,
           p,
           basis,
-          round
+          round,
+          cycle - seen
           ));
-    return;
   end
   if (resp[LRESP_RESULT_BIT] != result || resp[LRESP_INVALID_BIT] != invalid ||
       resp[LRESP_EXPIRED_BIT] != expired)
@@ -521,6 +526,289 @@ task automatic test_logical_ordering();
     error($sformatf("only %0d logical requests answered", ordering_requests));
 endtask
 
+// WRITES THAT MEET A WINDOW CLOSE
+
+typedef enum {
+  ORDER_WRITE_FIRST,
+  ORDER_CLOSE_FIRST,
+  ORDER_FREE
+} meet_order_e;
+
+// Window of a write from the cycle of its AW and W handshake, counted from the TLAST handshake of
+// the round that closes the window.
+function automatic meet_order_e meet_order(longint offset);
+  if (offset < 0) return ORDER_WRITE_FIRST;
+  return ORDER_CLOSE_FIRST;
+endfunction
+
+// The closing packet and the write are both held back from the model until both have happened.
+// They are then applied in the order the specification gives. The other order runs on a copy of the
+// model with its own frame checker, and where the order is free the copy that matches is kept.
+rk_block_model alt_model;
+rk_frame_checker alt_check;
+int alt_base_mismatches;
+int alt_base_errors;
+rk_syn_packet tracked_packet;
+bit tracked_armed;
+bit tracked_packet_held;
+bit tracked_write_held;
+bit [11:0] tracked_addr;
+bit [31:0] tracked_data;
+longint tracked_write_cycle;
+longint tracked_offset;
+meet_order_e tracked_order;
+
+function automatic void deliver_packet(rk_syn_packet pkt);
+  if (tracked_armed && pkt == tracked_packet) begin
+    tracked_packet_held = 1;
+    settle_tracked();
+    return;
+  end
+  model.accept_packet(pkt);
+  if (alt_model != null) alt_model.accept_packet(pkt);
+endfunction
+
+function automatic void alternate_write(bit [11:0] addr, bit [31:0] data, bit [3:0] strb);
+  if (alt_model != null) void'(apply_write(alt_model, addr, data, strb));
+endfunction
+
+function automatic void alternate_update(bit [31:0] words[$], longint tlast_cycle);
+  if (alt_check != null) void'(alt_check.check_packet(words, tlast_cycle));
+endfunction
+
+// The response cannot depend on the order in the cases placed, so it is taken from a copy.
+function automatic bit hold_tracked_write(bit [11:0] addr, bit [31:0] data, bit [3:0] strb,
+                                          output int resp);
+  rk_block_model probe;
+  if (!tracked_armed || tracked_write_held || addr != tracked_addr || data != tracked_data ||
+      strb != 4'hF)
+    return 0;
+  probe = model.clone();
+  resp = apply_write(probe, addr, data, strb);
+  tracked_write_held = 1;
+  tracked_write_cycle = cycle;
+  settle_tracked();
+  return 1;
+endfunction
+
+function automatic void apply_in_order(rk_block_model target, bit write_first);
+  if (write_first) void'(apply_write(target, tracked_addr, tracked_data, 4'hF));
+  target.accept_packet(tracked_packet);
+  if (!write_first) void'(apply_write(target, tracked_addr, tracked_data, 4'hF));
+endfunction
+
+function automatic void settle_tracked();
+  if (!tracked_packet_held || !tracked_write_held) return;
+  tracked_armed = 0;
+  tracked_packet_held = 0;
+  tracked_write_held = 0;
+  tracked_offset = tracked_write_cycle - tracked_packet.accept_cycle;
+  tracked_order = meet_order(tracked_offset);
+  alt_model = model.clone();
+  alt_check = frame_check.clone(alt_model);
+  alt_base_mismatches = frame_check.mismatches;
+  alt_base_errors = model.errors.size();
+  frame_check.silent = 1;
+  alt_check.silent = 1;
+  apply_in_order(alt_model, tracked_order == ORDER_CLOSE_FIRST);
+  apply_in_order(model, tracked_order != ORDER_CLOSE_FIRST);
+endfunction
+
+int meet_cases;
+int meet_cases_told_apart;
+int meet_cases_other_order;
+
+// Keeps the outcome of the specified order, or either outcome where the order is free.
+function automatic void resolve_alternate();
+  bit primary_clean;
+  bit other_clean;
+  if (alt_model == null) return;
+  primary_clean = frame_check.mismatches == alt_base_mismatches &&
+      model.errors.size() == alt_base_errors;
+  other_clean = alt_check.mismatches == alt_base_mismatches &&
+      alt_model.errors.size() == alt_base_errors;
+  meet_cases++;
+  meet_cases_told_apart += primary_clean != other_clean;
+  $display(
+      "[%0d] write %03h = %08h at %0d cycles from the close, %s: specified order %s, other order %s",
+      cycle, tracked_addr, tracked_data, tracked_offset, tracked_order.name(),
+      primary_clean ? "matches" : "differs", other_clean ? "matches" : "differs");
+  for (int k = alt_base_mismatches; k < frame_check.failures.size(); k++)
+  $display("[%0t] MISMATCH %s", $time, frame_check.failures[k]);
+
+  // A case decided the other way is reported once, and the checks go on from the matching copy.
+  if (!primary_clean && other_clean) begin
+    if (tracked_order != ORDER_FREE)
+      error($sformatf(
+            "write %03h = %08h at %0d cycles from the close took effect in the other window",
+            tracked_addr,
+            tracked_data,
+            tracked_offset
+            ));
+    model = alt_model;
+    frame_check = alt_check;
+    meet_cases_other_order++;
+  end
+  frame_check.silent = 0;
+  alt_model = null;
+  alt_check = null;
+endfunction
+
+// Starts the AW and W channels in the current cycle, which must be past the falling edge and
+// before the sample point.
+task automatic present_write(bit [11:0] addr, bit [31:0] data);
+  bit aw_done = 0;
+  bit w_done = 0;
+  int expected = -1;
+  axil_awvalid = 1;
+  axil_awaddr  = addr;
+  axil_wvalid  = 1;
+  axil_wdata   = data;
+  axil_wstrb   = 4'hF;
+  forever begin
+    #2;
+    if (axil_awvalid && axil_awready) aw_done = 1;
+    if (axil_wvalid && axil_wready) w_done = 1;
+    if (aw_done && w_done) expected = host_write_effect(addr, data, 4'hF);
+    @(negedge clk);
+    if (aw_done) axil_awvalid = 0;
+    if (w_done) axil_wvalid = 0;
+    if (aw_done && w_done) break;
+    #2;
+  end
+  axil_bready = 1;
+  forever begin
+    sample_point();
+    if (axil_bvalid) break;
+    @(negedge clk);
+  end
+  if (axil_bresp != expected)
+    error($sformatf(
+          "write %03h = %08h: response %0d, expected %0d", addr, data, axil_bresp, expected));
+  @(negedge clk);
+  axil_bready = 0;
+endtask
+
+function automatic bit next_round_closes(int p);
+  int d = model.cfg_active[p].distance;
+  if (!model.stream_open[p]) return 0;
+  if (model.cfg_active[p].single_round) return 1;
+  return model.buffered_tags[p].size() == 2 * d - 1;
+endfunction
+
+task automatic advance_to_close(int p);
+  while (!next_round_closes(
+      p
+  )) begin
+    send_round(p);
+    wait_cycles(ROUND_CYCLES);
+  end
+endtask
+
+// Sends the next round of a patch and places the write at the given number of cycles from the TLAST
+// handshake of that round. From -7 to 0 the write is aimed at a beat of the packet, earlier it goes
+// out before the packet is offered.
+task automatic send_round_with_write(int p, bit [11:0] addr, bit [31:0] data, int offset);
+  rk_syn_packet pkt;
+  resolve_alternate();
+  plants[p].set_distance(model.cfg_active[p].distance);
+  pkt = plants[p].next_round();
+  tracked_packet = pkt;
+  tracked_addr = addr;
+  tracked_data = data;
+  tracked_armed = 1;
+  if (offset < -7) begin
+    @(negedge clk);
+    #2;
+    present_write(addr, data);
+    wait_cycles(-offset - 12);
+    offer(pkt);
+  end else begin
+    offer(pkt);
+    forever begin
+      @(negedge clk);
+      #2;
+      if (offset <= 0 && in_flight == pkt && in_flight_beat == 7 + offset) break;
+      if (offset > 0 && pkt.accept_cycle != 0 && cycle >= pkt.accept_cycle + offset) break;
+    end
+    present_write(addr, data);
+  end
+  while (pkt.accept_cycle == 0) @(negedge clk);
+endtask
+
+// Patch 0 takes weight and mode writes on, just before and just after its window closes while the
+// other patches stream. A Z error on data (2, 1) is placed in the commit region of every window
+// that meets a weight write, and the write moves that edge between weight 2 and 7, which changes
+// its correction. A mode write makes either the closing window or the next one a flush window.
+task automatic test_write_meets_close();
+  int offsets[] = '{-2, -1, 0, 1, 2, 3, -16, 16};
+  int weight = 2;
+  bit single = 0;
+  bit done = 0;
+  configure(0, 1, 0, 5);
+  configure(1, 1, 0, 7);
+  configure(2, 1, 1, 5);
+  configure(3, 1, 0, 3);
+  wait_ready();
+  egress_stall_percent = 20;
+  set_noise(0, 0.0005, 0.0005);
+  set_noise(1, 0.002, 0.002);
+  set_noise(2, 0.002, 0);
+  set_noise(3, 0.002, 0.002);
+  fork
+    begin
+      fork
+        run_patch(1, 600, 1, ROUND_CYCLES / 4);
+        run_patch(2, 600, 1, ROUND_CYCLES / 2);
+        run_patch(3, 600, 1, 3 * ROUND_CYCLES / 4);
+      join_none
+      wait (done);
+      disable fork;
+    end
+    begin
+      send_round(0, 1);
+      wait_cycles(ROUND_CYCLES);
+
+      // Weight writes, each two windows after its error
+      for (int k = 0; k < 2 * offsets.size(); k++) begin
+        advance_to_close(0);
+        plants[0].inject_z[plants[0].round+1] = 256'(1) << qubit(2, 1);
+        repeat (2) begin
+          send_round(0);
+          wait_cycles(ROUND_CYCLES);
+          advance_to_close(0);
+        end
+        weight = (weight == 2) ? 7 : 2;
+        send_round_with_write(0, REG_WEIGHT_CMD, weight_word(0, 0, 0, qubit(2, 1), weight),
+                              offsets[k%offsets.size()]);
+        wait_cycles(ROUND_CYCLES);
+      end
+
+      // Mode writes, each followed by rounds enough for its flush to close
+      foreach (offsets[k]) begin
+        advance_to_close(0);
+        single = !single;
+        send_round_with_write(0, REG_PATCH_CFG, cfg_word(1, single, 5), offsets[k]);
+        wait_cycles(ROUND_CYCLES);
+        repeat (12) begin
+          send_round(0);
+          wait_cycles(ROUND_CYCLES);
+        end
+      end
+      send_round(0, 0, 1);
+      drain();
+      resolve_alternate();
+      done = 1;
+    end
+  join
+  drain();
+  for (int p = 1; p < NUM_PATCHES; p++)
+    expect_reg(REG_PATCH_ACTIVE + 12'(4 * p), model.cfg_active[p].pack(), 32'hFFF);
+  $display(
+      "FIGURE writes meeting a close %0d, told apart by their outcome %0d, other order taken %0d",
+      meet_cases, meet_cases_told_apart, meet_cases_other_order);
+endtask
+
 // DISPATCH
 
 task automatic run_host_test(input string name, output bit found);
@@ -530,6 +818,7 @@ task automatic run_host_test(input string name, output bit found);
     "reset_first_cycle_traffic": test_reset_first_cycle_traffic();
     "frame_readout": test_frame_readout();
     "logical_ordering": test_logical_ordering();
+    "write_meets_close": test_write_meets_close();
     default: found = 0;
   endcase
 endtask
