@@ -10,8 +10,6 @@ module tb_top;
   localparam int ROUND_CYCLES = 384;
   localparam int RESP_OKAY = 0;
   localparam int RESP_SLVERR = 2;
-  localparam logic [AXIL_ADDR_W-1:0] REG_FRAME_ADDR = 12'h070;
-  localparam logic [AXIL_ADDR_W-1:0] REG_FRAME_DATA = 12'h074;
 
   // CLOCK AND RESET
 

@@ -534,38 +534,137 @@ typedef enum {
   ORDER_FREE
 } meet_order_e;
 
-// Window of a write from the cycle of its AW and W handshake, counted from the TLAST handshake of
-// the round that closes the window.
-function automatic meet_order_e meet_order(longint offset);
-  if (offset < 0) return ORDER_WRITE_FIRST;
-  return ORDER_CLOSE_FIRST;
+localparam int MEET_LAST_EARLY = 11;  // H - T up to which a write belongs to the closing window
+localparam int MEET_FIRST_LATE = 14;  // H - T from which it belongs to the next, on a fast close
+localparam int MEET_QUIET_CYCLES = 300;  // no other packet this long before a fast close
+localparam int OFFSET_AFTER_HEADER = 100_000;
+
+// First words of update packets, for writes placed after a window's packet has started
+int header_patch[$];
+int header_seq[$];
+longint header_cycle[$];
+
+initial begin : header_monitor
+  bit inside_packet = 0;
+  forever begin
+    @(negedge clk);
+    sample_point();
+    if (!rst_n) begin
+      inside_packet = 0;
+      continue;
+    end
+    if (frm_tvalid && frm_tready) begin
+      if (!inside_packet) begin
+        header_patch.push_back(frm_tdata[25:24]);
+        header_seq.push_back(frm_tdata[23:16]);
+        header_cycle.push_back(cycle);
+        if (header_cycle.size() > 64) begin
+          void'(header_patch.pop_front());
+          void'(header_seq.pop_front());
+          void'(header_cycle.pop_front());
+        end
+      end
+      inside_packet = !frm_tlast;
+    end
+  end
+end
+
+function automatic longint first_header_after(int p, int seq, longint since);
+  foreach (header_cycle[k])
+  if (header_patch[k] == p && header_seq[k] == seq && header_cycle[k] >= since)
+    return header_cycle[k];
+  return -1;
 endfunction
 
-// The closing packet and the write are both held back from the model until both have happened.
-// They are then applied in the order the specification gives. The other order runs on a copy of the
-// model with its own frame checker, and where the order is free the copy that matches is kept.
+// A tracked write and the packet that closes a window reach the model in the order they happen.
+// The first of the two copies the model, and the copy takes them in the other order. Once both are
+// seen, the specification decides which copy must match, or lets either match where it leaves the
+// order free.
 rk_block_model alt_model;
 rk_frame_checker alt_check;
 int alt_base_mismatches;
 int alt_base_errors;
 rk_syn_packet tracked_packet;
 bit tracked_armed;
-bit tracked_packet_held;
-bit tracked_write_held;
+bit tracked_packet_seen;
+bit tracked_write_seen;
+bit tracked_write_first;
+bit tracked_fast;
+bit tracked_after_header;
 bit [11:0] tracked_addr;
 bit [31:0] tracked_data;
+int tracked_seq;
 longint tracked_write_cycle;
 longint tracked_offset;
 meet_order_e tracked_order;
+longint last_accept_cycle = -1_000_000;
+
+function automatic meet_order_e meet_order(longint offset, bit fast, bit after_header);
+  if (offset <= MEET_LAST_EARLY) return ORDER_WRITE_FIRST;
+  if (after_header) return ORDER_CLOSE_FIRST;
+  if (fast && offset >= MEET_FIRST_LATE) return ORDER_CLOSE_FIRST;
+  return ORDER_FREE;
+endfunction
+
+// The round buffer, compressor and window manager are idle when no packet came for a while, and
+// the job list has room when every closed window has left.
+function automatic bit closes_fast(rk_syn_packet pkt);
+  int p = pkt.patch;
+  int d = model.cfg_active[p].distance;
+  if (last_accept_cycle > pkt.accept_cycle - MEET_QUIET_CYCLES) return 0;
+  if (model.total_pending_jobs() != 0) return 0;
+  if ((pkt.erasures & qubit_mask(d)) != 0) return 0;
+  for (int s = 0; s < NUM_TYPES; s++)
+  if (((pkt.outcomes[s] & plaq_mask(s, d)) ^ model.previous[p][s]) != 0) return 0;
+  return 1;
+endfunction
+
+function automatic void start_alternate();
+  alt_model = model.clone();
+  alt_check = frame_check.clone(alt_model);
+  alt_base_mismatches = frame_check.mismatches;
+  alt_base_errors = model.errors.size();
+  frame_check.silent = 1;
+  alt_check.silent = 1;
+endfunction
+
+function automatic void settle_tracked();
+  longint header = first_header_after(
+      tracked_packet.patch, tracked_seq, tracked_packet.accept_cycle
+  );
+  tracked_armed = 0;
+  tracked_offset = tracked_write_cycle - tracked_packet.accept_cycle;
+  tracked_after_header = header >= 0 && header < tracked_write_cycle;
+  tracked_order = meet_order(tracked_offset, tracked_fast, tracked_after_header);
+endfunction
 
 function automatic void deliver_packet(rk_syn_packet pkt);
   if (tracked_armed && pkt == tracked_packet) begin
-    tracked_packet_held = 1;
-    settle_tracked();
-    return;
+    tracked_packet_seen = 1;
+    tracked_fast = closes_fast(pkt);
+    tracked_seq = model.seq[pkt.patch] & 255;
+    if (!next_round_closes(pkt.patch))
+      error(
+          $sformatf(
+          "round %0d of patch %0d was placed at a close but closes no window", pkt.round, pkt.patch
+          ));
+    if (tracked_write_seen) begin
+      model.accept_packet(pkt);
+      alt_model.accept_packet(pkt);
+      void'(apply_write(alt_model, tracked_addr, tracked_data, 4'hF));
+      settle_tracked();
+    end else begin
+      start_alternate();
+      tracked_write_first = 0;
+      void'(apply_write(alt_model, tracked_addr, tracked_data, 4'hF));
+      alt_model.accept_packet(pkt);
+      model.accept_packet(pkt);
+    end
+  end else begin
+    model.accept_packet(pkt);
+    if (alt_model != null) alt_model.accept_packet(pkt);
   end
-  model.accept_packet(pkt);
-  if (alt_model != null) alt_model.accept_packet(pkt);
+  last_accept_cycle = pkt.accept_cycle;
 endfunction
 
 function automatic void alternate_write(bit [11:0] addr, bit [31:0] data, bit [3:0] strb);
@@ -576,80 +675,87 @@ function automatic void alternate_update(bit [31:0] words[$], longint tlast_cycl
   if (alt_check != null) void'(alt_check.check_packet(words, tlast_cycle));
 endfunction
 
-// The response cannot depend on the order in the cases placed, so it is taken from a copy.
+// The response comes from the model that takes the write as it happens. The placed cases cannot
+// make it depend on the order.
 function automatic bit hold_tracked_write(bit [11:0] addr, bit [31:0] data, bit [3:0] strb,
                                           output int resp);
-  rk_block_model probe;
-  if (!tracked_armed || tracked_write_held || addr != tracked_addr || data != tracked_data ||
+  if (!tracked_armed || tracked_write_seen || addr != tracked_addr || data != tracked_data ||
       strb != 4'hF)
     return 0;
-  probe = model.clone();
-  resp = apply_write(probe, addr, data, strb);
-  tracked_write_held = 1;
+  tracked_write_seen  = 1;
   tracked_write_cycle = cycle;
-  settle_tracked();
+  if (!tracked_packet_seen) begin
+    start_alternate();
+    tracked_write_first = 1;
+  end
+  resp = apply_write(model, addr, data, strb);
+  if (tracked_packet_seen) settle_tracked();
   return 1;
 endfunction
 
-function automatic void apply_in_order(rk_block_model target, bit write_first);
-  if (write_first) void'(apply_write(target, tracked_addr, tracked_data, 4'hF));
-  target.accept_packet(tracked_packet);
-  if (!write_first) void'(apply_write(target, tracked_addr, tracked_data, 4'hF));
-endfunction
-
-function automatic void settle_tracked();
-  if (!tracked_packet_held || !tracked_write_held) return;
-  tracked_armed = 0;
-  tracked_packet_held = 0;
-  tracked_write_held = 0;
-  tracked_offset = tracked_write_cycle - tracked_packet.accept_cycle;
-  tracked_order = meet_order(tracked_offset);
-  alt_model = model.clone();
-  alt_check = frame_check.clone(alt_model);
-  alt_base_mismatches = frame_check.mismatches;
-  alt_base_errors = model.errors.size();
-  frame_check.silent = 1;
-  alt_check.silent = 1;
-  apply_in_order(alt_model, tracked_order == ORDER_CLOSE_FIRST);
-  apply_in_order(model, tracked_order != ORDER_CLOSE_FIRST);
+function automatic string offset_text(longint offset);
+  return (offset < 0) ? $sformatf("T%0d", offset) : $sformatf("T+%0d", offset);
 endfunction
 
 int meet_cases;
 int meet_cases_told_apart;
-int meet_cases_other_order;
+int meet_cases_free;
 
-// Keeps the outcome of the specified order, or either outcome where the order is free.
+// Keeps the copy whose order the specification gives, or the one that matches where it is free.
 function automatic void resolve_alternate();
   bit primary_clean;
   bit other_clean;
+  bit primary_specified;
+  bit keep_other;
+  string outcome;
+  string where;
   if (alt_model == null) return;
   primary_clean = frame_check.mismatches == alt_base_mismatches &&
       model.errors.size() == alt_base_errors;
   other_clean = alt_check.mismatches == alt_base_mismatches &&
       alt_model.errors.size() == alt_base_errors;
+  primary_specified = tracked_order == ORDER_FREE ||
+      (tracked_order == ORDER_WRITE_FIRST) == tracked_write_first;
   meet_cases++;
   meet_cases_told_apart += primary_clean != other_clean;
-  $display(
-      "[%0d] write %03h = %08h at %0d cycles from the close, %s: specified order %s, other order %s",
-      cycle, tracked_addr, tracked_data, tracked_offset, tracked_order.name(),
-      primary_clean ? "matches" : "differs", other_clean ? "matches" : "differs");
-  for (int k = alt_base_mismatches; k < frame_check.failures.size(); k++)
-  $display("[%0t] MISMATCH %s", $time, frame_check.failures[k]);
+  meet_cases_free += tracked_order == ORDER_FREE;
+  if (primary_clean && other_clean) outcome = "both orders match";
+  else if (!primary_clean && !other_clean) outcome = "neither order matches";
+  else if (primary_clean == tracked_write_first) outcome = "the closing window took it";
+  else outcome = "the next window took it";
+  where = offset_text(tracked_offset);
+  if (tracked_fast) where = {where, ", fast close"};
+  if (tracked_after_header) where = {where, ", after the first update word"};
+  $display("[%0d] MEET write %03h = %08h at %s, %s: %s", cycle, tracked_addr, tracked_data, where,
+           tracked_order.name(), outcome);
 
-  // A case decided the other way is reported once, and the checks go on from the matching copy.
-  if (!primary_clean && other_clean) begin
-    if (tracked_order != ORDER_FREE)
-      error($sformatf(
-            "write %03h = %08h at %0d cycles from the close took effect in the other window",
-            tracked_addr,
-            tracked_data,
-            tracked_offset
-            ));
+  if (primary_specified) keep_other = !primary_clean && other_clean;
+  else keep_other = other_clean || !primary_clean;
+  if (tracked_order != ORDER_FREE && !(primary_specified ? primary_clean : other_clean)) begin
+    rk_frame_checker specified = primary_specified ? frame_check : alt_check;
+    string specified_window = "next";
+    if (tracked_order == ORDER_WRITE_FIRST) specified_window = "closing";
+    error($sformatf(
+          "write %03h = %08h at %s must belong to the %s window (%s)",
+          tracked_addr,
+          tracked_data,
+          offset_text(
+              tracked_offset
+          ),
+          specified_window,
+          outcome
+          ));
+    for (int k = alt_base_mismatches; k < specified.failures.size(); k++)
+    $display("  expected by the specified order: %s", specified.failures[k]);
+  end
+  if (keep_other) begin
     model = alt_model;
     frame_check = alt_check;
-    meet_cases_other_order++;
   end
   frame_check.silent = 0;
+  if (tracked_order == ORDER_FREE && !primary_clean && !other_clean)
+    for (int k = alt_base_mismatches; k < frame_check.failures.size(); k++)
+    $display("[%0t] MISMATCH %s", $time, frame_check.failures[k]);
   alt_model = null;
   alt_check = null;
 endfunction
@@ -706,16 +812,17 @@ task automatic advance_to_close(int p);
 endtask
 
 // Sends the next round of a patch and places the write at the given number of cycles from the TLAST
-// handshake of that round. From -7 to 0 the write is aimed at a beat of the packet, earlier it goes
-// out before the packet is offered.
+// handshake of that round. From -7 to 0 the write is aimed at a beat of the packet, and earlier it
+// goes out before the packet is offered.
 task automatic send_round_with_write(int p, bit [11:0] addr, bit [31:0] data, int offset);
   rk_syn_packet pkt;
-  resolve_alternate();
   plants[p].set_distance(model.cfg_active[p].distance);
   pkt = plants[p].next_round();
   tracked_packet = pkt;
   tracked_addr = addr;
   tracked_data = data;
+  tracked_packet_seen = 0;
+  tracked_write_seen = 0;
   tracked_armed = 1;
   if (offset < -7) begin
     @(negedge clk);
@@ -729,84 +836,135 @@ task automatic send_round_with_write(int p, bit [11:0] addr, bit [31:0] data, in
       @(negedge clk);
       #2;
       if (offset <= 0 && in_flight == pkt && in_flight_beat == 7 + offset) break;
-      if (offset > 0 && pkt.accept_cycle != 0 && cycle >= pkt.accept_cycle + offset) break;
+      if (offset > 0 && offset < OFFSET_AFTER_HEADER && pkt.accept_cycle != 0 &&
+          cycle >= pkt.accept_cycle + offset)
+        break;
+      if (offset == OFFSET_AFTER_HEADER && tracked_packet_seen && first_header_after(
+              p, tracked_seq, pkt.accept_cycle
+          ) >= 0)
+        break;
     end
     present_write(addr, data);
   end
   while (pkt.accept_cycle == 0) @(negedge clk);
 endtask
 
-// Patch 0 takes weight and mode writes on, just before and just after its window closes while the
-// other patches stream. A Z error on data (2, 1) is placed in the commit region of every window
-// that meets a weight write, and the write moves that edge between weight 2 and 7, which changes
-// its correction. A mode write makes either the closing window or the next one a flush window.
+bit meet_done;
+bit meet_paused;
+
+task automatic stream_until_done(int p, int phase);
+  wait_cycles(phase);
+  send_round(p, 1);
+  wait_cycles(ROUND_CYCLES);
+  while (!meet_done) begin
+    if (meet_paused) begin
+      @(negedge clk);
+      continue;
+    end
+    send_round(p);
+    wait_cycles(ROUND_CYCLES);
+  end
+  send_round(p, 0, 1);
+endtask
+
+// A Z error on data (2, 1) goes into the first commit round of the window two closes ahead, and the
+// write moves that edge between weight 2 and 7, which changes its correction.
+// Both copies must have sent every window of patch 0 before the outcome is judged, and the next
+// case is placed from the copy that is kept.
+task automatic settle_patch_zero();
+  int waited = 0;
+  while (
+  waited++
+  < 20_000 && (model.jobs[0][0].size() != 0 || model.jobs[0][1].size() != 0 ||
+               (alt_model != null &&
+                (alt_model.jobs[0][0].size() != 0 || alt_model.jobs[0][1].size() != 0))))
+    @(negedge clk);
+  resolve_alternate();
+endtask
+
+task automatic weight_meets_close(int offset, bit quiet, inout int weight);
+  settle_patch_zero();
+  advance_to_close(0);
+  plants[0].inject_z[plants[0].round+1] = 256'(1) << qubit(2, 1);
+  repeat (2) begin
+    send_round(0);
+    wait_cycles(ROUND_CYCLES);
+    advance_to_close(0);
+  end
+  weight = (weight == 2) ? 7 : 2;
+  if (quiet) quiet_before_close();
+  send_round_with_write(0, REG_WEIGHT_CMD, weight_word(0, 0, 0, qubit(2, 1), weight), offset);
+  meet_paused = 0;
+  wait_cycles(ROUND_CYCLES);
+  repeat (7) begin
+    send_round(0);
+    wait_cycles(ROUND_CYCLES);
+  end
+endtask
+
+// A mode write makes either the closing window or the next one a flush window.
+task automatic mode_meets_close(int offset, bit quiet, inout bit single);
+  settle_patch_zero();
+  advance_to_close(0);
+  single = !single;
+  if (quiet) quiet_before_close();
+  send_round_with_write(0, REG_PATCH_CFG, cfg_word(1, single, 5), offset);
+  meet_paused = 0;
+  wait_cycles(ROUND_CYCLES);
+  repeat (12) begin
+    send_round(0);
+    wait_cycles(ROUND_CYCLES);
+  end
+endtask
+
+// The other patches hold their next rounds until every closed window has left.
+task automatic quiet_before_close();
+  int waited = 0;
+  meet_paused = 1;
+  wait_cycles(ROUND_CYCLES);
+  while (model.total_pending_jobs() != 0 && waited++ < 20_000) @(negedge clk);
+endtask
+
+// Patch 0 takes weight and mode writes on, just before and just after the cycles the specification
+// gives for its window close while the other patches stream. The last cases pause the other patches
+// so that the close is fast and the order is fixed from T + 14.
 task automatic test_write_meets_close();
-  int offsets[] = '{-2, -1, 0, 1, 2, 3, -16, 16};
+  int weight_offsets[] = '{-2, 0, 6, 11, 12, 13, 14, 20, 80, OFFSET_AFTER_HEADER};
+  int mode_offsets  [] = '{11, 12, 30, OFFSET_AFTER_HEADER};
+  int quiet_offsets [] = '{11, 12, 13, 14, 15};
   int weight = 2;
   bit single = 0;
-  bit done = 0;
   configure(0, 1, 0, 5);
   configure(1, 1, 0, 7);
   configure(2, 1, 1, 5);
   configure(3, 1, 0, 3);
   wait_ready();
   egress_stall_percent = 20;
-  set_noise(0, 0.0005, 0.0005);
   set_noise(1, 0.002, 0.002);
   set_noise(2, 0.002, 0);
   set_noise(3, 0.002, 0.002);
   fork
-    begin
-      fork
-        run_patch(1, 600, 1, ROUND_CYCLES / 4);
-        run_patch(2, 600, 1, ROUND_CYCLES / 2);
-        run_patch(3, 600, 1, 3 * ROUND_CYCLES / 4);
-      join_none
-      wait (done);
-      disable fork;
-    end
+    stream_until_done(1, ROUND_CYCLES / 4);
+    stream_until_done(2, ROUND_CYCLES / 2);
+    stream_until_done(3, 3 * ROUND_CYCLES / 4);
     begin
       send_round(0, 1);
       wait_cycles(ROUND_CYCLES);
-
-      // Weight writes, each two windows after its error
-      for (int k = 0; k < 2 * offsets.size(); k++) begin
-        advance_to_close(0);
-        plants[0].inject_z[plants[0].round+1] = 256'(1) << qubit(2, 1);
-        repeat (2) begin
-          send_round(0);
-          wait_cycles(ROUND_CYCLES);
-          advance_to_close(0);
-        end
-        weight = (weight == 2) ? 7 : 2;
-        send_round_with_write(0, REG_WEIGHT_CMD, weight_word(0, 0, 0, qubit(2, 1), weight),
-                              offsets[k%offsets.size()]);
-        wait_cycles(ROUND_CYCLES);
-      end
-
-      // Mode writes, each followed by rounds enough for its flush to close
-      foreach (offsets[k]) begin
-        advance_to_close(0);
-        single = !single;
-        send_round_with_write(0, REG_PATCH_CFG, cfg_word(1, single, 5), offsets[k]);
-        wait_cycles(ROUND_CYCLES);
-        repeat (12) begin
-          send_round(0);
-          wait_cycles(ROUND_CYCLES);
-        end
-      end
+      foreach (weight_offsets[k]) weight_meets_close(weight_offsets[k], 0, weight);
+      foreach (mode_offsets[k]) mode_meets_close(mode_offsets[k], 0, single);
+      egress_stall_percent = 0;
+      foreach (quiet_offsets[k]) weight_meets_close(quiet_offsets[k], 1, weight);
+      mode_meets_close(MEET_FIRST_LATE, 1, single);
       send_round(0, 0, 1);
-      drain();
-      resolve_alternate();
-      done = 1;
+      settle_patch_zero();
+      meet_done = 1;
     end
   join
   drain();
   for (int p = 1; p < NUM_PATCHES; p++)
     expect_reg(REG_PATCH_ACTIVE + 12'(4 * p), model.cfg_active[p].pack(), 32'hFFF);
-  $display(
-      "FIGURE writes meeting a close %0d, told apart by their outcome %0d, other order taken %0d",
-      meet_cases, meet_cases_told_apart, meet_cases_other_order);
+  $display("FIGURE writes meeting a close %0d, order free %0d, told apart by their outcome %0d",
+           meet_cases, meet_cases_free, meet_cases_told_apart);
 endtask
 
 // DISPATCH
