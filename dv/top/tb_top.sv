@@ -253,7 +253,7 @@ module tb_top;
         if (frm_tlast) begin
           if (verbose) $display("[%0d] out %p", cycle, egress_words);
           void'(frame_check.check_packet(egress_words, cycle));
-          alternate_update(egress_words, cycle);
+          note_update(egress_words, cycle);
           egress_words.delete();
         end
       end

@@ -671,8 +671,10 @@ function automatic void alternate_write(bit [11:0] addr, bit [31:0] data, bit [3
   if (alt_model != null) void'(apply_write(alt_model, addr, data, strb));
 endfunction
 
-function automatic void alternate_update(bit [31:0] words[$], longint tlast_cycle);
+// Called after the frame checker has taken an update packet.
+function automatic void note_update(bit [31:0] words[$], longint tlast_cycle);
   if (alt_check != null) void'(alt_check.check_packet(words, tlast_cycle));
+  note_frame_commit(words, tlast_cycle);
 endfunction
 
 // The response comes from the model that takes the write as it happens. The placed cases cannot
@@ -967,6 +969,143 @@ task automatic test_write_meets_close();
            meet_cases, meet_cases_free, meet_cases_told_apart);
 endtask
 
+// FRAME READS AGAINST COMMITS
+
+// Frame bits after every update packet, by the cycle of its TLAST handshake. A FRAME_DATA read
+// includes a window only when its AR handshake is at least one cycle after that TLAST.
+bit frame_history_on;
+qubit_bits_t frame_start[NUM_PATCHES][NUM_TYPES];
+longint frame_commit_cycle[NUM_PATCHES][NUM_TYPES][$];
+qubit_bits_t frame_commit_bits[NUM_PATCHES][NUM_TYPES][$];
+
+function automatic void note_frame_commit(bit [31:0] words[$], longint tlast_cycle);
+  int p = words[0][25:24];
+  int s = words[0][26];
+  if (!frame_history_on) return;
+  frame_commit_cycle[p][s].push_back(tlast_cycle);
+  frame_commit_bits[p][s].push_back(model.frame_bits[p][s]);
+endfunction
+
+function automatic bit [31:0] frame_word_at(int p, int frame_select, int word, longint ar_cycle);
+  int s = (frame_select == 0) ? 1 : 0;
+  qubit_bits_t bits = frame_start[p][s];
+  foreach (frame_commit_cycle[p][s][k])
+  if (frame_commit_cycle[p][s][k] <= ar_cycle - 1) bits = frame_commit_bits[p][s][k];
+  bits &= qubit_mask(15);
+  return bits[word*32+:32];
+endfunction
+
+// Starts the AR channel in the current cycle, past the falling edge and before the sample point.
+task automatic present_read(input bit [11:0] addr, output bit [31:0] data, output int resp,
+                            output longint ar_cycle);
+  axil_arvalid = 1;
+  axil_araddr  = addr;
+  #2;
+  while (!axil_arready) begin
+    @(negedge clk);
+    sample_point();
+  end
+  ar_cycle = cycle;
+  @(negedge clk);
+  axil_arvalid = 0;
+  axil_rready  = 1;
+  forever begin
+    sample_point();
+    if (axil_rvalid) break;
+    @(negedge clk);
+  end
+  data = axil_rdata;
+  resp = axil_rresp;
+  @(negedge clk);
+  axil_rready = 0;
+endtask
+
+// True in a cycle whose frame word is the TLAST of an update packet of the patch and type.
+function automatic bit frame_tlast_now(int p, int s);
+  bit [31:0] header = (egress_words.size() != 0) ? egress_words[0] : frm_tdata;
+  return frm_tvalid && frm_tready && frm_tlast && header[25:24] == p && header[26] == s;
+endfunction
+
+// FRAME_DATA is read in the cycle of an update packet's TLAST handshake and in the cycle after it,
+// on a patch and frame that change every few windows. Reads go on while four patches stream.
+task automatic test_frame_read_race();
+  bit streams_done = 0;
+  int aimed[2];
+  int told_apart = 0;
+  int background = 0;
+  configure(0, 1, 0, 3);
+  configure(1, 1, 0, 3);
+  configure(2, 1, 0, 5);
+  configure(3, 1, 1, 5);
+  wait_ready();
+  egress_stall_percent = 30;
+  set_noise(0, 0.03, 0.01);
+  set_noise(1, 0.03, 0.01);
+  set_noise(2, 0.004, 0.003);
+  set_noise(3, 0.004, 0);
+  for (int p = 0; p < NUM_PATCHES; p++)
+    for (int s = 0; s < NUM_TYPES; s++) frame_start[p][s] = model.frame_bits[p][s];
+  frame_history_on = 1;
+  fork
+    begin
+      fork
+        run_patch(0, 240, 1, 0);
+        run_patch(1, 240, 1, ROUND_CYCLES / 4);
+        run_patch(2, 240, 1, ROUND_CYCLES / 2);
+        run_patch(3, 240, 1, 3 * ROUND_CYCLES / 4);
+      join
+      streams_done = 1;
+    end
+    for (int k = 0; !streams_done; k++) begin
+      int p = (k / 8) % 2;
+      int f = (k / 16) % 2;
+      int s = (f == 0) ? 1 : 0;
+      int offset = k % 2;
+      int waited = 0;
+      bit [31:0] data;
+      bit [31:0] expected;
+      bit [31:0] other_word;
+      int resp;
+      longint ar_cycle;
+      if (k % 8 == 0) write_reg(REG_FRAME_ADDR, frame_addr_word(p, f, 0));
+      forever begin
+        @(negedge clk);
+        #2;
+        if (frame_tlast_now(p, s) || waited++ > 3000) break;
+      end
+      if (waited > 3000) begin
+        offset = -1;
+        background++;
+      end
+      if (offset == 1) begin
+        @(negedge clk);
+        #2;
+      end
+      present_read(REG_FRAME_DATA, data, resp, ar_cycle);
+      expected   = frame_word_at(p, f, 0, ar_cycle);
+      other_word = frame_word_at(p, f, 0, (offset == 0) ? ar_cycle + 1 : ar_cycle - 1);
+      if (offset >= 0) aimed[offset]++;
+      if (offset >= 0 && other_word != expected) told_apart++;
+      if (resp != RESP_OKAY || data != expected)
+        error($sformatf(
+              "FRAME_DATA of patch %0d frame %0d word 0 with AR at cycle %0d reads %08h resp %0d, expected %08h",
+              p,
+              f,
+              ar_cycle,
+              data,
+              resp,
+              expected
+              ));
+    end
+  join
+  drain();
+  frame_history_on = 0;
+  check_frames("after the streams");
+  $display(
+      "FIGURE frame reads at the TLAST cycle %0d, one cycle after %0d, %0d of them next to a change, unaimed %0d",
+      aimed[0], aimed[1], told_apart, background);
+endtask
+
 // DISPATCH
 
 task automatic run_host_test(input string name, output bit found);
@@ -977,6 +1116,7 @@ task automatic run_host_test(input string name, output bit found);
     "frame_readout": test_frame_readout();
     "logical_ordering": test_logical_ordering();
     "write_meets_close": test_write_meets_close();
+    "frame_read_race": test_frame_read_race();
     default: found = 0;
   endcase
 endtask
