@@ -399,6 +399,16 @@ package rk_ref_model_pkg;
     bit kept_valid;  // committed-through round left by a frame clear
     bit [15:0] kept_through;
 
+    function rk_logical_history copy();
+      copy = new();
+      copy.rounds = rounds;
+      copy.parities = parities;
+      copy.window_end = window_end;
+      copy.invalid = invalid;
+      copy.kept_valid = kept_valid;
+      copy.kept_through = kept_through;
+    endfunction
+
     function void clear();
       bit [15:0] through;
       bit valid;
@@ -524,6 +534,7 @@ package rk_ref_model_pkg;
     rk_job jobs[NUM_PATCHES][NUM_TYPES][$];
     stab_bits_t cut[NUM_PATCHES][NUM_TYPES];
     qubit_bits_t frame[NUM_PATCHES][NUM_TYPES];
+    qubit_bits_t frame_bits[NUM_PATCHES][NUM_TYPES];  // as the host reads them, by lane type
     stab_bits_t offset[NUM_PATCHES][NUM_TYPES];
     rk_logical_history history[NUM_PATCHES][NUM_TYPES];
     bit frame_invalid[NUM_PATCHES];
@@ -550,6 +561,55 @@ package rk_ref_model_pkg;
       reset();
     endfunction
 
+    // Closed windows, weight updates and kept packets are never changed once made, so the copy
+    // shares them.
+    function rk_block_model clone();
+      clone = new();
+      for (int p = 0; p < NUM_PATCHES; p++) begin
+        clone.cfg_written[p] = cfg_written[p].copy();
+        clone.cfg_active[p] = cfg_active[p].copy();
+        clone.cfg_pending[p] = cfg_pending[p];
+        clone.stream_open[p] = stream_open[p];
+        clone.expected_round[p] = expected_round[p];
+        clone.new_stream[p] = new_stream[p];
+        clone.marked_reference[p] = marked_reference[p];
+        clone.first_window[p] = first_window[p];
+        clone.base_round[p] = base_round[p];
+        clone.uncovered_round[p] = uncovered_round[p];
+        clone.buffered_erasures[p] = buffered_erasures[p];
+        clone.buffered_tags[p] = buffered_tags[p];
+        clone.seq[p] = seq[p];
+        clone.weight_pending[p] = weight_pending[p];
+        clone.frame_invalid[p] = frame_invalid[p];
+        clone.keep_packets[p] = keep_packets[p];
+        clone.accepted[p] = accepted[p];
+        for (int s = 0; s < NUM_TYPES; s++) begin
+          clone.previous[p][s] = previous[p][s];
+          clone.buffered[p][s] = buffered[p][s];
+          clone.weight_space[p][s] = weight_space[p][s];
+          clone.weight_time[p][s] = weight_time[p][s];
+          clone.reference_for_residual[p][s] = reference_for_residual[p][s];
+          clone.jobs[p][s] = jobs[p][s];
+          clone.cut[p][s] = cut[p][s];
+          clone.frame[p][s] = frame[p][s];
+          clone.frame_bits[p][s] = frame_bits[p][s];
+          clone.offset[p][s] = offset[p][s];
+          clone.history[p][s] = history[p][s].copy();
+        end
+      end
+      clone.cnt_defects = cnt_defects;
+      clone.cnt_escalations = cnt_escalations;
+      clone.cnt_overruns = cnt_overruns;
+      clone.cnt_failed = cnt_failed;
+      clone.cnt_lost_rounds = cnt_lost_rounds;
+      clone.cnt_dropped = cnt_dropped;
+      clone.cnt_committed = cnt_committed;
+      clone.cnt_outside_bits = cnt_outside_bits;
+      clone.failures_allowed = failures_allowed;
+      clone.verbose = verbose;
+      clone.errors = errors;
+    endfunction
+
     // The frame copy follows the plant, which a block reset does not touch.
     function void reset();
       for (int p = 0; p < NUM_PATCHES; p++) begin
@@ -567,6 +627,7 @@ package rk_ref_model_pkg;
           cut[p][s] = '0;
           offset[p][s] = '0;
           failed_last[p][s] = 0;
+          frame_bits[p][s] = '0;
           history[p][s] = new();
           for (int q = 0; q < 256; q++) weight_space[p][s][q] = 2;
           for (int b = 0; b < 128; b++) weight_time[p][s][b] = 2;
@@ -647,7 +708,10 @@ package rk_ref_model_pkg;
       for (int p = 0; p < NUM_PATCHES; p++) begin
         if (!patches[p]) continue;
         frame_invalid[p] = 0;
-        for (int s = 0; s < NUM_TYPES; s++) history[p][s].clear();
+        for (int s = 0; s < NUM_TYPES; s++) begin
+          history[p][s].clear();
+          frame_bits[p][s] = '0;
+        end
       end
     endfunction
 
@@ -885,6 +949,7 @@ package rk_ref_model_pkg;
       for (int s = 0; s < NUM_TYPES; s++) begin
         jobs[p][s].delete();
         cut[p][s] = '0;
+        frame_bits[p][s] ^= frame[p][s] ^ frames[s];
         frame[p][s] = frames[s];
         history[p][s].invalid = 1;
       end
@@ -1062,6 +1127,7 @@ package rk_ref_model_pkg;
             "patch %0d type %0d seq %0d: corrections leave syndrome %h", p, s, job.seq, bottom));
       offset[p][s] ^= bottom;
       frame[p][s] ^= exp.toggles;
+      frame_bits[p][s] ^= exp.toggles;
 
       exp.check_residual = 1;
       exp.residual_tag = job.tags[job.commit_len-1];
@@ -1071,6 +1137,14 @@ package rk_ref_model_pkg;
       cut[p][s] = (job.keep_cut || failed) ? cut_out : '0;
       failed_last[p][s] = failed;
       return exp;
+    endfunction
+
+    // FRAME READOUT
+
+    // Frame 0 holds the X frame bits, which the Z lane commits. Row and column 15 read 0.
+    function bit [31:0] frame_word(int p, int frame_select, int word);
+      qubit_bits_t bits = frame_bits[p][(frame_select==0)?1 : 0] & qubit_mask(15);
+      return bits[word*32+:32];
     endfunction
 
     // LOGICAL READOUT

@@ -186,7 +186,7 @@ module tb_top;
                 in_flight.outcomes[1],
                 in_flight.erasures
             );
-          model.accept_packet(in_flight);
+          deliver_packet(in_flight);
           if (selfcheck) shadow.accept_packet(in_flight);
           packets_accepted++;
           in_flight = null;
@@ -254,6 +254,7 @@ module tb_top;
         if (frm_tlast) begin
           if (verbose) $display("[%0d] out %p", cycle, egress_words);
           void'(frame_check.check_packet(egress_words, cycle));
+          note_update(egress_words, cycle);
           egress_words.delete();
         end
       end
@@ -270,7 +271,10 @@ module tb_top;
 
   // Applies a write to the model at the cycle the block takes it and returns the expected response.
   function automatic int host_write_effect(bit [11:0] addr, bit [31:0] data, bit [3:0] strb);
+    int held_resp;
     if (selfcheck) void'(apply_write(shadow, addr, data, strb));
+    if (hold_tracked_write(addr, data, strb, held_resp)) return held_resp;
+    alternate_write(addr, data, strb);
     return apply_write(model, addr, data, strb);
   endfunction
 
@@ -281,7 +285,8 @@ module tb_top;
     if (word >= REG_HIST_BASE && word < REG_HIST_BASE + 4 * HIST_BINS) return 1;
     return word inside {REG_ID, REG_VERSION, REG_STATUS, REG_IRQ_STATUS, REG_IRQ_ENABLE,
                         REG_BUDGET_X, REG_BUDGET_Z, REG_DEADLINE, REG_FRAME_CLEAR, REG_STATS_CLEAR,
-                        REG_WEIGHT_CMD, REG_LOGICAL_REQ, REG_LOGICAL_RESP};
+                        REG_WEIGHT_CMD, REG_LOGICAL_REQ, REG_LOGICAL_RESP, REG_FRAME_ADDR,
+                        REG_FRAME_DATA};
   endfunction
 
   // Address bits [1:0] are ignored. A partial strobe or a read-only target takes nothing.
@@ -620,6 +625,7 @@ module tb_top;
   `include "tb_top_tests.svh"
   `include "tb_top_tests_predecoder.svh"
   `include "tb_top_tests_errors.svh"
+  `include "tb_top_tests_host.svh"
 
   initial begin : main
     longint dump_fd = 0;

@@ -1227,6 +1227,7 @@ task automatic run_test(string name);
       bit known;
       run_predecoder_test(name, known);
       if (!known) run_error_test(name, known);
+      if (!known) run_host_test(name, known);
       if (!known) error($sformatf("unknown test %s", name));
     end
   endcase
