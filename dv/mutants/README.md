@@ -17,3 +17,4 @@ in `waivers.txt` with a reason, at most two in all.
 | 1 | ingress 5, window 6, host 5, frame 3, power 2 | 1 to 21 | unit name |
 | 2 | lane 9 | 22 to 30 | unit name |
 | 3 | lane 1, replacing row 24, which did not build | 31 | lane-redraw |
+| 4 | predecoder 4 | 32 to 35 | predecoder |
