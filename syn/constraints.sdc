@@ -11,11 +11,11 @@ set output_ports [all_outputs]
 # NEIGHBOUR CLOCK LATENCY
 # A unit is laid out alone, so its inputs are timed from the ideal clock edge while its own flops see
 # the propagated tree. The neighbouring block hangs on the same tree and its flops see about the
-# same insertion delay as ours. We credit it with 100 ps of that latency on min paths only, and keep
-# the figure below the insertion delay that the unit's own tree reaches after clock-tree synthesis,
-# so a skew between the two trees is still held. Max paths keep the ideal edge, which is
+# same insertion delay as ours. The lane's tree reaches its flops after about 630 ps (make pnr, clock
+# skew report after CTS), and we credit the neighbour with 500 ps of it on min paths only. The 130 ps
+# left over covers the skew between the two trees. Max paths keep the ideal edge, which is
 # pessimistic for setup.
-set neighbour_min_latency 100
+set neighbour_min_latency 500
 
 # INPUT DELAYS
 # Every input is launched by a flop of a neighbouring block in the same clock domain. The max delay
