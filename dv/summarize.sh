@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# Collects test results. A failing test listed in the known-issues file does not fail the run.
+# Collects test results. A test listed in the known-issues file that ran and failed does not fail the
+# run. A test that did not run fails it.
 set -uo pipefail
 results=$1
 known=$2
@@ -12,7 +13,7 @@ for test in "$@"; do
   result=$(cat "$results/$test" 2>/dev/null || echo MISSING)
   if [ "$result" = PASS ]; then
     passed=$((passed + 1))
-  elif grep -q "^$test\b" "$known" 2>/dev/null; then
+  elif [ "$result" = FAIL ] && grep -q "^$test\b" "$known" 2>/dev/null; then
     known_failed=$((known_failed + 1))
     echo "known issue: $test ($result)"
   else

@@ -119,8 +119,8 @@ module rk_predecoder
 
   // INPUT BUFFER
   // Load entries are taken only once the job's weights are applied, and a job that goes to the
-  // engine unchanged takes them only after the engine holds the job. The engine then sees its load
-  // in the same order against its own job as without the predecoder.
+  // engine unchanged takes them only once the engine has started it. The engine then sees its load in
+  // the same order against its own job as without the predecoder.
   logic in_valid;
   logic in_pop;
   load_t in_load;
@@ -637,7 +637,7 @@ module rk_predecoder
 
   // OUTPUTS
   assign load_open = bypass_r ?
-      ((state_r == S_TAIL) && !hand_valid_r && (out_state_r inside {O_STREAM, O_TAIL})) :
+      ((state_r == S_TAIL) && !hand_valid_r && (out_state_r == O_TAIL)) :
       !(state_r inside {S_IDLE, S_APPLY});
 
   assign o_job_ready = (state_r == S_IDLE) && corr_room_r;
