@@ -43,6 +43,7 @@ module rk_decode_lane
     output stamp_t                      o_job_close_time,
     output logic                        o_budget_run,
     input  logic                        i_overrun,
+    output logic       [     PATCH_W:0] o_held,
     // Status
     output logic                        o_ready,
     output logic                        o_ev_escalation,
@@ -310,6 +311,8 @@ module rk_decode_lane
 
   // COMMIT MERGE
   logic merge_busy;
+  logic merge_job_commit;
+  logic merge_job_engine;
 
   rk_lane_merge u_merge (
       .i_clk              (i_pre_clk),
@@ -326,6 +329,8 @@ module rk_decode_lane
       .i_peel_cut_valid   (peel_cut_valid && i_peel_en),
       .o_peel_cut_ready   (merge_cut_ready),
       .i_peel_cut         (peel_cut),
+      .o_job_commit       (merge_job_commit),
+      .o_job_engine       (merge_job_engine),
       .o_commit_valid     (o_commit_valid),
       .i_commit_ready     (i_commit_ready),
       .o_commit           (o_commit),
@@ -334,6 +339,41 @@ module rk_decode_lane
       .o_cut              (o_cut),
       .o_busy             (merge_busy)
   );
+
+  // HELD JOBS
+  // Jobs taken from the window manager whose header has not gone to commit, less the engine's own
+  // job, which stays counted as the engine's until its header leaves the merge. The engine takes a
+  // job only after its previous header has left, so it holds at most one.
+  localparam int HELD_W = PATCH_W + 1;
+
+  logic job_taken;
+  logic engine_taken;
+  logic engine_commit;
+  logic [HELD_W-1:0] held_r;
+  logic [HELD_W-1:0] held_nxt;
+  logic engine_held_r;
+  logic engine_held_nxt;
+  logic [HELD_W-1:0] waiting_r;
+
+  assign job_taken = i_job_valid && o_job_ready;
+  assign engine_taken = pre_job_valid && pre_job_ready;
+  assign engine_commit = merge_job_commit && merge_job_engine;
+  assign held_nxt = held_r + HELD_W'(job_taken) - HELD_W'(merge_job_commit);
+  assign engine_held_nxt = engine_taken || (engine_held_r && !engine_commit);
+
+  always_ff @(posedge i_pre_clk) begin
+    if (!i_rst_n) begin
+      held_r <= '0;
+      engine_held_r <= 1'b0;
+      waiting_r <= '0;
+    end else begin
+      held_r <= held_nxt;
+      engine_held_r <= engine_held_nxt;
+      waiting_r <= held_nxt - HELD_W'(engine_held_nxt);
+    end
+  end
+
+  assign o_held = waiting_r;
 
   // CLEAR BEHIND THE PEEL
   // The nodes the peeler reads from the touched list are kept and cleared once the scan is three
@@ -609,6 +649,20 @@ module rk_decode_lane
   ));
   a_apply_done_pulse :
   assert property (@(posedge i_pre_clk) disable iff (!i_rst_n) i_wt_apply_done |-> o_wt_apply_req);
+
+  // Held jobs
+  a_held_no_underflow :
+  assert property (@(posedge i_pre_clk) disable iff (!i_rst_n)
+      merge_job_commit && !job_taken |-> held_r != '0);
+  a_held_no_overflow :
+  assert property (@(posedge i_pre_clk) disable iff (!i_rst_n)
+      job_taken && !merge_job_commit |-> held_r != '1);
+  a_one_engine_job :
+  assert property (@(posedge i_pre_clk) disable iff (!i_rst_n) engine_taken |-> !engine_held_r);
+  a_engine_commit_held :
+  assert property (@(posedge i_pre_clk) disable iff (!i_rst_n) engine_commit |-> engine_held_r);
+  a_engine_within_held :
+  assert property (@(posedge i_pre_clk) disable iff (!i_rst_n) engine_held_r |-> held_r != '0);
 
   // While the peeler owns the memories the engine stays off every port.
   a_engine_quiet :

@@ -18,6 +18,9 @@ module rk_lane_merge
     input  logic       i_peel_cut_valid,
     output logic       o_peel_cut_ready,
     input  cut_t       i_peel_cut,
+    // Commit start of the current job
+    output logic       o_job_commit,
+    output logic       o_job_engine,
     // Lane streams
     output logic       o_commit_valid,
     input  logic       i_commit_ready,
@@ -166,6 +169,8 @@ module rk_lane_merge
   assign commit_fire = commit_push && commit_room;
   assign cut_done_fire = cut_push && cut_room && (cut_word.kind == CUT_DONE);
   assign job_done = (phase_r == M_WAIT) && (cut_done_r || cut_done_fire);
+  assign o_job_commit = job_valid_r && (phase_r == M_HEAD) && commit_fire;
+  assign o_job_engine = engine_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

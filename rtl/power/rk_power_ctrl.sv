@@ -52,13 +52,13 @@ module rk_power_ctrl
   assign o_now = now_r;
 
   // LANE BUDGETS
-  // The limit takes two cycles after the job start: age and queued load first, then the slack and
-  // the floor. The counter is at most 1 by then, so the overrun still rises one cycle after the
-  // counter passes the limit.
-  stamp_t [NUM_TYPES-1:0] age_r;
-  logic [NUM_TYPES-1:0][SLACK_W-1:0] reserve_r;  // budget x queued + 80
+  // The queued count is registered first and the limit one cycle later, so the limit in every cycle
+  // comes from the count of two cycles before. The first limit is valid two cycles after the job
+  // start, when the counter is at most 1. The limit stops with the counter, so that an overrun
+  // cannot rise after commit has started.
+  logic [NUM_TYPES-1:0][QUEUED_W-1:0] queued_r;
+  logic [NUM_TYPES-1:0][SLACK_W-1:0] base_r;  // deadline - age - 80
   logic [NUM_TYPES-1:0][TIME_W-1:0] floor_r;
-  logic [NUM_TYPES-1:0][TIME_W-1:0] deadline_r;
   logic [NUM_TYPES-1:0] pending_r;
   logic [NUM_TYPES-1:0][TIME_W-1:0] limit_r;
   logic [NUM_TYPES-1:0] limit_valid_r;
@@ -66,31 +66,33 @@ module rk_power_ctrl
   logic [NUM_TYPES-1:0] overrun_r;
 
   for (genvar lane = 0; lane < NUM_TYPES; lane++) begin : g_lane
-    logic [QUEUED_W-1:0] queued;
+    stamp_t age;
+    logic [SLACK_W-1:0] base_nxt;
     logic [SLACK_W-1:0] budget_wide;
     logic [SLACK_W-1:0] load;
     logic signed [SLACK_W-1:0] slack;
     logic above_floor;
     logic [TIME_W-1:0] limit_nxt;
 
-    assign queued = i_queued[lane];
-    assign budget_wide = SLACK_W'(i_budget[lane]);
-    assign load = (queued[0] ? budget_wide : '0) + (queued[1] ? budget_wide << 1 : '0) +
-        (queued[2] ? budget_wide << 2 : '0);
+    // Job start
+    assign age = now_r - i_job_close_time[lane];
+    assign base_nxt = SLACK_W'(i_deadline) - SLACK_W'(age) - SLACK_W'(IO_RESERVE);
 
-    assign slack = signed'(SLACK_W'(deadline_r[lane])) - signed'(SLACK_W'(age_r[lane])) -
-        signed'(reserve_r[lane]);
+    // Limit from the queued count
+    assign budget_wide = SLACK_W'(floor_r[lane]);
+    assign load = (queued_r[lane][0] ? budget_wide : '0) +
+        (queued_r[lane][1] ? budget_wide << 1 : '0) + (queued_r[lane][2] ? budget_wide << 2 : '0);
+    assign slack = signed'(base_r[lane]) - signed'(load);
     assign above_floor = slack > signed'(SLACK_W'(floor_r[lane]));
     assign limit_nxt = above_floor ? slack[TIME_W-1:0] : floor_r[lane];
 
     always_ff @(posedge i_clk) begin
+      queued_r[lane] <= i_queued[lane];
       if (i_job_start[lane]) begin
-        age_r[lane] <= now_r - i_job_close_time[lane];
-        reserve_r[lane] <= load + SLACK_W'(IO_RESERVE);
+        base_r[lane]  <= base_nxt;
         floor_r[lane] <= i_budget[lane];
-        deadline_r[lane] <= i_deadline;
       end
-      if (pending_r[lane]) begin
+      if (pending_r[lane] || i_budget_run[lane]) begin
         limit_r[lane] <= limit_nxt;
       end
     end
@@ -161,6 +163,11 @@ module rk_power_ctrl
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         !i_budget_run[lane] && !i_job_start[lane] |=> $stable(
         count_r[lane]
+    ));
+    a_limit_frozen_when_idle :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !i_budget_run[lane] && !pending_r[lane] |=> $stable(
+        limit_r[lane]
     ));
   end
 

@@ -191,6 +191,7 @@ module rk_scd_top
   stamp_t [NUM_TYPES-1:0] job_close_time;
   logic [NUM_TYPES-1:0] budget_run;
   logic [NUM_TYPES-1:0] overrun;
+  logic [NUM_TYPES-1:0][PATCH_W:0] lane_held;
   logic [NUM_TYPES-1:0] lane_ready;
   logic [NUM_TYPES-1:0] ev_escalation;
   logic [NUM_TYPES-1:0] ev_overrun;
@@ -237,6 +238,7 @@ module rk_scd_top
         .o_job_close_time(job_close_time[lane]),
         .o_budget_run    (budget_run[lane]),
         .i_overrun       (overrun[lane]),
+        .o_held          (lane_held[lane]),
         .o_ready         (lane_ready[lane]),
         .o_ev_escalation (ev_escalation[lane]),
         .o_ev_overrun    (ev_overrun[lane]),
@@ -421,6 +423,19 @@ module rk_scd_top
         unit_busy[UNIT_ENGINE_X] || unit_busy[UNIT_ENGINE_Z];
   end
 
+  // Windows waiting behind the engine
+  localparam int QUEUED_MAX = (1 << (PATCH_W + 1)) - 1;
+  logic [NUM_TYPES-1:0][PATCH_W:0] budget_queued;
+
+  always_comb begin
+    for (int t = 0; t < NUM_TYPES; t++) begin
+      int waiting;
+      waiting = int'(queued[t]) + int'(lane_held[t]);
+      budget_queued[t] = (waiting > QUEUED_MAX) ? (PATCH_W + 1)'(QUEUED_MAX) :
+          (PATCH_W + 1)'(waiting);
+    end
+  end
+
   rk_power_ctrl u_power (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
@@ -430,7 +445,7 @@ module rk_scd_top
       .i_job_start     (job_start & unit_en[UNIT_ENGINE_Z:UNIT_ENGINE_X]),
       .i_job_close_time(job_close_time),
       .i_budget_run    (budget_run & unit_en[UNIT_ENGINE_Z:UNIT_ENGINE_X]),
-      .i_queued        (queued),
+      .i_queued        (budget_queued),
       .i_budget        (budget),
       .i_deadline      (deadline),
       .o_overrun       (overrun),
