@@ -186,7 +186,7 @@ module tb_top;
                 in_flight.outcomes[1],
                 in_flight.erasures
             );
-          model.accept_packet(in_flight);
+          deliver_packet(in_flight);
           if (selfcheck) shadow.accept_packet(in_flight);
           packets_accepted++;
           in_flight = null;
@@ -201,6 +201,7 @@ module tb_top;
 
   int egress_stall_percent;
   bit egress_hold;
+  longint egress_grant_cycle = -1;  // one ready cycle through a hold
   bit [31:0] egress_words[$];
 
   // Self-check mode answers each closed window from the shadow model a fixed time after its close.
@@ -234,7 +235,7 @@ module tb_top;
     bit last_last;
     forever begin
       @(negedge clk);
-      frm_tready = rst_n && !egress_hold &&
+      frm_tready = rst_n && (!egress_hold || cycle == egress_grant_cycle) &&
           (egress_stall_percent == 0 || egress_rng.below(100) >= egress_stall_percent);
       sample_point();
       if (selfcheck) continue;
@@ -253,6 +254,7 @@ module tb_top;
         if (frm_tlast) begin
           if (verbose) $display("[%0d] out %p", cycle, egress_words);
           void'(frame_check.check_packet(egress_words, cycle));
+          note_update(egress_words, cycle);
           egress_words.delete();
         end
       end
@@ -269,7 +271,10 @@ module tb_top;
 
   // Applies a write to the model at the cycle the block takes it and returns the expected response.
   function automatic int host_write_effect(bit [11:0] addr, bit [31:0] data, bit [3:0] strb);
+    int held_resp;
     if (selfcheck) void'(apply_write(shadow, addr, data, strb));
+    if (hold_tracked_write(addr, data, strb, held_resp)) return held_resp;
+    alternate_write(addr, data, strb);
     return apply_write(model, addr, data, strb);
   endfunction
 
@@ -280,7 +285,8 @@ module tb_top;
     if (word >= REG_HIST_BASE && word < REG_HIST_BASE + 4 * HIST_BINS) return 1;
     return word inside {REG_ID, REG_VERSION, REG_STATUS, REG_IRQ_STATUS, REG_IRQ_ENABLE,
                         REG_BUDGET_X, REG_BUDGET_Z, REG_DEADLINE, REG_FRAME_CLEAR, REG_STATS_CLEAR,
-                        REG_WEIGHT_CMD, REG_LOGICAL_REQ, REG_LOGICAL_RESP};
+                        REG_WEIGHT_CMD, REG_LOGICAL_REQ, REG_LOGICAL_RESP, REG_FRAME_ADDR,
+                        REG_FRAME_DATA};
   endfunction
 
   // Address bits [1:0] are ignored. A partial strobe or a read-only target takes nothing.
@@ -293,6 +299,10 @@ module tb_top;
       return target.write_patch_cfg((word - REG_PATCH_CFG) >> 2, data);
     case (word)
       REG_WEIGHT_CMD: return target.write_weight(data);
+      REG_DEADLINE: begin
+        if (target == model) frame_check.deadline = data[15:0];
+        return RESP_OKAY;
+      end
       REG_FRAME_CLEAR: begin
         target.frame_clear(data[3:0]);
         return RESP_OKAY;
@@ -301,6 +311,7 @@ module tb_top;
         if (data[0] && target == model) begin
           model.clear_counters();
           frame_check.latencies.delete();
+          frame_check.latency_deadlines.delete();
           stats_clear_cycle = cycle;
         end
         return RESP_OKAY;
@@ -415,10 +426,13 @@ module tb_top;
     return value;
   endfunction
 
+  // Patches named by +PREDECODER (hex mask) run the predecoder in every configuration they are given.
+  bit [NUM_PATCHES-1:0] predecoder_patches;
+
   task automatic configure(int p, bit enable, bit single_round, int distance, bit predecoder = 0,
                            int radius = 0);
     write_reg(REG_PATCH_CFG + 12'(4 * p), cfg_word(
-              enable, single_round, distance, predecoder, radius));
+              enable, single_round, distance, predecoder || predecoder_patches[p], radius));
   endtask
 
   function automatic bit [31:0] weight_word(int p, int stype, bit is_time, int location,
@@ -442,6 +456,8 @@ module tb_top;
     shadow.reset();
     logical_outstanding = 0;
     frame_check.latencies.delete();
+    frame_check.latency_deadlines.delete();
+    frame_check.deadline = 1440;
     rst_n = 1;
     stats_clear_cycle = cycle;
   endtask
@@ -529,11 +545,11 @@ module tb_top;
     expect_reg(REG_CNT_ESCALATIONS_Z, 32'(model.cnt_escalations[1]));
     expect_reg(REG_CNT_FAILED_WINDOWS, 32'(model.cnt_failed));
     expect_reg(REG_CNT_OVERRUNS, 32'(model.cnt_overruns));
-    expect_reg(REG_CNT_RING_OVERFLOWS, 0);
+    expect_reg(REG_CNT_RING_OVERFLOWS, 32'(model.cnt_ring_overflows));
 
     // Late windows and histogram, with two cycles of slack on each side of a boundary
-    read_reg(REG_DEADLINE, deadline);
     foreach (frame_check.latencies[k]) begin
+      deadline = frame_check.latency_deadlines[k];
       if (frame_check.latencies[k] > deadline + 2) late_low++;
       if (frame_check.latencies[k] > deadline - 2) late_high++;
     end
@@ -607,6 +623,9 @@ module tb_top;
   // TESTS
 
   `include "tb_top_tests.svh"
+  `include "tb_top_tests_predecoder.svh"
+  `include "tb_top_tests_errors.svh"
+  `include "tb_top_tests_host.svh"
 
   initial begin : main
     longint dump_fd = 0;
@@ -614,6 +633,7 @@ module tb_top;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke_d3";
     void'($value$plusargs("SEED=%d", seed));
     void'($value$plusargs("WATCHDOG=%d", watchdog_cycles));
+    void'($value$plusargs("PREDECODER=%h", predecoder_patches));
     selfcheck = $test$plusargs("SELFCHECK");
     verbose = $test$plusargs("VERBOSE");
     model = new();
