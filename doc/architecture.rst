@@ -23,7 +23,8 @@ Units
      - ``rk_defect_compressor``
      - one beat at a time and a 64-bit find-first-set
    * - Window manager
-     - ``rk_window_manager``, ``rk_window_jobs``, ``rk_window_loader``, ``rk_window_commit``
+     - ``rk_window_manager``, ``rk_window_intake``, ``rk_window_jobs``, ``rk_window_loader``,
+       ``rk_window_commit``, package ``rk_window_pkg``
      - per-patch stream and window state, defect rings per patch and type, erasure rings, an 8-entry
        job list shared by both types, one loader per lane, the cut bitmaps
    * - Decode lane (x2)
@@ -35,7 +36,9 @@ Units
      - frame bits, a toggle bitmap and drain buffer per lane, per-round logical parity history
    * - Weight table and patch configuration
      - ``rk_weight_config``, ``rk_weight_table``
-     - two weight-table copies per lane, 16 pending entries per patch, active and pending configuration
+     - two weight-table copies per lane (one read by the growth engine, one read back by the update
+       step to keep the equal-weight counts), counts of each weight value per patch and distance ring,
+       16 pending entries per patch, active and pending configuration
    * - Host registers
      - ``rk_host_regs``, ``rk_host_stats``
      - AXI4-Lite slave, registers, counters, latency histogram
@@ -45,7 +48,10 @@ Units
 
 Every RAM sits behind ``rk_sram_1r1w`` or ``rk_sram_1rw``. Arrays over 4,096 bits are tiled onto the
 ASAP7 ``fakeregfile_128x64`` and ``fakeram7_256x32`` macros, smaller ones stay in flops. A macro's read
-data comes from a clocked output, and we treat it as a registered output.
+data comes from a clocked output, and we treat it as a registered output. A write reaches the macros
+one cycle after the wrapper takes it, from a registered copy per group of four macro rows, so no flop
+drives the write pins of a whole RAM. A read in the cycle after a write, while the write still waits
+in its copy, takes the new bits from the copy, so the users see the same timing as before.
 
 Clocking and power
 ------------------
@@ -73,8 +79,8 @@ because either clock may be stopped when the other changes.
 Decode lane
 -----------
 
-A lane takes a job, asks the weight table to apply the updates sealed to that window, and loads the
-window's defects and erasures. The engine then repeats a growth pass over the frontier list and a fuse
+The predecoder takes a job, asks the weight table to apply the updates sealed to that window, and
+passes the engine the defects that it escalates and the window's erasures. The engine then repeats a growth pass over the frontier list and a fuse
 pass over the fusion list until no cluster is odd without boundary contact.
 
 - Growth reads a node's six edges in one cycle from six banks (four space banks by the parity of the
