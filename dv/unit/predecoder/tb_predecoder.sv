@@ -54,7 +54,10 @@ module tb_predecoder;
     int applies = 0;
     longint accept_cycle = -1;
     longint load_end_cycle = -1;
+    longint first_defect_cycle = -1;
+    longint last_defect_cycle = -1;
     longint done_cycle = -1;
+    longint engine_end_cycle = -1;
   endclass
 
   pre_case cases[NUM_TYPES][$];
@@ -591,6 +594,10 @@ module tb_predecoder;
         load <= '0;
       end else begin
         if (load_valid && load_ready) begin
+          if (load.kind == LOAD_DEFECT) begin
+            if (loading[0].first_defect_cycle < 0) loading[0].first_defect_cycle = cycle;
+            loading[0].last_defect_cycle = cycle;
+          end
           if (load.kind == LOAD_END) begin
             loading[0].load_end_cycle = cycle;
             void'(loading.pop_front());
@@ -749,6 +756,7 @@ module tb_predecoder;
             if (eng_load.kind == LOAD_END || engine_position == c.engine_load.size()) begin
               void'(to_engine_load.pop_front());
               engine_position = 0;
+              c.engine_end_cycle = cycle;
               if (c.engine_hold > 0) hold_until = cycle + c.engine_hold;
             end
           end
@@ -907,7 +915,14 @@ module tb_predecoder;
                              int corrections);
     longint first = -1;
     longint last = -1;
+    longint intake = 0;
+    longint to_first = 0;
+    longint to_end = 0;
+    longint to_done = 0;
+    longint to_next = 0;
+    int followed = 0;
     int measured = 0;
+    int gaps = 0;
     foreach (list[k]) begin
       if (!list[k].job.discard && list[k].applies != 1)
         fail($sformatf("type %0d: %0d applies for %s", s, list[k].applies, list[k].name));
@@ -915,6 +930,16 @@ module tb_predecoder;
       if (first < 0) first = list[k].accept_cycle;
       last = list[k].done_cycle;
       measured += list[k].window.defects.size();
+      to_first += list[k].first_defect_cycle - list[k].accept_cycle;
+      to_end += list[k].load_end_cycle - list[k].last_defect_cycle;
+      to_done += list[k].done_cycle - list[k].load_end_cycle;
+      if (k > 0 && list[k-1].measure && list[k-1].engine_end_cycle >= 0) begin
+        to_next += list[k].accept_cycle - list[k-1].engine_end_cycle;
+        followed++;
+      end
+      if (list[k].window.defects.size() < 2) continue;
+      intake += list[k].last_defect_cycle - list[k].first_defect_cycle;
+      gaps += list[k].window.defects.size() - 1;
     end
     $display(
         "type %0d: %0d windows, %0d to the engine, %0d defects, %0d escalated, %0d corrections", s,
@@ -924,6 +949,18 @@ module tb_predecoder;
       $display(
           "FIGURE predecoder type %0d: %0.2f cycles per defect (%0d defects, %0d windows, d = 15, p = %0.1f%%)",
           s, rate, measured, MEASURE_WINDOWS, MEASURE_PPM / 1.0e4);
+      $display("FIGURE predecoder type %0d: %0.2f cycles between defects taken within a window", s,
+               real'(intake) / real'(gaps));
+      $display(
+          "type %0d: mean cycles per window from job to first defect %0.1f, last defect to LOAD_END %0.1f, LOAD_END to PRE_END %0.1f",
+          s, real'(to_first) / MEASURE_WINDOWS, real'(to_end) / MEASURE_WINDOWS,
+          real'(to_done) / MEASURE_WINDOWS);
+      if (followed > 0)
+        $display(
+            "type %0d: mean cycles from the engine LOAD_END of a window to the next job %0.1f",
+            s,
+            real'(to_next) / followed
+        );
       if (rate > CYCLES_PER_DEFECT_TARGET)
         fail($sformatf(
              "type %0d: %0.2f cycles per defect, target %0.1f", s, rate, CYCLES_PER_DEFECT_TARGET));
