@@ -56,8 +56,8 @@ long: $(LONG_TESTS:%=top-%)
 
 # Stratified logical failure rate of use case 3, also kept out of CI. An entry is
 # d:first k:last k:experiments, and every stratum k runs as its own simulation.
-THRESHOLD_STRATA ?= 5:1:2:500 5:3:4:10000 5:5:10:4000 7:1:3:400 7:4:9:5000 7:10:16:4000 \
-                    9:1:4:200 9:5:10:3000 9:11:22:5000
+THRESHOLD_STRATA ?= 5:1:2:2000 5:3:4:10000 5:5:10:4000 7:1:3:1000 7:4:9:5000 7:10:16:4000 \
+                    9:1:4:500 9:5:10:3000 9:11:22:4000
 THRESHOLD_P ?= 0.001
 
 threshold: build-tb_top

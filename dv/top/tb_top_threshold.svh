@@ -40,8 +40,10 @@ function automatic void threshold_place(int p, int d, bit [15:0] base, int loc, 
 endfunction
 
 // The open bottom of a stream's first window can take round-0 defects as errors of the reference, so
-// a stream may end with a data error that still has a syndrome. We finish such a stream with a perfect
-// single-round decode of that syndrome, as a final readout would, before taking the logical parity.
+// a stream may end with a data error that still has a syndrome. We finish every experiment with a
+// perfect single-round decode of that syndrome, as a final readout would, and apply it to the plant so
+// that the next experiment starts clean. Left in place, such errors would be decoded together with
+// the next experiment's and turn up as its failures.
 function automatic qubit_bits_t threshold_readout(int s, int d, stab_bits_t defects);
   rk_ref_decoder_pkg::rk_ref_window window = new();
   rk_ref_decoder_pkg::rk_ref_result result;
@@ -58,12 +60,33 @@ function automatic qubit_bits_t threshold_readout(int s, int d, stab_bits_t defe
   return correction;
 endfunction
 
-// Logical parity of the data errors times a frame, per type
-function automatic void threshold_parity(int p, int d, qubit_bits_t frame[2], output bit parity[2]);
+// Window round and place of a fault: X or Z on data (r,c), or M on plaquette (type, i, jj)
+function automatic string threshold_location_text(int d, int loc, int plaquettes[$]);
+  int data_locations = 2 * threshold_rounds(d) * d * d;
+  int q = loc % (d * d);
+  int m = loc - data_locations;
+  int plaquette;
+  if (loc < data_locations)
+    return $sformatf(
+        "%0d:%s(%0d,%0d)",
+        loc / (2 * d * d),
+        ((loc % (2 * d * d)) < d * d) ? "X" : "Z",
+        q / d,
+        q % d
+    );
+  plaquette = plaquettes[m%(d*d-1)];
+  return $sformatf(
+      "%0d:M(%0d,%0d,%0d)", m / (d * d - 1), plaquette >> 7, (plaquette >> 3) & 15, plaquette & 7
+  );
+endfunction
+
+// Logical parity of the data errors times a frame after the readout decode, per type
+function automatic void threshold_parity(int p, int d, qubit_bits_t frame[2], output bit parity[2],
+                                         output qubit_bits_t readout[2]);
   for (int s = 0; s < 2; s++) begin
     qubit_bits_t net = ((s == 0) ? plants[p].error_z : plants[p].error_x) ^ frame[s];
-    stab_bits_t  left = syndrome(s, d, net);
-    if (left != 0) net ^= threshold_readout(s, d, left);
+    readout[s] = threshold_readout(s, d, syndrome(s, d, net));
+    net ^= readout[s];
     if (syndrome(s, d, net) != 0)
       error($sformatf("patch %0d type %0d: readout decode left a syndrome", p, s));
     parity[s] = ^(net & logical_support(s, d));
@@ -83,11 +106,14 @@ task automatic threshold_experiment(int p, int d, int k, rk_rng rng, int plaquet
   bit before_model[2];
   bit after_rtl[2];
   bit after_model[2];
+  qubit_bits_t readout[2];
 
   frame = frame_check.frame[p];
-  threshold_parity(p, d, frame, before_rtl);
+  threshold_parity(p, d, frame, before_rtl, readout);
+  if (readout[0] != 0 || readout[1] != 0)
+    error($sformatf("patch %0d: experiment starts with a syndrome", p));
   frame = model.frame[p];
-  threshold_parity(p, d, frame, before_model);
+  threshold_parity(p, d, frame, before_model, readout);
 
   while (picked.size() < k) picked[rng.below(threshold_locations(d))] = 1;
   foreach (picked[loc]) threshold_place(p, d, base, loc, plaquettes);
@@ -104,12 +130,19 @@ task automatic threshold_experiment(int p, int d, int k, rk_rng rng, int plaquet
   while (pkt.accept_cycle == 0) @(negedge clk);
   while (model.has_job(p, 0) || model.has_job(p, 1)) @(negedge clk);
 
-  frame = frame_check.frame[p];
-  threshold_parity(p, d, frame, after_rtl);
   frame = model.frame[p];
-  threshold_parity(p, d, frame, after_model);
+  threshold_parity(p, d, frame, after_model, readout);
+  frame = frame_check.frame[p];
+  threshold_parity(p, d, frame, after_rtl, readout);
+  plants[p].error_z ^= readout[0];
+  plants[p].error_x ^= readout[1];
   failed_rtl   = after_rtl != before_rtl;
   failed_model = after_model != before_model;
+  if (failed_rtl && $test$plusargs("SHOW_FAILURES")) begin
+    string text = "";
+    foreach (picked[loc]) text = {text, " ", threshold_location_text(d, loc, plaquettes)};
+    $display("FAILED d %0d k %0d patch %0d first round %0d:%s", d, k, p, base + 16'd1, text);
+  end
 
   for (int r = 0; r <= rounds; r++) begin
     int key = int'(base + 16'(r));
