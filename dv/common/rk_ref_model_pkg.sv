@@ -399,6 +399,16 @@ package rk_ref_model_pkg;
     bit kept_valid;  // committed-through round left by a frame clear
     bit [15:0] kept_through;
 
+    function rk_logical_history copy();
+      copy = new();
+      copy.rounds = rounds;
+      copy.parities = parities;
+      copy.window_end = window_end;
+      copy.invalid = invalid;
+      copy.kept_valid = kept_valid;
+      copy.kept_through = kept_through;
+    endfunction
+
     function void clear();
       bit [15:0] through;
       bit valid;
@@ -524,6 +534,7 @@ package rk_ref_model_pkg;
     rk_job jobs[NUM_PATCHES][NUM_TYPES][$];
     stab_bits_t cut[NUM_PATCHES][NUM_TYPES];
     qubit_bits_t frame[NUM_PATCHES][NUM_TYPES];
+    qubit_bits_t frame_bits[NUM_PATCHES][NUM_TYPES];  // as the host reads them, by lane type
     stab_bits_t offset[NUM_PATCHES][NUM_TYPES];
     rk_logical_history history[NUM_PATCHES][NUM_TYPES];
     bit frame_invalid[NUM_PATCHES];
@@ -537,8 +548,10 @@ package rk_ref_model_pkg;
     longint cnt_dropped;
     longint cnt_committed;
     longint cnt_outside_bits;
+    longint cnt_ring_overflows;  // charged by the test that causes the overflow
 
-    bit failures_allowed;  // overload tests take the failed status from the design
+    bit failures_allowed[NUM_PATCHES];  // take the failed status from the design
+    bit failed_last[NUM_PATCHES][NUM_TYPES];  // the previous window of the lane failed
     bit keep_packets[NUM_PATCHES];
     rk_syn_packet accepted[NUM_PATCHES][$];
     bit verbose;
@@ -546,6 +559,55 @@ package rk_ref_model_pkg;
 
     function new();
       reset();
+    endfunction
+
+    // Closed windows, weight updates and kept packets are never changed once made, so the copy
+    // shares them.
+    function rk_block_model clone();
+      clone = new();
+      for (int p = 0; p < NUM_PATCHES; p++) begin
+        clone.cfg_written[p] = cfg_written[p].copy();
+        clone.cfg_active[p] = cfg_active[p].copy();
+        clone.cfg_pending[p] = cfg_pending[p];
+        clone.stream_open[p] = stream_open[p];
+        clone.expected_round[p] = expected_round[p];
+        clone.new_stream[p] = new_stream[p];
+        clone.marked_reference[p] = marked_reference[p];
+        clone.first_window[p] = first_window[p];
+        clone.base_round[p] = base_round[p];
+        clone.uncovered_round[p] = uncovered_round[p];
+        clone.buffered_erasures[p] = buffered_erasures[p];
+        clone.buffered_tags[p] = buffered_tags[p];
+        clone.seq[p] = seq[p];
+        clone.weight_pending[p] = weight_pending[p];
+        clone.frame_invalid[p] = frame_invalid[p];
+        clone.keep_packets[p] = keep_packets[p];
+        clone.accepted[p] = accepted[p];
+        for (int s = 0; s < NUM_TYPES; s++) begin
+          clone.previous[p][s] = previous[p][s];
+          clone.buffered[p][s] = buffered[p][s];
+          clone.weight_space[p][s] = weight_space[p][s];
+          clone.weight_time[p][s] = weight_time[p][s];
+          clone.reference_for_residual[p][s] = reference_for_residual[p][s];
+          clone.jobs[p][s] = jobs[p][s];
+          clone.cut[p][s] = cut[p][s];
+          clone.frame[p][s] = frame[p][s];
+          clone.frame_bits[p][s] = frame_bits[p][s];
+          clone.offset[p][s] = offset[p][s];
+          clone.history[p][s] = history[p][s].copy();
+        end
+      end
+      clone.cnt_defects = cnt_defects;
+      clone.cnt_escalations = cnt_escalations;
+      clone.cnt_overruns = cnt_overruns;
+      clone.cnt_failed = cnt_failed;
+      clone.cnt_lost_rounds = cnt_lost_rounds;
+      clone.cnt_dropped = cnt_dropped;
+      clone.cnt_committed = cnt_committed;
+      clone.cnt_outside_bits = cnt_outside_bits;
+      clone.failures_allowed = failures_allowed;
+      clone.verbose = verbose;
+      clone.errors = errors;
     endfunction
 
     // The frame copy follows the plant, which a block reset does not touch.
@@ -564,6 +626,8 @@ package rk_ref_model_pkg;
           jobs[p][s].delete();
           cut[p][s] = '0;
           offset[p][s] = '0;
+          failed_last[p][s] = 0;
+          frame_bits[p][s] = '0;
           history[p][s] = new();
           for (int q = 0; q < 256; q++) weight_space[p][s][q] = 2;
           for (int b = 0; b < 128; b++) weight_time[p][s][b] = 2;
@@ -583,6 +647,7 @@ package rk_ref_model_pkg;
       cnt_dropped = 0;
       cnt_committed = 0;
       cnt_outside_bits = 0;
+      cnt_ring_overflows = 0;
     endfunction
 
     local function void clear_buffer(int p);
@@ -643,7 +708,10 @@ package rk_ref_model_pkg;
       for (int p = 0; p < NUM_PATCHES; p++) begin
         if (!patches[p]) continue;
         frame_invalid[p] = 0;
-        for (int s = 0; s < NUM_TYPES; s++) history[p][s].clear();
+        for (int s = 0; s < NUM_TYPES; s++) begin
+          history[p][s].clear();
+          frame_bits[p][s] = '0;
+        end
       end
     endfunction
 
@@ -843,6 +911,34 @@ package rk_ref_model_pkg;
       clear_buffer(p);
     endfunction
 
+    // A ring overflow on the last round the patch received. The ring sizes are left to the design,
+    // so the test names that round from the interrupt it raised. The round leaves the window it was
+    // in and becomes the reference of the new stream.
+    function void ring_overflow(int p, rk_syn_packet pkt);
+      int last = buffered_tags[p].size() - 1;
+      if (!stream_open[p] || last < 0 || buffered_tags[p][last] != pkt.tag) begin
+        errors.push_back(
+            $sformatf(
+            "patch %0d round %0d: ring overflow on a round that is not the last one", p, pkt.round
+            ));
+        return;
+      end
+      for (int s = 0; s < NUM_TYPES; s++) void'(buffered[p][s].pop_back());
+      void'(buffered_erasures[p].pop_back());
+      void'(buffered_tags[p].pop_back());
+      cnt_ring_overflows++;
+      resynchronise(p);
+
+      stream_open[p]  = 1;
+      new_stream[p]   = 1;
+      first_window[p] = !cfg_active[p].single_round;
+      for (int s = 0; s < NUM_TYPES; s++) reference_for_residual[p][s] = previous[p][s];
+      expected_round[p] = pkt.round + 16'd1;
+      base_round[p] = pkt.round + 16'd1;
+      uncovered_round[p] = pkt.round + 16'd1;
+      if (pkt.final_round) close_stream(p);
+    endfunction
+
     // Overload tests cannot predict when a patch resynchronises, so they close its stream and take
     // the frame and sequence number from what the design sent.
     function void restart_patch(int p, int next_seq, qubit_bits_t frames[NUM_TYPES]);
@@ -853,6 +949,7 @@ package rk_ref_model_pkg;
       for (int s = 0; s < NUM_TYPES; s++) begin
         jobs[p][s].delete();
         cut[p][s] = '0;
+        frame_bits[p][s] ^= frame[p][s] ^ frames[s];
         frame[p][s] = frames[s];
         history[p][s].invalid = 1;
       end
@@ -922,6 +1019,7 @@ package rk_ref_model_pkg;
 
       if (job.discard) begin
         exp.status = STATUS_DISCARDED;
+        failed_last[p][s] = 0;
         cnt_failed++;
         exp.close_cycle = -1;
         frame_invalid[p] = 1;
@@ -932,6 +1030,7 @@ package rk_ref_model_pkg;
 
       // Window graph
       if (job.new_stream) begin
+        failed_last[p][s] = 0;
         cut_in = '0;
         offset[p][s] = job.reference ^ syndrome(s, job.distance, frame[p][s]);
       end else begin
@@ -987,10 +1086,12 @@ package rk_ref_model_pkg;
         foreach (predecoder.cut[k]) cut_out[predecoder.cut[k]] ^= 1;
       end
 
-      failed = failures_allowed && design_status == STATUS_FAILED;
+      failed = failures_allowed[p] && design_status == STATUS_FAILED;
+      // A second failure in a row resynchronises the patch instead of folding. The windows that
+      // had already closed then see no cut from it.
       if (failed) begin
         toggle_list.delete();
-        cut_out = loaded_sum;
+        cut_out = failed_last[p][s] ? '0 : loaded_sum;
         exp.status = STATUS_FAILED;
         cnt_failed++;
         cnt_overruns++;
@@ -1020,19 +1121,30 @@ package rk_ref_model_pkg;
 
       // Corrections must account for every committed defect except those matched to the bottom.
       bottom = loaded_sum ^ syndrome(s, job.distance, exp.toggles) ^ cut_out;
-      if (bottom != 0 && !job.bottom_open)
+      if (bottom != 0 && !job.bottom_open && !failed)
         errors.push_back(
             $sformatf(
             "patch %0d type %0d seq %0d: corrections leave syndrome %h", p, s, job.seq, bottom));
       offset[p][s] ^= bottom;
       frame[p][s] ^= exp.toggles;
+      frame_bits[p][s] ^= exp.toggles;
 
       exp.check_residual = 1;
       exp.residual_tag = job.tags[job.commit_len-1];
       exp.pending = offset[p][s] ^ cut_out;
       exp.stream_end = job.flush && !job.top_open;
-      cut[p][s] = job.keep_cut ? cut_out : '0;
+      // A failed window folds into the cut bitmap in every mode. A new stream ignores the bitmap.
+      cut[p][s] = (job.keep_cut || failed) ? cut_out : '0;
+      failed_last[p][s] = failed;
       return exp;
+    endfunction
+
+    // FRAME READOUT
+
+    // Frame 0 holds the X frame bits, which the Z lane commits. Row and column 15 read 0.
+    function bit [31:0] frame_word(int p, int frame_select, int word);
+      qubit_bits_t bits = frame_bits[p][(frame_select==0)?1 : 0] & qubit_mask(15);
+      return bits[word*32+:32];
     endfunction
 
     // LOGICAL READOUT

@@ -38,9 +38,6 @@ module rk_predecoder
 );
 
   // SIZES
-  localparam int SLOTS = 32;
-  localparam int SLOT_W = $clog2(SLOTS);
-  localparam int SLOT_COUNT_W = SLOT_W + 1;
   localparam int STORE_DEPTH = 320;  // defects of a window that fits the array
   localparam int STORE_ADDR_W = $clog2(STORE_DEPTH);
   localparam int STORE_COUNT_W = STORE_ADDR_W + 1;
@@ -52,6 +49,7 @@ module rk_predecoder
   localparam int JOB_CORR_MAX = STORE_DEPTH + 1;  // one record per defect, then PRE_END
   localparam int IN_DEPTH = 2;
   localparam int ENG_DEPTH = 4;
+  localparam int TAIL_DEPTH = 4;
   localparam int ENG_COUNT_W = $clog2(ENG_DEPTH + 1);
   localparam int CORR_OUT_DEPTH = 4;
   localparam int CORR_OUT_COUNT_W = $clog2(CORR_OUT_DEPTH + 1);
@@ -62,27 +60,13 @@ module rk_predecoder
   localparam int ORDER_W = $bits(pre_order_t);
 
   typedef struct packed {
-    wround_t t;
-    logic [I_W-1:0] i;
-    logic [JJ_W-1:0] jj;
-    logic [1:0] nearby;  // defects within R hops, saturating at 2
-    logic [SLOT_W-1:0] partner;  // first defect within R hops
-    logic adjacent;  // partner one hop away
-    logic later;  // partner arrived after this entry
-    dir_e dir;  // towards a later partner
-    logic taken;  // paired when the partner retired
-    logic erased;  // erasure in rounds t-1 to t+1
-    logic boundary;
-    dir_e boundary_dir;  // first boundary edge in direction order
-  } slot_t;
-
-  typedef struct packed {
     logic  escalate;
     node_t node;
   } store_entry_t;
 
   localparam int STORE_W = $bits(store_entry_t);
-  localparam int STORE_WORDS = STORE_DEPTH / PACK;
+  localparam int REGION_WORDS = 1 << (STORE_ADDR_W - PACK_W);
+  localparam int STORE_WORDS = 2 * REGION_WORDS;  // one region fills while the other streams
 
   // Correction record as stored, with the stabilizer of a cut in the qubit field
   typedef struct packed {
@@ -96,14 +80,29 @@ module rk_predecoder
   typedef enum logic [3:0] {
     S_IDLE,
     S_APPLY,
+    S_WAIT,
     S_DEFECTS,
     S_DRAIN,
     S_ORDER,
-    S_ENG_JOB,
-    S_STREAM,
-    S_PASS,
+    S_HANDOFF,
+    S_TAIL,
     S_CONSUME
   } state_e;
+
+  typedef enum logic [1:0] {
+    O_IDLE,
+    O_ENG_JOB,
+    O_STREAM,
+    O_TAIL
+  } out_state_e;
+
+  // Engine job waiting for the output side
+  typedef struct packed {
+    job_t job;
+    logic [STORE_COUNT_W-1:0] count;
+    logic overflow;
+    logic region;
+  } handoff_t;
 
   state_e state_r;
   job_t job_r;
@@ -112,12 +111,24 @@ module rk_predecoder
   logic bypass_r;
   logic overflow_r;
   logic escalated_r;
+  logic region_r;
+  logic hand_valid_r;
+  handoff_t hand_r;
+  out_state_e out_state_r;
+  handoff_t out_r;
 
   // INPUT BUFFER
+  // Load entries are taken only once the job's weights are applied, and a job that goes to the
+  // engine unchanged takes them only once the engine has started it. The engine then sees its load in
+  // the same order against its own job as without the predecoder.
   logic in_valid;
   logic in_pop;
   load_t in_load;
   logic [$clog2(IN_DEPTH+1)-1:0] in_count;
+  logic load_open;
+  logic in_room;
+
+  assign o_load_ready = in_room && load_open;
 
   rk_fifo #(
       .WIDTH(LOAD_W),
@@ -125,8 +136,8 @@ module rk_predecoder
   ) u_in_fifo (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_push_valid(i_load_valid),
-      .o_push_ready(o_load_ready),
+      .i_push_valid(i_load_valid && load_open),
+      .o_push_ready(in_room),
       .i_push_data (i_load),
       .o_pop_valid (in_valid),
       .i_pop_ready (in_pop),
@@ -170,200 +181,41 @@ module rk_predecoder
   end
 
   // ISOLATION ARRAY
-  slot_t slots_r[SLOTS];
-  logic [T_W:0] horizon_r[SLOTS];  // t + R + 1
-  logic [SLOTS-1:0] slot_valid_r;
-  logic [SLOT_W-1:0] oldest_r;
-  logic [SLOT_W-1:0] newest_r;
-  logic [SLOT_COUNT_W-1:0] array_count_r;
-
-  slot_t oldest;
-  logic [1:0] partner_nearby;
-  logic partner_erased;
-  logic array_full;
-  logic array_empty;
-  logic oldest_due;
-  logic retire;
   logic insert;
   logic overflow_hit;
-
-  assign oldest = slots_r[oldest_r];
-  assign partner_nearby = slots_r[oldest.partner].nearby;
-  assign partner_erased = slots_r[oldest.partner].erased;
-  assign array_full = (array_count_r == SLOT_COUNT_W'(SLOTS));
-  assign array_empty = (array_count_r == '0);
-
-  // An entry has every defect it depends on once a defect above its horizon is seen. A defect
-  // may enter in the cycle the oldest entry leaves only when no other entry is due, so that a full
-  // array always means more than 32 defects in range.
-  logic [SLOTS-1:0] due;
-  logic next_due;
-
-  always_comb begin
-    for (int k = 0; k < SLOTS; k++) begin
-      due[k] = slot_valid_r[k] && in_defect && ((T_W + 1)'(in_load.t) > horizon_r[k]);
-    end
-  end
-
-  assign oldest_due = due[oldest_r];
-  assign next_due   = due[oldest_r+1'b1];
-
-  always_comb begin
-    retire = 1'b0;
-    insert = 1'b0;
-    overflow_hit = 1'b0;
-    case (state_r)
-      S_DEFECTS: begin
-        retire = oldest_due;
-        insert = in_defect && !next_due && !array_full;
-        overflow_hit = in_defect && !oldest_due && array_full;
-      end
-      S_DRAIN: retire = !array_empty;
-      default: ;
-    endcase
-  end
-
-  // Hops to the incoming defect
-  logic [SLOTS-1:0] near_hit;
-  logic [SLOTS-1:0] adjacent_hit;
-  dir_e toward[SLOTS];
-
-  always_comb begin
-    node_t slot_node;
-    logic [T_W:0] hops;
-    coord_t slot_j;
-    coord_t in_j;
-    in_j = coord_t'(stab_j(TYPE, in_load.a, in_load.b[JJ_W-1:0]));
-    for (int k = 0; k < SLOTS; k++) begin
-      slot_node = {slots_r[k].t, slots_r[k].i, slots_r[k].jj};
-      slot_j = coord_t'(stab_j(TYPE, slots_r[k].i, slots_r[k].jj));
-      hops = hop_distance(TYPE, in_node, slot_node);
-      near_hit[k] = slot_valid_r[k] && (hops <= (T_W + 1)'(radius_r));
-      adjacent_hit[k] = (hops == (T_W + 1)'(1));
-      if (in_load.t != slots_r[k].t) begin
-        toward[k] = DIR_UP;
-      end else if (in_load.a > slots_r[k].i) begin
-        toward[k] = (in_j > slot_j) ? DIR_PP : DIR_PM;
-      end else begin
-        toward[k] = (in_j > slot_j) ? DIR_MP : DIR_MM;
-      end
-    end
-  end
-
-  // New entry
-  slot_t fresh;
-  logic [NUM_DIRS-1:0] fresh_boundary;
-
-  always_comb begin
-    logic [SLOT_W-1:0] index;
-    coord_t in_i;
-    coord_t in_j;
-    index = '0;
-    for (int k = 0; k < SLOTS; k++) begin
-      if (near_hit[k]) index |= SLOT_W'(k);
-    end
-    in_i = coord_t'(in_load.a);
-    in_j = coord_t'(stab_j(TYPE, in_load.a, in_load.b[JJ_W-1:0]));
-    fresh_boundary[DIR_UP] = !job_r.single_round && job_r.top_open &&
-        (in_load.t == job_r.length - 1'b1);
-    fresh_boundary[DIR_DOWN] = !job_r.single_round && job_r.bottom_open && (in_load.t == '0);
-    for (int d = 2; d < NUM_DIRS; d++) begin
-      fresh_boundary[d] = diag_is_boundary(TYPE, job_r.distance, in_i, in_j, dir_e'(d));
-    end
-    fresh.t = in_load.t;
-    fresh.i = in_load.a;
-    fresh.jj = in_load.b[JJ_W-1:0];
-    fresh.nearby = (|(near_hit & (near_hit - 1'b1))) ? 2'd2 : 2'(|near_hit);
-    fresh.partner = index;
-    fresh.adjacent = |(near_hit & adjacent_hit);
-    fresh.later = 1'b0;
-    fresh.dir = DIR_UP;
-    fresh.taken = 1'b0;
-    fresh.erased = erased_rounds_r[in_load.t];
-    fresh.boundary = |fresh_boundary;
-    fresh.boundary_dir = DIR_UP;
-    for (int d = NUM_DIRS - 1; d >= 0; d--) begin
-      if (fresh_boundary[d]) fresh.boundary_dir = dir_e'(d);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      slot_valid_r <= '0;
-      oldest_r <= '0;
-      newest_r <= '0;
-      array_count_r <= '0;
-    end else begin
-      if (insert) begin
-        slot_valid_r[newest_r] <= 1'b1;
-        newest_r <= newest_r + 1'b1;
-      end
-      if (retire) begin
-        slot_valid_r[oldest_r] <= 1'b0;
-        oldest_r <= oldest_r + 1'b1;
-      end
-      array_count_r <= array_count_r + SLOT_COUNT_W'(insert) - SLOT_COUNT_W'(retire);
-    end
-  end
-
-  logic pair_first;
-  logic pair_second;
-  logic single;
+  logic array_empty;
+  logic retire;
+  node_t retire_node;
   logic resolved;
-
-  always_ff @(posedge i_clk) begin
-    if (insert) begin
-      slots_r[newest_r]   <= fresh;
-      horizon_r[newest_r] <= (T_W + 1)'(in_load.t) + (T_W + 1)'(radius_r) + 1'b1;
-      for (int k = 0; k < SLOTS; k++) begin
-        if (near_hit[k]) begin
-          slots_r[k].nearby <= (slots_r[k].nearby == 2'd0) ? 2'd1 : 2'd2;
-          if (slots_r[k].nearby == 2'd0) begin
-            slots_r[k].partner <= newest_r;
-            slots_r[k].adjacent <= adjacent_hit[k];
-            slots_r[k].later <= 1'b1;
-            slots_r[k].dir <= toward[k];
-          end
-        end
-      end
-    end
-    if (retire && pair_first) begin
-      slots_r[oldest.partner].taken <= 1'b1;
-    end
-  end
-
-  // RETIRE
-  // A pair is decided by its first defect, when both have exactly one defect within R hops.
-  assign pair_first = (oldest.nearby == 2'd1) && oldest.adjacent && oldest.later &&
-      (partner_nearby == 2'd1) && !oldest.erased && !partner_erased;
-  assign pair_second = (oldest.nearby == 2'd1) && oldest.adjacent && !oldest.later && oldest.taken;
-  assign single = (oldest.nearby == 2'd0) && !oldest.erased && oldest.boundary;
-  assign resolved = !overflow_r && (pair_first || pair_second || single);
-
-  dir_e edge_dir;
-  logic edge_toggle;
-  logic edge_cut;
+  logic edge_valid;
   pre_corr_t edge_corr;
 
-  always_comb begin
-    logic [RC_W-1:0] column;
-    edge_dir = pair_first ? oldest.dir : oldest.boundary_dir;
-    column = {oldest.jj, oldest.i[0] ^ TYPE};
-    edge_toggle = !overflow_r && (pair_first || single) && (edge_dir >= DIR_PP) &&
-        (oldest.t < job_r.commit_len);
-    edge_cut = !overflow_r && (pair_first || single) && (edge_dir == DIR_UP) &&
-        ((T_W + 1)'(oldest.t) + 1'b1 == (T_W + 1)'(job_r.commit_len));
-    edge_corr = '0;
-    if (edge_cut) begin
-      edge_corr.kind = PRE_CUT;
-      edge_corr.stab = {oldest.i, oldest.jj};
-    end else begin
-      edge_corr.kind = PRE_TOGGLE;
-      edge_corr.t = oldest.t;
-      edge_corr.qubit[QUBIT_W-1:RC_W] = oldest.i - RC_W'(edge_dir == DIR_MP || edge_dir == DIR_MM);
-      edge_corr.qubit[RC_W-1:0] = column - RC_W'(edge_dir == DIR_PM || edge_dir == DIR_MM);
-    end
-  end
+  rk_predecoder_array #(
+      .TYPE(TYPE)
+  ) u_array (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_distance     (job_r.distance),
+      .i_length       (job_r.length),
+      .i_commit_len   (job_r.commit_len),
+      .i_top_open     (job_r.top_open),
+      .i_bottom_open  (job_r.bottom_open),
+      .i_single_round (job_r.single_round),
+      .i_radius       (radius_r),
+      .i_erased_rounds(erased_rounds_r),
+      .i_overflow     (overflow_r),
+      .i_defect_valid ((state_r == S_DEFECTS) && in_defect),
+      .i_defect       (in_node),
+      .i_drain        (state_r == S_DRAIN),
+      .o_insert       (insert),
+      .o_overflow     (overflow_hit),
+      .o_empty        (array_empty),
+      .o_retire       (retire),
+      .o_retire_node  (retire_node),
+      .o_resolved     (resolved),
+      .o_corr_valid   (edge_valid),
+      .o_corr         (edge_corr)
+  );
 
   // DEFECT STORE
   // Every retired defect is kept with its decision, so an overflow can still send all of them.
@@ -371,6 +223,7 @@ module rk_predecoder
   logic store_wr_en_r;
   logic store_wr_en;
   logic [STORE_ADDR_W-1:0] store_wr_index_r;
+  logic store_wr_region_r;
   store_entry_t store_wr_data_r;
   logic store_rd_en;
   logic [STORE_COUNT_W-1:0] stream_index_r;
@@ -386,7 +239,7 @@ module rk_predecoder
   assign store_wr_en = store_wr_en_r && i_rst_n;
   assign store_wr_mask = (PACK * STORE_W)'({STORE_W{1'b1}}) <<
       (STORE_W * store_wr_index_r[PACK_W-1:0]);
-  assign store_rd_en = (state_r == S_STREAM) && (stream_index_r < store_count_r) &&
+  assign store_rd_en = (out_state_r == O_STREAM) && (stream_index_r < out_r.count) &&
       (32'(eng_count) + 32'(stream_pending_r) < ENG_DEPTH);
 
   always_ff @(posedge i_clk) begin
@@ -407,8 +260,9 @@ module rk_predecoder
 
   always_ff @(posedge i_clk) begin
     if (retire) begin
-      store_wr_index_r <= store_count_r[STORE_ADDR_W-1:0];
-      store_wr_data_r  <= '{escalate: !resolved, node: {oldest.t, oldest.i, oldest.jj}};
+      store_wr_index_r  <= store_count_r[STORE_ADDR_W-1:0];
+      store_wr_region_r <= region_r;
+      store_wr_data_r   <= '{escalate: !resolved, node: retire_node};
     end
   end
 
@@ -418,10 +272,10 @@ module rk_predecoder
   ) u_store (
       .i_clk    (i_clk),
       .i_rd_en  (store_rd_en),
-      .i_rd_addr(stream_index_r[STORE_ADDR_W-1:PACK_W]),
+      .i_rd_addr({out_r.region, stream_index_r[STORE_ADDR_W-1:PACK_W]}),
       .o_rd_data(store_rd_word),
       .i_wr_en  (store_wr_en),
-      .i_wr_addr(store_wr_index_r[STORE_ADDR_W-1:PACK_W]),
+      .i_wr_addr({store_wr_region_r, store_wr_index_r[STORE_ADDR_W-1:PACK_W]}),
       .i_wr_data({PACK{store_wr_data_r}}),
       .i_wr_mask(store_wr_mask)
   );
@@ -453,7 +307,7 @@ module rk_predecoder
   logic order_ready;
   logic [CORR_PTR_W-1:0] corr_used;
 
-  assign corr_issue = (retire && (edge_toggle || edge_cut)) || order_push;
+  assign corr_issue = edge_valid || order_push;
 
   always_comb begin
     corr_issue_data = edge_corr;
@@ -585,19 +439,48 @@ module rk_predecoder
       .o_count     (order_count)
   );
 
+  // TAIL
+  // The rest of a job's load after its stored defects, or all of it when the job bypasses the
+  // array, goes through this FIFO. The input side can then take the next job while the output side
+  // still streams the stored defects.
+  logic tail_push;
+  logic tail_ready;
+  logic tail_valid;
+  logic tail_pop;
+  load_t tail_load;
+  logic [$clog2(TAIL_DEPTH+1)-1:0] tail_count;
+
+  assign tail_push = (state_r == S_TAIL) && in_valid;
+
+  rk_fifo #(
+      .WIDTH(LOAD_W),
+      .DEPTH(TAIL_DEPTH)
+  ) u_tail_fifo (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(tail_push),
+      .o_push_ready(tail_ready),
+      .i_push_data (in_load),
+      .o_pop_valid (tail_valid),
+      .i_pop_ready (tail_pop),
+      .o_pop_data  (tail_load),
+      .o_count     (tail_count)
+  );
+
+  assign in_pop = insert || (tail_push && tail_ready) || ((state_r == S_CONSUME) && in_valid);
+
   // ENGINE LOAD
   logic  eng_push;
   load_t eng_push_data;
   logic  eng_ready;
   logic  stream_push;
-  logic  pass_push;
 
-  assign stream_push = stream_pending_r && (store_rd_data.escalate || overflow_r);
-  assign pass_push = (state_r == S_PASS) && in_valid && eng_ready;
-  assign eng_push = stream_push || pass_push;
+  assign stream_push = stream_pending_r && (store_rd_data.escalate || out_r.overflow);
+  assign tail_pop = (out_state_r == O_TAIL) && eng_ready;
+  assign eng_push = stream_push || (tail_pop && tail_valid);
 
   always_comb begin
-    eng_push_data = in_load;
+    eng_push_data = tail_load;
     if (stream_pending_r) begin
       eng_push_data.kind = LOAD_DEFECT;
       eng_push_data.t = store_rd_data.node[NODE_W-1-:T_W];
@@ -621,9 +504,9 @@ module rk_predecoder
       .o_count     (eng_count)
   );
 
-  assign in_pop = insert || pass_push || ((state_r == S_CONSUME) && in_valid);
-
-  // SEQUENCER
+  // INPUT SEQUENCER
+  // A job's defects enter only while no handoff waits, so the region they fill is never the one
+  // being streamed.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= S_IDLE;
@@ -631,7 +514,8 @@ module rk_predecoder
       overflow_r <= 1'b0;
       escalated_r <= 1'b0;
       store_count_r <= '0;
-      stream_index_r <= '0;
+      region_r <= 1'b0;
+      hand_valid_r <= 1'b0;
     end else begin
       if (retire) begin
         store_count_r <= store_count_r + 1'b1;
@@ -639,8 +523,8 @@ module rk_predecoder
           escalated_r <= 1'b1;
         end
       end
-      if (store_rd_en) begin
-        stream_index_r <= stream_index_r + 1'b1;
+      if ((out_state_r == O_IDLE) && hand_valid_r) begin
+        hand_valid_r <= 1'b0;
       end
       case (state_r)
         S_IDLE: begin
@@ -649,14 +533,18 @@ module rk_predecoder
             overflow_r <= 1'b0;
             escalated_r <= 1'b0;
             store_count_r <= '0;
-            stream_index_r <= '0;
             state_r <= S_APPLY;
           end
         end
         S_APPLY: begin
           if (apply_finish) begin
             bypass_r <= bypass;
-            state_r  <= bypass ? S_ORDER : S_DEFECTS;
+            state_r  <= bypass ? S_ORDER : S_WAIT;
+          end
+        end
+        S_WAIT: begin
+          if (!hand_valid_r) begin
+            state_r <= S_DEFECTS;
           end
         end
         S_DEFECTS: begin
@@ -674,21 +562,18 @@ module rk_predecoder
         end
         S_ORDER: begin
           if (order_push) begin
-            state_r <= engine ? S_ENG_JOB : S_CONSUME;
+            state_r <= engine ? S_HANDOFF : S_CONSUME;
           end
         end
-        S_ENG_JOB: begin
-          if (i_eng_job_ready) begin
-            state_r <= S_STREAM;
+        S_HANDOFF: begin
+          if (!hand_valid_r) begin
+            hand_valid_r <= 1'b1;
+            region_r <= !region_r;
+            state_r <= S_TAIL;
           end
         end
-        S_STREAM: begin
-          if ((stream_index_r == store_count_r) && !stream_pending_r) begin
-            state_r <= S_PASS;
-          end
-        end
-        S_PASS: begin
-          if (pass_push && (in_load.kind == LOAD_END)) begin
+        S_TAIL: begin
+          if (tail_push && tail_ready && (in_load.kind == LOAD_END)) begin
             state_r <= S_IDLE;
           end
         end
@@ -702,16 +587,68 @@ module rk_predecoder
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if ((state_r == S_HANDOFF) && !hand_valid_r) begin
+      hand_r <= '{job: job_r, count: store_count_r, overflow: overflow_r, region: region_r};
+    end
+  end
+
+  // OUTPUT SEQUENCER
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_state_r <= O_IDLE;
+      stream_index_r <= '0;
+    end else begin
+      if (store_rd_en) begin
+        stream_index_r <= stream_index_r + 1'b1;
+      end
+      case (out_state_r)
+        O_IDLE: begin
+          if (hand_valid_r) begin
+            stream_index_r <= '0;
+            out_state_r <= O_ENG_JOB;
+          end
+        end
+        O_ENG_JOB: begin
+          if (i_eng_job_ready) begin
+            out_state_r <= O_STREAM;
+          end
+        end
+        O_STREAM: begin
+          if ((stream_index_r == out_r.count) && !stream_pending_r) begin
+            out_state_r <= O_TAIL;
+          end
+        end
+        O_TAIL: begin
+          if (tail_pop && tail_valid && (tail_load.kind == LOAD_END)) begin
+            out_state_r <= O_IDLE;
+          end
+        end
+        default: out_state_r <= O_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if ((out_state_r == O_IDLE) && hand_valid_r) begin
+      out_r <= hand_r;
+    end
+  end
+
   // OUTPUTS
+  assign load_open = bypass_r ?
+      ((state_r == S_TAIL) && !hand_valid_r && (out_state_r == O_TAIL)) :
+      !(state_r inside {S_IDLE, S_APPLY});
+
   assign o_job_ready = (state_r == S_IDLE) && corr_room_r;
   assign o_wt_apply_req = (state_r == S_APPLY);
   assign o_wt_apply_patch = job_r.patch;
   assign o_wt_apply_seq = job_r.seq;
-  assign o_eng_job_valid = (state_r == S_ENG_JOB);
-  assign o_eng_job = job_r;
-  assign o_busy = (state_r != S_IDLE) || (in_count != '0) || (eng_count != '0) ||
-      (order_count != '0) || (corr_rd_ptr_r != corr_wr_ptr_r) || corr_pending_r ||
-      (corr_out_count != '0);
+  assign o_eng_job_valid = (out_state_r == O_ENG_JOB);
+  assign o_eng_job = out_r.job;
+  assign o_busy = (state_r != S_IDLE) || (out_state_r != O_IDLE) || hand_valid_r ||
+      (in_count != '0) || (tail_count != '0) || (eng_count != '0) || (order_count != '0) ||
+      (corr_rd_ptr_r != corr_wr_ptr_r) || corr_pending_r || (corr_out_count != '0);
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -767,18 +704,9 @@ module rk_predecoder
   ));
   a_apply_done_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wt_apply_done |-> o_wt_apply_req);
-  a_array_occupancy :
+  a_region_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (array_count_r <= SLOT_COUNT_W'(SLOTS)) &&
-      (32'(array_count_r) == $countones(
-      slot_valid_r
-  )));
-  a_overflow_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) overflow_hit |-> !insert && !retire);
-  a_insert_after_due :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) insert |-> $countones(
-      due
-  ) <= 32'(retire));
+      retire && (out_state_r != O_IDLE) |-> region_r != out_r.region);
   a_store_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       retire |-> 32'(store_count_r) < STORE_DEPTH);
