@@ -61,7 +61,7 @@ THRESHOLD_STRATA ?= 5:1:2:2000 5:3:4:10000 5:5:10:4000 7:1:3:1000 7:4:9:5000 7:1
 THRESHOLD_P ?= 0.001
 
 threshold: build-tb_top
-	@rm -f $(BUILD)/tb_top/threshold_d*.log
+	@rm -f $(BUILD)/tb_top/threshold_d*_k*.log
 	@for entry in $(THRESHOLD_STRATA); do \
 	  IFS=: read d first last runs <<< "$$entry"; \
 	  for k in $$(seq $$first $$last); do echo "$$d $$k $$runs"; done; \
@@ -69,7 +69,7 @@ threshold: build-tb_top
 	  ./sim $(RUNFLAGS) +TEST=threshold +SEED=1 +D=$$0 +K=$$1 +EXPERIMENTS=$$2 \
 	  > threshold_d$$0_k$$1.log 2>&1; grep -q "^TEST PASSED" threshold_d$$0_k$$1.log && r=passed || r=FAILED; \
 	  echo "threshold d $$0 k $$1 $$r"'
-	@python3 dv/scripts/threshold.py --p $(THRESHOLD_P) $(BUILD)/tb_top/threshold_d*.log
+	@python3 dv/scripts/threshold.py --p $(THRESHOLD_P) $(BUILD)/tb_top/threshold_d*_k*.log
 
 define build_cmd
 	@mkdir -p $(BUILD)/$(1) $(BUILD)/results
