@@ -1,13 +1,4 @@
 #!/usr/bin/env python3
-"""Combine the fault-count strata of the threshold test into logical failures per round.
-
-Each log holds lines "STRATUM d <d> k <k> locations <n> rounds <R> experiments <N> rtl <x> model <y>".
-Stratum k is weighted by the binomial probability of exactly k faults among the n locations at the
-physical error rate p, and the sum is divided by the rounds of an experiment. The interval samples
-each stratum's failure fraction from the beta laws behind the Clopper-Pearson bounds, Beta(x, N-x+1)
-for the lower end and Beta(x+1, N-x) for the upper end, and takes the 2.5th and 97.5th percentiles of
-the weighted sums. Strata that were not run count as always failing in the upper end.
-"""
 
 import argparse
 import math
@@ -47,7 +38,9 @@ def read_logs(paths):
     return strata, problems
 
 
-# Stratum 0 has no fault and never fails. Strata not run count as always failing in the upper bound.
+# Stratum 0 has no fault and never fails. The interval samples each stratum's failure fraction from
+# the beta laws behind the Clopper-Pearson bounds (Beta(x, N-x+1) low, Beta(x+1, N-x) high) and takes
+# the 2.5th and 97.5th percentiles of the weighted sums. Strata not run count as always failing.
 def combine(entry, p, samples, rng):
     n = entry["locations"]
     ks = sorted(k for k in entry["k"] if k > 0)
@@ -68,7 +61,7 @@ def combine(entry, p, samples, rng):
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser = argparse.ArgumentParser(description="Logical failures per round from threshold strata")
     parser.add_argument("logs", nargs="+")
     parser.add_argument("--p", type=float, default=0.001, help="physical error rate per location")
     parser.add_argument("--samples", type=int, default=200_000)
