@@ -108,6 +108,9 @@ Every test runs on a fixed seed (``dv/top/tests.list``) and is run by ``make tes
    * - ``predecoder_weights_d3``
      - the predecoder runs while the X weights are all equal (also when weights outside the lattice
        differ) and escalates every X defect while one differs
+   * - ``predecoder_entries_d15``
+     - 32 defects held at once are resolved and a 33rd escalates the window, also when the 33 are
+       spread over rounds t-R-1 to t, and not when they are further apart
    * - ``predecoder_switch``
      - predecoder enable and radius changed mid-stream on one patch while three others stream, the
        change taking effect from the patch's next window close

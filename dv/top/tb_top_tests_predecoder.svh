@@ -218,6 +218,42 @@ task automatic test_predecoder_weights_d3();
   expect_counter(REG_CNT_ESCALATIONS_Z, 0, model.cnt_escalations[1], "escalations Z");
 endtask
 
+// ENTRY LIMIT
+
+// With the radius written as 1 at d = 15, a defect of round t is held with the earlier defects of
+// rounds t-2 to t. Z errors on data (r,c) with r and c in 3, 6, 9 and 12 leave 16 isolated pairs,
+// 32 defects in one round, which the predecoder resolves (window round 20). With Z on data (0,0)
+// added, the single at X plaquette (1,1) is the 33rd and every defect of the window is escalated
+// (window round 50). Split over window rounds 80 and 82 the 33 still meet, and over 110 and 113
+// they do not. Each group lies in two windows and in no window with another group.
+task automatic test_predecoder_entries_d15();
+  qubit_bits_t pairs = '0;
+  qubit_bits_t upper = '0;
+  qubit_bits_t corner = 256'(1) << qubit(0, 0);
+  configure(0, 1, 0, 15, 1, 1);
+  wait_ready();
+  frame_check.require_corrected = 1;
+  plants[0].set_distance(15);
+  for (int r = 3; r <= 12; r += 3)
+    for (int c = 3; c <= 12; c += 3) begin
+      pairs[qubit(r, c)] = 1;
+      if (r <= 6) upper[qubit(r, c)] = 1;
+    end
+  if (count_bits(syndrome(0, 15, pairs)) != 32) error("the pairs do not leave 32 defects");
+  plants[0].inject_z[stream_round(0, 20)]  = pairs;
+  plants[0].inject_z[stream_round(0, 50)]  = pairs | corner;
+  plants[0].inject_z[stream_round(0, 80)]  = upper;
+  plants[0].inject_z[stream_round(0, 82)]  = (pairs & ~upper) | corner;
+  plants[0].inject_z[stream_round(0, 110)] = upper;
+  plants[0].inject_z[stream_round(0, 113)] = (pairs & ~upper) | corner;
+  run_patch(0, 140);
+  drain();
+
+  expect_counter(REG_CNT_DEFECTS_X, 131, model.cnt_defects[0], "defects X");
+  expect_counter(REG_CNT_ESCALATIONS_X, 132, model.cnt_escalations[0], "escalations X");
+  expect_counter(REG_CNT_ESCALATIONS_Z, 0, model.cnt_escalations[1], "escalations Z");
+endtask
+
 // MID-STREAM CHANGES
 
 // One predecoder setting of patch 0 and how it is written relative to the patch's window closes.
@@ -378,6 +414,7 @@ task automatic run_predecoder_test(string name, output bit known);
     "predecoder_dr4_tie_d7": test_dr4_tie_d7();
     "predecoder_switch": test_predecoder_switch();
     "predecoder_weights_d3": test_predecoder_weights_d3();
+    "predecoder_entries_d15": test_predecoder_entries_d15();
     default: known = 0;
   endcase
 endtask
