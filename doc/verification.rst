@@ -19,6 +19,18 @@ The model has two layers.
   weights and configuration, the logical history and the counters. The predecoder is modelled and
   switchable per patch.
 
+Some outcomes depend on timing that the specification leaves open. A test then takes them from what the
+ports show:
+
+- a failed window from the status in its header, after which the model folds it as the specification
+  says,
+- a ring overflow from the round that raised the ring-overflow interrupt while it was the only round in
+  flight, because the ring sizes are left to the design,
+- the reference round after a second failure from the first good window after the discard, from which
+  the model replays the packets it kept.
+  weights and configuration, the logical history, the frame bits the host reads and the counters. The
+  predecoder is modelled and switchable, and is off in every test because it is not built yet.
+
 Testbench
 ---------
 
@@ -33,6 +45,11 @@ The top-level testbench (``dv/top/tb_top.sv``) contains:
 - an AXI4-Lite bus-functional model,
 - a residual check after every commit, logical parity at every stream end, a cycle watchdog and the RTL
   assertions.
+
+When a host write and the window close it meets are both seen, the testbench applies them to the
+model in the order the specification gives and to a copy of the model in the other order. Where the
+order is free, the copy that matches the design is kept. Every such case is logged with its distance
+in cycles from the close, so a test also shows which cases the two orders tell apart.
 
 A run can dump errors and corrections (``+DUMP=<file>``), and ``dv/scripts/residual_check.py`` confirms
 zero residual syndrome and reports logical parity from the dump with NumPy.
@@ -116,6 +133,28 @@ Every test runs on a fixed seed (``dv/top/tests.list``) and is run by ``make tes
        change taking effect from the patch's next window close
    * - ``single_round_d5_exhaustive_predecoder``, ``weight7_d15_predecoder``
      - the two correction tests again with the predecoder on
+   * - ``ring_overflow_d15``
+     - a defect-ring and an erasure-ring overflow, the second while a closed window waits at egress
+   * - ``burst_beside_quiet_d15``
+     - a burst on one d = 15 patch beside three quiet ones, which must stay within 1,440 cycles
+   * - ``commit_fold_refail_d15``
+     - egress held over commits with a 300-cycle budget, one failed window folded into the next and
+       a second failure that resynchronises the patch
+   * - ``latency_histogram_d3``
+     - every histogram bin and every counter, before and after STATS_CLEAR
+   * - ``irq_causes``
+     - every interrupt cause set, masked and cleared, and W1C writes placed around a late window
+   * - ``reset_first_cycle_idle``, ``reset_first_cycle_traffic``
+     - a syndrome packet, a host write, a host read and a logical request in the first cycle after
+       reset, from idle and in mid-traffic, then reset values, closed streams and cleared frames
+   * - ``frame_readout``
+     - every frame word of every patch read through FRAME_DATA after streams, clears, a
+       resynchronisation and a reset
+   * - ``logical_ordering``
+     - LOGICAL_RESP polled back to back while the frame consumer stalls for long stretches
+   * - ``write_meets_close``
+     - weight and mode writes on, just before and just after a window close of one patch while the
+       other patches stream
 
 The predecoder is also on in ``four_patch_d15`` and the long run, and on some patches of about half of
 the other tests. ``+PREDECODER=<hex mask>`` turns it on for the patches in the mask in every
