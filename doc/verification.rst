@@ -110,6 +110,8 @@ Every test runs on a fixed seed (``dv/top/tests.list``) and is run by ``make tes
    * - ``frame_readout``
      - every frame word of every patch read through FRAME_DATA after streams, clears, a
        resynchronisation and a reset
+   * - ``frame_read_race``
+     - FRAME_DATA read in the cycle of an update packet's TLAST handshake and in the cycle after it
    * - ``logical_ordering``
      - LOGICAL_RESP polled back to back while the frame consumer stalls for long stretches
    * - ``write_meets_close``
