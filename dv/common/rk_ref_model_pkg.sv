@@ -562,7 +562,7 @@ package rk_ref_model_pkg;
     endfunction
 
     // Closed windows, weight updates and kept packets are never changed once made, so the copy
-    // shares them.
+    // shares them. A field added to the class must be copied here as well.
     function rk_block_model clone();
       clone = new();
       for (int p = 0; p < NUM_PATCHES; p++) begin
@@ -605,7 +605,9 @@ package rk_ref_model_pkg;
       clone.cnt_dropped = cnt_dropped;
       clone.cnt_committed = cnt_committed;
       clone.cnt_outside_bits = cnt_outside_bits;
+      clone.cnt_ring_overflows = cnt_ring_overflows;
       clone.failures_allowed = failures_allowed;
+      clone.failed_last = failed_last;
       clone.verbose = verbose;
       clone.errors = errors;
     endfunction

@@ -214,6 +214,7 @@ package rk_tb_env_pkg;
     endfunction
 
     // Copy that checks against another model, used where the specification leaves an order free.
+    // A field added to the class must be copied here as well.
     function rk_frame_checker clone(rk_block_model other_model);
       clone = new(other_model, log);
       clone.frame = frame;
@@ -236,11 +237,20 @@ package rk_tb_env_pkg;
       clone.resync_seen = resync_seen;
       clone.anchor_round = anchor_round;
       clone.last_residual = last_residual;
+      clone.resync_watch = resync_watch;
+      clone.lane_loose = lane_loose;
+      clone.max_latency = max_latency;
+      clone.deadline = deadline;
+      clone.latency_deadlines = latency_deadlines;
       for (int p = 0; p < NUM_PATCHES; p++)
       for (int s = 0; s < NUM_TYPES; s++) begin
         clone.loose_status[p][s] = loose_status[p][s];
         clone.loose_header[p][s] = loose_header[p][s];
-        clone.loose_cycle[p][s]  = loose_cycle[p][s];
+        clone.loose_cycle[p][s] = loose_cycle[p][s];
+        clone.status_log[p][s] = status_log[p][s];
+        clone.header_log[p][s] = header_log[p][s];
+        clone.cycle_log[p][s] = cycle_log[p][s];
+        clone.latency_log[p][s] = latency_log[p][s];
       end
     endfunction
 

@@ -102,6 +102,8 @@ task automatic reset_with_accesses(input int cycles, input rk_syn_packet packet,
   shadow.reset();
   logical_outstanding = 0;
   frame_check.latencies.delete();
+  frame_check.latency_deadlines.delete();
+  frame_check.deadline = 1440;
 
   #1;
   rst_n = 1;
