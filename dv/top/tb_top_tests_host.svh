@@ -886,7 +886,7 @@ task automatic settle_patch_zero();
   resolve_alternate();
 endtask
 
-task automatic weight_meets_close(int offset, bit quiet, inout int weight);
+task automatic weight_meets_close(int offset, bit quiet, bit busy, inout int weight);
   settle_patch_zero();
   advance_to_close(0);
   plants[0].inject_z[plants[0].round+1] = 256'(1) << qubit(2, 1);
@@ -897,6 +897,7 @@ task automatic weight_meets_close(int offset, bit quiet, inout int weight);
   end
   weight = (weight == 2) ? 7 : 2;
   if (quiet) quiet_before_close();
+  if (busy) busy_before_close();
   send_round_with_write(0, REG_WEIGHT_CMD, weight_word(0, 0, 0, qubit(2, 1), weight), offset);
   meet_paused = 0;
   wait_cycles(ROUND_CYCLES);
@@ -921,6 +922,17 @@ task automatic mode_meets_close(int offset, bit quiet, inout bit single);
   end
 endtask
 
+// The closing round carries detection events and an erasure flag and queues behind one round of
+// every other patch, so its close comes late.
+task automatic busy_before_close();
+  bit [15:0] closing = plants[0].round;
+  plants[0].inject_meas[0][closing] = (128'(1) << stab(1, 1)) | (128'(1) << stab(3, 3)) |
+      (128'(1) << stab(4, 2));
+  plants[0].inject_meas[1][closing] = (128'(1) << stab(2, 1)) | (128'(1) << stab(3, 0));
+  plants[0].inject_erasure[closing] = 256'(1) << qubit(4, 4);
+  for (int p = 1; p < NUM_PATCHES; p++) send_round(p);
+endtask
+
 // The other patches hold their next rounds until every closed window has left.
 task automatic quiet_before_close();
   int waited = 0;
@@ -930,12 +942,14 @@ task automatic quiet_before_close();
 endtask
 
 // Patch 0 takes weight and mode writes on, just before and just after the cycles the specification
-// gives for its window close while the other patches stream. The last cases pause the other patches
-// so that the close is fast and the order is fixed from T + 14.
+// gives for its window close while the other patches stream. Some closing rounds are made slow, and
+// the last cases pause the other patches so that the close is fast and the order is fixed from
+// T + 14.
 task automatic test_write_meets_close();
   int weight_offsets[] = '{-2, 0, 6, 11, 12, 13, 14, 20, 80, OFFSET_AFTER_HEADER};
   int mode_offsets  [] = '{11, 12, 30, OFFSET_AFTER_HEADER};
   int quiet_offsets [] = '{11, 12, 13, 14, 15};
+  int busy_offsets  [] = '{-1, 11, 12, 16, 40};
   int weight = 2;
   bit single = 0;
   configure(0, 1, 0, 5);
@@ -954,10 +968,11 @@ task automatic test_write_meets_close();
     begin
       send_round(0, 1);
       wait_cycles(ROUND_CYCLES);
-      foreach (weight_offsets[k]) weight_meets_close(weight_offsets[k], 0, weight);
+      foreach (weight_offsets[k]) weight_meets_close(weight_offsets[k], 0, 0, weight);
+      foreach (busy_offsets[k]) weight_meets_close(busy_offsets[k], 0, 1, weight);
       foreach (mode_offsets[k]) mode_meets_close(mode_offsets[k], 0, single);
       egress_stall_percent = 0;
-      foreach (quiet_offsets[k]) weight_meets_close(quiet_offsets[k], 1, weight);
+      foreach (quiet_offsets[k]) weight_meets_close(quiet_offsets[k], 1, 0, weight);
       mode_meets_close(MEET_FIRST_LATE, 1, single);
       send_round(0, 0, 1);
       settle_patch_zero();
