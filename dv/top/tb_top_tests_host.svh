@@ -20,7 +20,6 @@ function automatic bit [31:0] logical_word(int p, int basis, bit raw, bit [15:0]
   return value;
 endfunction
 
-int frame_checks;
 
 // Reads both frames of every patch through FRAME_ADDR and FRAME_DATA.
 task automatic check_frames(string when);
@@ -47,7 +46,6 @@ task automatic check_frames(string when);
                 ));
       end
   if (wrong > 4) error($sformatf("%s: %0d frame words differ in all", when, wrong));
-  frame_checks++;
 endtask
 
 // Polls until valid and compares with the model. The size of the history at the request decides
