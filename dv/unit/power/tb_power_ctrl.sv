@@ -47,13 +47,21 @@ module tb_power_ctrl;
   int since_reset = 0;
   logic [NUM_UNITS-1:0] expect_en = '1;
   int limit[NUM_TYPES];
+  int first_limit[NUM_TYPES];
+  int age[NUM_TYPES];
   int count[NUM_TYPES];
+  int queued_late[NUM_TYPES];  // i_queued of the cycle before
   bit expect_overrun[NUM_TYPES];
   bit job_seen[NUM_TYPES];
+  bit first_eval[NUM_TYPES];
+  bit took_floor[NUM_TYPES];
+  bit took_formula[NUM_TYPES];
   int overruns[NUM_TYPES];
   int floor_wins = 0;
   int formula_wins = 0;
   int future_close = 0;
+  int queue_overruns = 0;  // raised by a queued rise, not by the count
+  int rescued = 0;  // ran past the limit it started with, saved by a queued fall
   int gated_cycles = 0;
   int unit_low[NUM_UNITS];
   int unit_high[NUM_UNITS];
@@ -66,13 +74,25 @@ module tb_power_ctrl;
   endtask
 
   // Budget rule written out in plain integers
-  function automatic int budget_limit(int lane);
-    int age = (int'(now) - int'(job_close_time[lane])) & 16'hffff;
-    int slack = int'(deadline) - age - IO_RESERVE - int'(budget[lane]) * int'(queued[lane]);
+  function automatic int budget_limit(int lane, int window_age, int waiting);
+    int slack = int'(deadline) - window_age - IO_RESERVE - int'(budget[lane]) * waiting;
     return (slack > int'(budget[lane])) ? slack : int'(budget[lane]);
   endfunction
 
+  function automatic int age_now(int lane);
+    return (int'(now) - int'(job_close_time[lane])) & 16'hffff;
+  endfunction
+
+  task automatic close_window(int lane);
+    if (!job_seen[lane]) return;
+    if (took_floor[lane]) floor_wins++;
+    if (took_formula[lane]) formula_wins++;
+    if (!expect_overrun[lane] && !first_eval[lane] && count[lane] > first_limit[lane]) rescued++;
+  endtask
+
   always @(posedge clk) begin
+    int last_limit;
+
     cycles++;
     if (cycles > WATCHDOG) $fatal(1, "TEST FAILED: watchdog at %0d cycles", cycles);
 
@@ -81,9 +101,11 @@ module tb_power_ctrl;
       expect_en   = '1;
       since_reset = 0;
       foreach (count[l]) begin
+        close_window(l);
         count[l] = 0;
         expect_overrun[l] = 1'b0;
         job_seen[l] = 1'b0;
+        queued_late[l] = int'(queued[l]);
       end
     end else begin
       if (unit_en !== expect_en) fail($sformatf("enables %b, expected %b", unit_en, expect_en));
@@ -112,20 +134,32 @@ module tb_power_ctrl;
 
       for (int lane = 0; lane < NUM_TYPES; lane++) begin
         if (job_start[lane]) begin
-          limit[lane] = budget_limit(lane);
-          if (limit[lane] == budget[lane]) floor_wins++;
-          else formula_wins++;
-          if (((int'(now) - int'(job_close_time[lane])) & 16'hffff) > 32767) future_close++;
+          close_window(lane);
+          age[lane] = age_now(lane);
+          if (age[lane] > 32767) future_close++;
           job_seen[lane] = 1'b1;
+          first_eval[lane] = 1'b1;
+          took_floor[lane] = 1'b0;
+          took_formula[lane] = 1'b0;
           expect_overrun[lane] = 1'b0;
           count[lane] = 0;
-        end else begin
-          if (job_seen[lane] && count[lane] > limit[lane] && !expect_overrun[lane]) begin
+        end else if (job_seen[lane]) begin
+          last_limit  = limit[lane];
+          limit[lane] = budget_limit(lane, age[lane], queued_late[lane]);
+          if (first_eval[lane]) first_limit[lane] = limit[lane];
+          if (budget_run[lane]) begin
+            if (limit[lane] == int'(budget[lane])) took_floor[lane] = 1'b1;
+            else took_formula[lane] = 1'b1;
+          end
+          if (count[lane] > limit[lane] && !expect_overrun[lane]) begin
             expect_overrun[lane] = 1'b1;
             overruns[lane]++;
+            if (!first_eval[lane] && count[lane] <= last_limit) queue_overruns++;
           end
+          first_eval[lane] = 1'b0;
           if (budget_run[lane] && count[lane] < 65535) count[lane]++;
         end
+        queued_late[lane] = int'(queued[lane]);
       end
       expect_en = busy | wake;
       since_reset++;
@@ -142,17 +176,143 @@ module tb_power_ctrl;
     wake = NUM_UNITS'($urandom()) & NUM_UNITS'($urandom()) & NUM_UNITS'($urandom());
   end
 
-  // One job at a time per lane: start, a run of random length around the limit, then idle
+  // DIRECTED CASES
+  int directed_checks = 0;
+  bit directed_done = 1'b0;
+
+  task automatic start_window(int lane, int window_budget, int window_age, int waiting);
+    @(negedge clk);
+    budget[lane] = 16'(window_budget);
+    queued[lane] = 3'(waiting);
+    job_close_time[lane] = now - stamp_t'(window_age);
+    job_start[lane] = 1'b1;
+    budget_run[lane] = 1'b0;
+    @(negedge clk);
+    job_start[lane] = 1'b0;
+  endtask
+
+  task automatic run_for(int lane, int length);
+    budget_run[lane] = 1'b1;
+    repeat (length) @(negedge clk);
+    budget_run[lane] = 1'b0;
+  endtask
+
+  task automatic expect_overrun_flag(int lane, bit expected, string name);
+    repeat (3) @(negedge clk);
+    directed_checks++;
+    if (overrun[lane] !== expected)
+      fail($sformatf(
+           "lane %0d %s: overrun %0d, expected %0d", lane, name, overrun[lane], 32'(expected)));
+  endtask
+
+  // The deadline register stays at 1440 throughout, so a window alone with age 300 gets
+  // 1440 - 300 - 80 = 1060 cycles.
+  task automatic directed_cases(int lane);
+    // Alone, at the limit and one past
+    start_window(lane, 100, 300, 0);
+    run_for(lane, 1060);
+    expect_overrun_flag(lane, 1'b0, "alone at the limit");
+    start_window(lane, 100, 300, 0);
+    run_for(lane, 1061);
+    expect_overrun_flag(lane, 1'b1, "alone one past the limit");
+
+    // Stall holds the count
+    start_window(lane, 100, 300, 0);
+    run_for(lane, 500);
+    repeat (700) @(negedge clk);
+    run_for(lane, 560);
+    repeat (300) @(negedge clk);
+    expect_overrun_flag(lane, 1'b0, "at the limit after a stall");
+    run_for(lane, 1);
+    expect_overrun_flag(lane, 1'b1, "one past the limit after a stall");
+
+    // Commit start stops the count
+    start_window(lane, 100, 300, 0);
+    run_for(lane, 1000);
+    repeat (1200) @(negedge clk);
+    expect_overrun_flag(lane, 1'b0, "long after commit start");
+
+    // Rise down to the register
+    start_window(lane, 200, 100, 0);
+    run_for(lane, 200);
+    queued[lane] = 3'd7;  // 1260 - 7 x 200 is below 200
+    repeat (20) @(negedge clk);
+    expect_overrun_flag(lane, 1'b0, "at the register after a rise");
+    run_for(lane, 1);
+    expect_overrun_flag(lane, 1'b1, "one past the register after a rise");
+
+    // Rise during the window
+    start_window(lane, 150, 200, 0);
+    run_for(lane, 400);
+    queued[lane] = 3'd3;  // 1160 becomes 710
+    run_for(lane, 200);
+    queued[lane] = 3'd5;  // 410, below the count of 600
+    expect_overrun_flag(lane, 1'b1, "queued rise during the window");
+
+    // Rise onto the count
+    start_window(lane, 100, 300, 0);
+    run_for(lane, 660);
+    queued[lane] = 3'd4;
+    repeat (10) @(negedge clk);
+    expect_overrun_flag(lane, 1'b0, "queued rise onto the count");
+    queued[lane] = 3'd5;
+    expect_overrun_flag(lane, 1'b1, "queued rise past the count");
+
+    // Fall during the window
+    start_window(lane, 100, 300, 4);  // 660 at the start
+    run_for(lane, 600);
+    queued[lane] = 3'd1;  // 960
+    run_for(lane, 300);
+    expect_overrun_flag(lane, 1'b0, "queued fall during the window");
+    run_for(lane, 60);
+    expect_overrun_flag(lane, 1'b0, "at the limit after a fall");
+    run_for(lane, 1);
+    expect_overrun_flag(lane, 1'b1, "one past the limit after a fall");
+
+    // Rise for a single cycle
+    start_window(lane, 100, 300, 0);
+    run_for(lane, 500);
+    queued[lane] = 3'd7;
+    @(negedge clk);
+    queued[lane] = 3'd0;
+    expect_overrun_flag(lane, 1'b1, "queued rise for one cycle");
+  endtask
+
+
+  // RANDOM TRAFFIC
+  localparam int QUEUED_MAX = 2 ** (PATCH_W + 1) - 1;
+  localparam int DEADLINE_EVERY = 8;  // jobs per lane between deadline changes
+  int barrier[NUM_TYPES] = '{0, 0};
+  logic [TIME_W-1:0] next_deadline;
+
+  // Queued stays, drifts or steps while a window runs and is held once its commit starts. The
+  // deadline is written only in a cycle where both lanes start a job, because the rule does not say
+  // whether a running window follows a register write.
   for (genvar lane = 0; lane < NUM_TYPES; lane++) begin : g_lane
     initial begin
-      @(posedge rst_n);
+      wait (directed_done);
       while (jobs_done[lane] < JOBS) begin
         automatic int pick = $urandom_range(0, 99);
+        automatic int shape = $urandom_range(0, 9);
         automatic int length;
+        automatic int step_at;
+        automatic bit stepped = 1'b0;
         automatic int expected_limit;
-        @(negedge clk);
+
+        if (jobs_done[lane] % DEADLINE_EVERY == 0) begin
+          barrier[lane]++;
+          if (barrier[0] == barrier[1]) begin
+            if (pick < 15) next_deadline = 16'($urandom_range(0, 100));
+            else next_deadline = 16'($urandom_range(200, 1440));
+          end
+          wait (barrier[0] == barrier[1]);
+          @(negedge clk);
+          deadline = next_deadline;
+        end else begin
+          @(negedge clk);
+        end
+
         budget[lane] = (pick < 20) ? 16'd340 : 16'($urandom_range(0, 150));
-        deadline = (pick < 10) ? 16'($urandom_range(0, 100)) : 16'($urandom_range(200, 1440));
         queued[lane] = 3'($urandom_range(0, NUM_PATCHES));
         job_close_time[lane] = now - stamp_t'($urandom_range(0, 800));
         if (pick > 95) job_close_time[lane] = now + stamp_t'($urandom_range(1, 500));
@@ -161,18 +321,30 @@ module tb_power_ctrl;
           // Largest load: 4 x budget alone exceeds 2^17, so the slack needs its full width.
           budget[lane] = 16'($urandom_range(33000, 40000));
           queued[lane] = 3'(NUM_PATCHES);
+          shape = 0;
         end
         job_start[lane]  = 1'b1;
         budget_run[lane] = logic'($urandom_range(0, 1));
-        expected_limit   = budget_limit(lane);
+        expected_limit   = budget_limit(lane, age_now(lane), int'(queued[lane]));
         @(negedge clk);
         job_start[lane] = 1'b0;
+
         length = expected_limit + $urandom_range(0, 12) - 6;
         if (length < 1) length = 1;
         if (jobs_done[lane] == JOBS - 1) length = expected_limit + 20;
+        step_at = $urandom_range(1, length);
         while (length > 0) begin
           budget_run[lane] = ($urandom_range(0, 9) != 0);
           if (budget_run[lane]) length--;
+          if (shape >= 4 && shape <= 6 && $urandom_range(0, 31) == 0) begin
+            if (queued[lane] == 0) queued[lane]++;
+            else if (int'(queued[lane]) == QUEUED_MAX || $urandom_range(0, 1) == 0) queued[lane]--;
+            else queued[lane]++;
+          end
+          if (shape >= 7 && !stepped && length <= step_at) begin
+            queued[lane] = 3'($urandom_range(0, QUEUED_MAX));
+            stepped = 1'b1;
+          end
           @(negedge clk);
         end
         budget_run[lane] = 1'b0;
@@ -194,6 +366,9 @@ module tb_power_ctrl;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
 
+    for (int lane = 0; lane < NUM_TYPES; lane++) directed_cases(lane);
+    directed_done = 1'b1;
+
     // Reset in mid-traffic
     wait (jobs_done[0] >= JOBS / 2);
     @(negedge clk);
@@ -206,9 +381,12 @@ module tb_power_ctrl;
 
     $display("overruns X %0d Z %0d, budget floor taken %0d, formula taken %0d, future close %0d",
              overruns[0], overruns[1], floor_wins, formula_wins, future_close);
+    $display("overruns raised by a queued rise %0d, windows saved by a queued fall %0d",
+             queue_overruns, rescued);
+    $display("directed checks %0d", directed_checks);
     $display("gated unit-cycles %0d of %0d", gated_cycles, cycles * NUM_UNITS);
     if (overruns[0] == 0 || overruns[1] == 0 || floor_wins == 0 || formula_wins == 0 ||
-        future_close == 0)
+        future_close == 0 || queue_overruns == 0 || rescued == 0)
       fail("coverage goal missed");
     for (int unit = 0; unit < NUM_UNITS; unit++) begin
       unit_e name = unit_e'(unit);
