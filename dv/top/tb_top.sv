@@ -622,6 +622,24 @@ module tb_top;
 
   // TESTS
 
+  // TEST PROCESSES
+  // Every test runs in a process of its own, started by name. Verilator inlines tasks into the
+  // process that calls them, and one process that called every test grew too large for the C++
+  // compiler to build in reasonable time.
+  bit test_go;
+  bit test_known;
+  bit test_done;
+
+`define RK_TEST(NAME, CALL) \
+  initial begin \
+    wait (test_go); \
+    if (test_name == NAME) begin \
+      test_known = 1'b1; \
+      CALL; \
+      test_done = 1'b1; \
+    end \
+  end
+
   `include "tb_top_tests.svh"
   `include "tb_top_tests_predecoder.svh"
   `include "tb_top_tests_errors.svh"
@@ -651,7 +669,10 @@ module tb_top;
     test_rng   = new(seed * 16 + 9);
     $display("TEST %s seed %0d", test_name, seed);
     apply_reset();
-    run_test(test_name);
+    test_go = 1'b1;
+    @(negedge clk);
+    if (!test_known) error($sformatf("unknown test %s", test_name));
+    else wait (test_done);
     finish_test();
   end
 

@@ -1185,50 +1185,33 @@ endtask
 
 // DISPATCH
 
-task automatic run_test(string name);
-  case (name)
-    "smoke_d3": test_smoke_d3();
-    "window_d5": test_window(5, 80);
-    "window_d15": test_window(15, 120);
-    "single_round_d5_exhaustive": test_exhaustive_d5();
-    "weight7_d15": test_weight7();
-    "four_patch_d15": test_four_patch(150);
-    "four_patch_d15_long": test_four_patch_long();
-    "erasure_d7": test_erasure_d7();
-    "threshold": test_threshold();
-    "mixed_patches": test_mixed_patches();
-    "random_weights_d9": test_random_weights();
-    "reconfigure_storm": test_reconfigure_storm();
-    "registers": test_registers();
-    "reset_traffic": test_reset_traffic();
-    "backpressure": test_backpressure();
-    "gap_late_short": test_gap_late_short();
-    "weight_update": test_weight_update();
-    "distance_change": test_distance_change();
-    "disable_enable": test_disable_enable();
-    "logical_readout": test_logical_readout();
-    "mode_change": test_mode_change();
-    "overload_burst": begin
-      test_overload();
-      finish_test(0);
-    end
-    "first_packet_error_d15": test_first_packet_error();
-    "burst_refail_d15": begin
-      test_burst_refail();
-      finish_test(0);
-    end
-    "chain7_single_round_d15": test_chain7_single_round();
-    "logical_after_restart_d3": test_logical_after_restart();
-    "distance_between_streams": test_distance_between_streams();
-    "ingress_backpressure": test_ingress_backpressure();
-    "logical_request_held": test_logical_request_held();
-    "idle_weight_buffer": test_idle_weight_buffer();
-    default: begin
-      bit known;
-      run_predecoder_test(name, known);
-      if (!known) run_error_test(name, known);
-      if (!known) run_host_test(name, known);
-      if (!known) error($sformatf("unknown test %s", name));
-    end
-  endcase
-endtask
+`RK_TEST("smoke_d3", test_smoke_d3())
+`RK_TEST("window_d5", test_window(5, 80))
+`RK_TEST("window_d15", test_window(15, 120))
+`RK_TEST("single_round_d5_exhaustive", test_exhaustive_d5())
+`RK_TEST("weight7_d15", test_weight7())
+`RK_TEST("four_patch_d15", test_four_patch(150))
+`RK_TEST("four_patch_d15_long", test_four_patch_long())
+`RK_TEST("erasure_d7", test_erasure_d7())
+`RK_TEST("threshold", test_threshold())
+`RK_TEST("mixed_patches", test_mixed_patches())
+`RK_TEST("random_weights_d9", test_random_weights())
+`RK_TEST("reconfigure_storm", test_reconfigure_storm())
+`RK_TEST("registers", test_registers())
+`RK_TEST("reset_traffic", test_reset_traffic())
+`RK_TEST("backpressure", test_backpressure())
+`RK_TEST("gap_late_short", test_gap_late_short())
+`RK_TEST("weight_update", test_weight_update())
+`RK_TEST("distance_change", test_distance_change())
+`RK_TEST("disable_enable", test_disable_enable())
+`RK_TEST("logical_readout", test_logical_readout())
+`RK_TEST("mode_change", test_mode_change())
+`RK_TEST("overload_burst", begin test_overload(); finish_test(0); end)
+`RK_TEST("first_packet_error_d15", test_first_packet_error())
+`RK_TEST("burst_refail_d15", begin test_burst_refail(); finish_test(0); end)
+`RK_TEST("chain7_single_round_d15", test_chain7_single_round())
+`RK_TEST("logical_after_restart_d3", test_logical_after_restart())
+`RK_TEST("distance_between_streams", test_distance_between_streams())
+`RK_TEST("ingress_backpressure", test_ingress_backpressure())
+`RK_TEST("logical_request_held", test_logical_request_held())
+`RK_TEST("idle_weight_buffer", test_idle_weight_buffer())

@@ -596,14 +596,8 @@ endtask
 
 // DISPATCH
 
-task automatic run_error_test(string name, output bit found);
-  found = 1;
-  case (name)
-    "ring_overflow_d15": test_ring_overflow();
-    "burst_beside_quiet_d15": test_burst_beside_quiet();
-    "commit_fold_refail_d15": test_commit_fold_refail();
-    "latency_histogram_d3": test_latency_histogram();
-    "irq_causes": test_irq_causes();
-    default: found = 0;
-  endcase
-endtask
+`RK_TEST("ring_overflow_d15", test_ring_overflow())
+`RK_TEST("burst_beside_quiet_d15", test_burst_beside_quiet())
+`RK_TEST("commit_fold_refail_d15", test_commit_fold_refail())
+`RK_TEST("latency_histogram_d3", test_latency_histogram())
+`RK_TEST("irq_causes", test_irq_causes())

@@ -1123,15 +1123,9 @@ endtask
 
 // DISPATCH
 
-task automatic run_host_test(input string name, output bit found);
-  found = 1;
-  case (name)
-    "reset_first_cycle_idle": test_reset_first_cycle_idle();
-    "reset_first_cycle_traffic": test_reset_first_cycle_traffic();
-    "frame_readout": test_frame_readout();
-    "logical_ordering": test_logical_ordering();
-    "write_meets_close": test_write_meets_close();
-    "frame_read_race": test_frame_read_race();
-    default: found = 0;
-  endcase
-endtask
+`RK_TEST("reset_first_cycle_idle", test_reset_first_cycle_idle())
+`RK_TEST("reset_first_cycle_traffic", test_reset_first_cycle_traffic())
+`RK_TEST("frame_readout", test_frame_readout())
+`RK_TEST("logical_ordering", test_logical_ordering())
+`RK_TEST("write_meets_close", test_write_meets_close())
+`RK_TEST("frame_read_race", test_frame_read_race())

@@ -406,15 +406,9 @@ endtask
 
 // DISPATCH
 
-task automatic run_predecoder_test(string name, output bit known);
-  known = 1;
-  case (name)
-    "predecoder_d7": test_predecoder_d7();
-    "predecoder_dr1_d7": test_dr1_d7();
-    "predecoder_dr4_tie_d7": test_dr4_tie_d7();
-    "predecoder_switch": test_predecoder_switch();
-    "predecoder_weights_d3": test_predecoder_weights_d3();
-    "predecoder_entries_d15": test_predecoder_entries_d15();
-    default: known = 0;
-  endcase
-endtask
+`RK_TEST("predecoder_d7", test_predecoder_d7())
+`RK_TEST("predecoder_dr1_d7", test_dr1_d7())
+`RK_TEST("predecoder_dr4_tie_d7", test_dr4_tie_d7())
+`RK_TEST("predecoder_switch", test_predecoder_switch())
+`RK_TEST("predecoder_weights_d3", test_predecoder_weights_d3())
+`RK_TEST("predecoder_entries_d15", test_predecoder_entries_d15())
