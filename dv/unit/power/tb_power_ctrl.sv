@@ -206,7 +206,8 @@ module tb_power_ctrl;
   endtask
 
   // The deadline register stays at 1440 throughout, so a window alone with age 300 gets
-  // 1440 - 300 - 80 = 1060 cycles.
+  // 1440 - 300 - 80 = 1060 cycles. Queued is changed only while the count runs or before it resumes,
+  // because once i_budget_run stays low the commit may have started and no overrun is due.
   task automatic directed_cases(int lane);
     // Alone, at the limit and one past
     start_window(lane, 100, 300, 0);
@@ -247,16 +248,18 @@ module tb_power_ctrl;
     queued[lane] = 3'd3;  // 1160 becomes 710
     run_for(lane, 200);
     queued[lane] = 3'd5;  // 410, below the count of 600
+    run_for(lane, 4);
     expect_overrun_flag(lane, 1'b1, "queued rise during the window");
 
     // Rise onto the count
     start_window(lane, 100, 300, 0);
-    run_for(lane, 660);
+    run_for(lane, 659);
     queued[lane] = 3'd4;
+    run_for(lane, 1);
     repeat (10) @(negedge clk);
     expect_overrun_flag(lane, 1'b0, "queued rise onto the count");
-    queued[lane] = 3'd5;
-    expect_overrun_flag(lane, 1'b1, "queued rise past the count");
+    run_for(lane, 1);
+    expect_overrun_flag(lane, 1'b1, "one past the count after a rise");
 
     // Fall during the window
     start_window(lane, 100, 300, 4);  // 660 at the start
@@ -272,10 +275,19 @@ module tb_power_ctrl;
     // Rise for a single cycle
     start_window(lane, 100, 300, 0);
     run_for(lane, 500);
+    budget_run[lane] = 1'b1;
     queued[lane] = 3'd7;
     @(negedge clk);
     queued[lane] = 3'd0;
+    run_for(lane, 4);
     expect_overrun_flag(lane, 1'b1, "queued rise for one cycle");
+
+    // Fall as the count reaches the old limit
+    start_window(lane, 100, 300, 4);  // 660 at the start
+    run_for(lane, 660);
+    queued[lane] = 3'd1;
+    run_for(lane, 20);
+    expect_overrun_flag(lane, 1'b0, "queued fall at the old limit");
   endtask
 
 
