@@ -304,15 +304,16 @@ Overrun
     window to window.
 
 Budget
-    A window's cycle count starts when the lane's growth engine takes it. In every cycle after that
-    the window overruns when its count passes the larger of the budget register and
-    deadline - age - 80 - budget x queued. Age is the time from the window's close to the engine's
+    A window's cycle count starts when the lane's growth engine takes it and advances in every cycle in
+    which the lane works on the window. In the cycle after each such cycle the window overruns when
+    its count passes the larger of the budget register and deadline - age - 80 - budget x queued. Age is the time from the window's close to the engine's
     start. Queued is the number of the lane's other windows that have closed and whose commit has not
     started, wherever they wait (the window manager's job list, the predecoder or the commit merge),
     taken two cycles late. A window that closes later therefore shortens the budget of the window in
     the engine, down to the budget register, so one slow window cannot make the windows behind it
-    late, while a window alone keeps the time left to its deadline. The count and its limit stop
-    when commit starts, so a commit is never cut short. A window that is committed without the
+    late, while a window alone keeps the time left to its deadline. A limit that falls while the
+    count stands still is compared when the count moves again. The count stops when commit starts,
+    so a commit is never cut short. A window that is committed without the
     engine has no budget and cannot overrun.
 
 Resynchronisation

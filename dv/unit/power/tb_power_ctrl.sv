@@ -51,6 +51,8 @@ module tb_power_ctrl;
   int age[NUM_TYPES];
   int count[NUM_TYPES];
   int queued_late[NUM_TYPES];  // i_queued of the cycle before
+  int queued_later[NUM_TYPES];  // i_queued two cycles before, which the limit uses
+  bit ran_last[NUM_TYPES];  // the count moved in the cycle before
   bit expect_overrun[NUM_TYPES];
   bit job_seen[NUM_TYPES];
   bit first_eval[NUM_TYPES];
@@ -106,6 +108,8 @@ module tb_power_ctrl;
         expect_overrun[l] = 1'b0;
         job_seen[l] = 1'b0;
         queued_late[l] = int'(queued[l]);
+        queued_later[l] = int'(queued[l]);
+        ran_last[l] = 1'b0;
       end
     end else begin
       if (unit_en !== expect_en) fail($sformatf("enables %b, expected %b", unit_en, expect_en));
@@ -145,13 +149,13 @@ module tb_power_ctrl;
           count[lane] = 0;
         end else if (job_seen[lane]) begin
           last_limit  = limit[lane];
-          limit[lane] = budget_limit(lane, age[lane], queued_late[lane]);
+          limit[lane] = budget_limit(lane, age[lane], queued_later[lane]);
           if (first_eval[lane]) first_limit[lane] = limit[lane];
           if (budget_run[lane]) begin
             if (limit[lane] == int'(budget[lane])) took_floor[lane] = 1'b1;
             else took_formula[lane] = 1'b1;
           end
-          if (count[lane] > limit[lane] && !expect_overrun[lane]) begin
+          if (ran_last[lane] && count[lane] > limit[lane] && !expect_overrun[lane]) begin
             expect_overrun[lane] = 1'b1;
             overruns[lane]++;
             if (!first_eval[lane] && count[lane] <= last_limit) queue_overruns++;
@@ -159,6 +163,8 @@ module tb_power_ctrl;
           first_eval[lane] = 1'b0;
           if (budget_run[lane] && count[lane] < 65535) count[lane]++;
         end
+        ran_last[lane] = job_seen[lane] && !job_start[lane] && budget_run[lane];
+        queued_later[lane] = queued_late[lane];
         queued_late[lane] = int'(queued[lane]);
       end
       expect_en = busy | wake;
@@ -282,12 +288,12 @@ module tb_power_ctrl;
     run_for(lane, 4);
     expect_overrun_flag(lane, 1'b1, "queued rise for one cycle");
 
-    // Fall as the count reaches the old limit
+    // Fall just before the count reaches the old limit
     start_window(lane, 100, 300, 4);  // 660 at the start
-    run_for(lane, 660);
+    run_for(lane, 656);
     queued[lane] = 3'd1;
     run_for(lane, 20);
-    expect_overrun_flag(lane, 1'b0, "queued fall at the old limit");
+    expect_overrun_flag(lane, 1'b0, "queued fall before the old limit");
   endtask
 
 
