@@ -162,3 +162,33 @@ A job is accepted only when the correction store has room for 321 more records, 
 the predecoder's input and nothing is dropped. Because the window manager starts no window of a patch
 before the previous one has committed in that lane, a weight apply made while the engine still works
 on the previous job never touches that job's patch.
+
+Timing
+------
+
+Every macro write is registered in its wrapper, and every lane output comes from a flop. A few unit
+outputs still pass logic from a unit input, and we keep them because the paths are short.
+``syn/comb_outputs.sh`` lists them, and ``make synth`` times them at the top level.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Outputs
+     - Why the path is short
+   * - ``rk_window_manager``
+     - ``o_evt_ready``, ``o_seal_patch``, ``o_seal_seq``
+     - a compare of the presented event and a 4:1 mux, +1,183 ps at the worst endpoint
+   * - ``rk_ingress``
+     - ``o_busy``, ``o_patch_idle``
+     - one enable bit and the first beat of the stream. Registering ``o_patch_idle`` would change
+       when a patch counts as idle
+   * - ``rk_pauli_frame``, ``rk_host_regs``
+     - the stream and AXI4-Lite ready outputs
+     - gated by ``i_rst_n`` on purpose, so that nothing is accepted in reset
+   * - ``rk_weight_config``
+     - ``o_busy``, ``o_seal_ready``, ``o_wcmd_ready``, table read data
+     - two gate levels after a flop or the RAM wrapper
+   * - ``rk_power_ctrl``
+     - ``o_unit_en``
+     - an OR of busy and wake into the clock gates, which is the gating itself
