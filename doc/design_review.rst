@@ -90,9 +90,9 @@ the frame read path added the rows from R3-1 on.
      - With a budget of 1,440 one slow window pushes the last of four queued windows to about 1,930
        cycles.
      - medium
-     - Budget register with reset value 340. See R2-3 for how a window's budget is now set.
-     - ``tb_power_ctrl`` (budget formula), top ``burst_beside_quiet_d15``, which fails: a quiet
-       window that closes after the failing window has started still waits for its whole budget.
+     - Budget register with reset value 340. See R2-3 and R3-1 for how a window's budget is now set.
+     - ``tb_power_ctrl`` (budget formula), top ``burst_beside_quiet_d15`` (quiet patches at most 888
+       cycles)
    * - DR-13
      - Weight tables in flops cost about 37,000 cells with two read sets per lane.
      - low

@@ -325,6 +325,11 @@ task automatic test_predecoder_switch();
   configure(3, 1, 1, 5, 1, 0);
   wait_ready();
   egress_stall_percent = 20;
+
+  // Egress stalls make windows queue, and a slow window (a lone defect matched across three space
+  // edges) may then overrun under the budget that the windows behind it leave. The specification
+  // allows it, so the model takes a failed status from the header and folds the window.
+  for (int p = 0; p < NUM_PATCHES; p++) model.failures_allowed[p] = 1;
   set_noise(0, 0.001, 0.001);
   set_noise(1, 0.002, 0.002);
   set_noise(2, 0.002, 0.002);
