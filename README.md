@@ -65,7 +65,7 @@ The long run and the top-level figures were measured with the predecoder on, as 
 | Up to 6 erased data qubits at d = 7 | corrected | corrected | `make top-erasure_d7` |
 | Predecoder adds no logical failure, d = 7, same errors on and off | none added | 1 failure in 6 streams both ways | `make top-predecoder_d7` |
 | Predecoder throughput, heavy d = 15 windows (p = 0.3%) | <= 2 cycles per defect | 1.62 (X), 1.62 (Z) | `make run-tb_predecoder` |
-| Logical failures per round at p = 0.1%, d = 5, 7, 9 | falling with d, RTL equal to the model | THRESHOLD | `make threshold` |
+| Logical failures per round at p = 0.1%, d = 5, 7, 9 | falling with d, RTL equal to the model | 2.1e-6, 3.1e-8, 8.5e-10 (95% intervals up to 5.7e-5, 7.2e-5, 5.3e-5, which overlap), RTL equal to the model in every stratum, predecoder off | `make threshold` |
 | Lane window time at d = 15, p = 0.1%, mean | <= 150 cycles | 181 (X), 183 (Z) | `make run-tb_lane_targets` |
 | Lane window time, 99.9th percentile | <= 340 cycles | 427 (X), 460 (Z) | `make run-tb_lane_targets` |
 | Planted faults killed | all, at most 2 waived | MUTANTS | `make mutants` |
@@ -92,41 +92,41 @@ Cells and area per unit from `make synth` (units mapped again with their hierarc
 
 Failing tests that stay in the suite are listed in `dv/known_issues.txt`. The rest of the list is here.
 
-- The lane misses its window-time, growth and peel targets (figures above) after two rounds of work on
-  its schedule. Results are bit-exact, so only the schedule is affected, and the block-level latency
-  target is still met. What is left: the peeler's scan still spends a cycle on every visited entry,
-  the next frontier is not prefetched during the fuse, and a union takes 3 cycles on the one node-RAM
-  read port.
-- The local predecoder is not built. The lane passes every defect to the engine, the escalation
-  counters equal the defect counters, and the predecoder rules (isolation radius, direction-order ties,
-  escalation of every defect when a patch's weights are not all equal) exist in the specification and
-  the model only. The predecoder comparison run (`predecoder_d7`) needs it.
-- The stratified threshold run of use case 3 is not built.
-- Coverage and the gate-level run from X in Icarus have not been run, and the formal proofs are not
-  in CI yet. `make formal` passes, but its proofs are bounded at depths of 11 to 17 cycles and reach
-  two or three unions and about two windowed closes.
-- `make pnr` does not pass. It lays the design out unit by unit because the whole is over 40,000
-  cells. Only `rk_power_ctrl` routes clean with timing met. The lane does not route at 40%
-  utilization, the compressor stops in clock-tree synthesis at the buffer limit because every input
-  path needs hold buffers when port delays are taken from an ideal clock, and `report_power` has no
-  VCD from a gate-level test yet.
-- Timing before placement fails through the write-mask and write-data nets of the lane node RAM and
-  the window manager's rings, which fan out to about 200 macro pins (-6.1 ns before buffering).
-  Registering those write ports before the macros is the planned fix and is not done. Lane outputs
-  `o_job_close_time`, `o_wt_rd_en` and `o_load_ready` are combinational from inputs or RAM data.
-- The union-find tracker reports idle in the cycle its last size, parity and boundary write is still
-  being made. The engine never reads the node RAM in that cycle, so results are right, but the formal
-  harness checks one cycle later for this reason.
-- The frame bits are kept but no register reads them, so synthesis removes them. Logical readout uses
-  the per-round parity history, which is kept.
-- A logical response can be returned before the update packet of the window that completed it has
-  left the egress.
-- A defect-ring overflow is tested in the window manager's own test only, and an erasure-ring overflow
-  is not exercised at all.
-- In the top-level tests, host writes never meet a window close in the same cycle, because the model
-  cannot time them. That ordering is tested only in the weight-table test.
-- With d = 15 windows queued on a lane, a lone measurement defect of a d = 9 single-round patch was
-  seen to overrun its budget twice in a row and resynchronise the patch. This follows the budget rule,
-  and the test that showed it runs without measurement noise on that patch.
-- `rk_window_manager.sv` is about 810 lines, over the team's split size.
-- The top-level run of a burst on one patch beside three quiet ones (design review DR-12) is not built.
+- The lane misses its window-time targets (figures above) after two rounds of work on its schedule.
+  Results are bit-exact, so only the schedule is affected, and the block-level latency target is met
+  with room. What is left: the peeler's scan still spends a cycle on every visited entry, the next
+  frontier is not prefetched during the fuse, and a union takes 3 cycles on the one node-RAM read port.
+- `make pnr` does not pass. The lane (`rk_decode_lane`, 58 `fakeregfile_128x64` macros, about 30,000
+  cells) was laid out three times and never finished detailed routing. Every macro has its 212 pins
+  on one 33.6 µm edge in M4. With a 2 µm halo at 40% utilization, global routing needed 10 extra
+  iterations to clear its overflow at those edges, and the detailed router was stopped in its first
+  pass to free memory. A 10 µm halo does not fit the macros (MPL-0065). A 5 µm halo at 20%
+  utilization placed, built the clock tree and routed globally with no overflow, but the detailed
+  router ran out of memory (10.5 GB at 10% of its first pass) on this shared machine. We take macro
+  pin access as the cause. The next step is fewer, wider macros in the lane, so that the pin edges
+  face channels. The same runs show a clock tree of about 630 ps to the flops and 830 ps to the macro
+  clock pins, and setup at -428 ps after clock-tree synthesis. The SDC now credits the neighbouring
+  block with 500 ps of latency on input min delays, after 100 ps left 4,036 hold violations. No
+  other unit was laid out this time, and `report_power` still has no VCD from a gate-level test.
+- Hold before clock-tree synthesis misses by 2.3 ps at macro write-enable pins, which the layout flow's
+  hold repair would fix.
+- The write-staging flags in the RAM wrappers are not reset, because the wrappers have no reset port.
+  A write staged from the unknown state at power-up lands only in contents that are undefined until
+  the users write them, but this breaks the rule that control state is reset.
+- With the budget taken from the windows queued behind it, a correctable but slow window can fail when
+  several windows wait (seen in `predecoder_switch` with egress stalls, a lone d = 7 defect matched
+  across three space edges). This is the price of keeping quiet patches within 1,440 cycles beside a
+  burst.
+- The predecoder rule can add a logical failure with more than (d-1)/2 faults. At d = 7 on seeds 104
+  and 107 of `predecoder_d7`, a DR-1-like pattern whose two defects are 4 hops apart (R = 3) is
+  resolved to opposite boundaries, where the engine alone corrects it. The RTL matches the model
+  there. The CI seed passes.
+- The threshold run cannot separate d = 5, 7 and 9 at p = 0.1%. RTL and model counts are equal in
+  every stratum, and the point estimates fall with d, but the confidence intervals overlap because
+  the strata with no failure leave wide upper bounds. About 10^6 experiments per low stratum at d = 7
+  and 9 would be needed.
+- Coverage and the gate-level run from X in Icarus have not been run, and the formal proofs are not in
+  CI yet. `make formal` passes, with proofs bounded at depths of 11 to 17 cycles.
+- A STATS_CLEAR that meets a counted event, and a FRAME_CLEAR in the exact cycle a window commits, are
+  not tested at the top level. The lane's held-job count that feeds the budget is checked by RTL
+  assertions only.
