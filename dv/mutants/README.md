@@ -18,3 +18,4 @@ in `waivers.txt` with a reason, at most two in all.
 | 2 | lane 9 | 22 to 30 | unit name |
 | 3 | lane 1, replacing row 24, which did not build | 31 | lane-redraw |
 | 4 | predecoder 4 | 32 to 35 | predecoder |
+| 5 | power 1, replacing row 21, whose line the budget rewrite removed | 36 | power-redraw |
