@@ -42,6 +42,9 @@ unit has its own clock gate, and nothing sweeps the lattice per round.
 | `make lint` | Verilator -Wall and slang on the shipped builds |
 | `make elab` | Yosys elaboration: no latch, loop, undriven or multiply driven net |
 | `make mutants` | planted one-line faults of the units whose tests pass, each against its test |
+| `make long` | the 2,000-round four-patch run of use case 1, outside CI |
+| `make threshold` | the stratified threshold run of use case 3, outside CI |
+| `make formal`, `make synth`, `make pnr` | proofs, synthesis with timing and the per-unit table, unit layouts, outside CI |
 | `.ci/run` | everything CI runs, from a clean clone |
 
 The register header for software is `sw/include/rk_scd_regs.h`. The specification is
