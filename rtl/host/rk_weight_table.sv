@@ -188,6 +188,7 @@ module rk_weight_table
       .WIDTH(RAM_DATA_W)
   ) u_engine_copy (
       .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_rd_en  (i_rd_en),
       .i_rd_addr(i_rd_addr),
       .o_rd_data(o_rd_data),
@@ -202,6 +203,7 @@ module rk_weight_table
       .WIDTH(RAM_DATA_W)
   ) u_shadow_copy (
       .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_rd_en  (stage_valid_r && stage_read_r),
       .i_rd_addr(upd_addr),
       .o_rd_data(shadow_rd_data),

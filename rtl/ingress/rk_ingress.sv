@@ -267,6 +267,7 @@ module rk_ingress
       .WIDTH(SYN_DATA_W)
   ) u_round_buffer (
       .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_rd_en  (buf_rd_en),
       .i_rd_addr(buf_rd_addr),
       .o_rd_data(buf_rd_data),

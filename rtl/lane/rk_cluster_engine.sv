@@ -112,6 +112,7 @@ module rk_cluster_engine
         .WIDTH(FRONT_ENTRY_W)
     ) u_front (
         .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
         .i_rd_en  (front_rd_en[k]),
         .i_rd_addr(front_rd_addr[k]),
         .o_rd_data(front_rd_data[k]),

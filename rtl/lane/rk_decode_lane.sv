@@ -567,6 +567,7 @@ module rk_decode_lane
       .WIDTH(RAM_DATA_W)
   ) u_node_ram (
       .i_clk    (i_mem_clk),
+      .i_rst_n  (i_rst_n),
       .i_rd_en  (node_rd_en),
       .i_rd_addr(node_rd_addr),
       .o_rd_data(node_rd_data),
@@ -582,6 +583,7 @@ module rk_decode_lane
         .WIDTH(RAM_DATA_W)
     ) u_edge_ram (
         .i_clk    (i_mem_clk),
+        .i_rst_n  (i_rst_n),
         .i_rd_en  (edge_rd_en[bank]),
         .i_rd_addr(edge_rd_addr[bank]),
         .o_rd_data(edge_rd_data[bank]),
@@ -611,6 +613,7 @@ module rk_decode_lane
       .WIDTH(TOUCHED_PACK * NODE_W)
   ) u_touched_ram (
       .i_clk(i_mem_clk),
+      .i_rst_n(i_rst_n),
       .i_rd_en(touched_rd_en),
       .i_rd_addr(touched_rd_addr[TOUCHED_W-1:TOUCHED_SLOT_W]),
       .o_rd_data(touched_word),

@@ -51,6 +51,7 @@ module rk_engine_fusion
       .WIDTH(ENTRY_W)
   ) u_list (
       .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_rd_en  (rd_en),
       .i_rd_addr(index_r[LIST_ADDR_W-1:0]),
       .o_rd_data(rd_data),

@@ -500,6 +500,7 @@ module rk_peeler
       .WIDTH(STACK_WIDTH)
   ) u_stack (
       .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_rd_en  (stack_rd_en),
       .i_rd_addr(stack_rd_index[FRAME_SLOT_W+:STACK_ADDR_W]),
       .o_rd_data(stack_rd_data),

@@ -5,6 +5,7 @@ module rk_sram_1r1w #(
     localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              i_clk,
+    input  logic              i_rst_n,
     input  logic              i_rd_en,
     input  logic [ADDR_W-1:0] i_rd_addr,
     output logic [ WIDTH-1:0] o_rd_data,
@@ -34,6 +35,12 @@ module rk_sram_1r1w #(
     end
 
     assign o_rd_data = rd_data_r;
+
+    // Flop arrays hold no write in flight, so they need no reset
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_rst_n;
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign unused_rst_n = i_rst_n;
 
   end else begin : g_macros
 
@@ -70,11 +77,13 @@ module rk_sram_1r1w #(
     logic [PAD_WIDTH-1:0] group_data_r[GROUPS];
     logic [PAD_WIDTH-1:0] group_mask_r[GROUPS];
 
-    // The write enable is not reset, as the wrapper has no reset. A stray first write only lands in
-    // contents that are undefined until the users write them.
     always_ff @(posedge i_clk) begin
-      for (int row = 0; row < ROWS; row++) begin
-        row_wr_en_r[row] <= i_wr_en && (wr_row == ROW_W'(row));
+      if (!i_rst_n) begin
+        row_wr_en_r <= '0;
+      end else begin
+        for (int row = 0; row < ROWS; row++) begin
+          row_wr_en_r[row] <= i_wr_en && (wr_row == ROW_W'(row));
+        end
       end
     end
 
@@ -99,7 +108,14 @@ module rk_sram_1r1w #(
     logic bypass_hit;
 
     always_ff @(posedge i_clk) begin
-      last_wr_en_r <= i_wr_en;
+      if (!i_rst_n) begin
+        last_wr_en_r <= 1'b0;
+      end else begin
+        last_wr_en_r <= i_wr_en;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
       if (i_wr_en) begin
         last_wr_addr_r  <= i_wr_addr;
         last_wr_group_r <= wr_group;

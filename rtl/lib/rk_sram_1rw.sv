@@ -5,6 +5,7 @@ module rk_sram_1rw #(
     localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              i_clk,
+    input  logic              i_rst_n,
     input  logic              i_en,
     input  logic              i_wr,
     input  logic [ADDR_W-1:0] i_addr,
@@ -32,6 +33,12 @@ module rk_sram_1rw #(
     end
 
     assign o_rd_data = rd_data_r;
+
+    // Flop arrays hold no write in flight, so they need no reset
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_rst_n;
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign unused_rst_n = i_rst_n;
 
   end else begin : g_macros
 
@@ -69,22 +76,30 @@ module rk_sram_1rw #(
     logic [TILE_ADDR_W-1:0] group_addr_r[GROUPS];
     logic [PAD_WIDTH-1:0] group_data_r[GROUPS];
 
-    // The pending flags are not reset, as the wrapper has no reset. A stray first write only lands
-    // in contents that are undefined until the users write them.
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        pend_r <= 1'b0;
+        row_pend_r <= '0;
+      end else begin
+        if (wr) begin
+          pend_r <= 1'b1;
+        end else if (!rd) begin
+          pend_r <= 1'b0;
+        end
+        for (int row = 0; row < ROWS; row++) begin
+          if (wr) begin
+            row_pend_r[row] <= (row_sel == ROW_W'(row));
+          end else if (!rd) begin
+            row_pend_r[row] <= 1'b0;
+          end
+        end
+      end
+    end
+
     always_ff @(posedge i_clk) begin
       if (wr) begin
-        pend_r <= 1'b1;
         pend_addr_r <= i_addr;
         pend_group_r <= group_sel;
-      end else if (!rd) begin
-        pend_r <= 1'b0;
-      end
-      for (int row = 0; row < ROWS; row++) begin
-        if (wr) begin
-          row_pend_r[row] <= (row_sel == ROW_W'(row));
-        end else if (!rd) begin
-          row_pend_r[row] <= 1'b0;
-        end
       end
     end
 

@@ -271,6 +271,7 @@ module rk_predecoder
       .WIDTH(PACK * STORE_W)
   ) u_store (
       .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_rd_en  (store_rd_en),
       .i_rd_addr({out_r.region, stream_index_r[STORE_ADDR_W-1:PACK_W]}),
       .o_rd_data(store_rd_word),
@@ -366,6 +367,7 @@ module rk_predecoder
       .WIDTH(PACK * CORR_ENTRY_W)
   ) u_corr_store (
       .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
       .i_rd_en(corr_rd_en),
       .i_rd_addr(corr_rd_ptr_r[CORR_ADDR_W-1:PACK_W]),
       .o_rd_data(corr_rd_word),

@@ -146,6 +146,7 @@ module rk_window_manager
         .WIDTH(RAM_DATA_W)
     ) u_defects (
         .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
         .i_rd_en  (dring_rd_en[t]),
         .i_rd_addr(dring_rd_addr[t]),
         .o_rd_data(dring_rd_data[t]),
@@ -160,6 +161,7 @@ module rk_window_manager
         .WIDTH(RAM_DATA_W)
     ) u_erasures (
         .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
         .i_rd_en  (ering_rd_en[t]),
         .i_rd_addr(ering_rd_addr[t]),
         .o_rd_data(ering_rd_data[t]),

@@ -448,6 +448,7 @@ module tb_cluster_engine;
         .WIDTH(RAM_DATA_W)
     ) u_node_ram (
         .i_clk    (clk),
+        .i_rst_n  (rst_n),
         .i_rd_en  (tb_own ? tb_node_rd_en : eng_node_rd_en),
         .i_rd_addr(tb_own ? tb_node_rd_addr : eng_node_rd_addr),
         .o_rd_data(node_rd_data),
@@ -463,6 +464,7 @@ module tb_cluster_engine;
           .WIDTH(RAM_DATA_W)
       ) u_edge_ram (
           .i_clk    (clk),
+          .i_rst_n  (rst_n),
           .i_rd_en  (tb_own ? tb_edge_rd_en : eng_edge_rd_en[b]),
           .i_rd_addr(tb_own ? tb_edge_rd_addr : eng_edge_rd_addr[b]),
           .o_rd_data(edge_rd_data[b]),
@@ -478,6 +480,7 @@ module tb_cluster_engine;
         .WIDTH(NODE_W)
     ) u_touched_ram (
         .i_clk    (clk),
+        .i_rst_n  (rst_n),
         .i_rd_en  (tb_own ? tb_touched_rd_en : eng_touched_rd_en),
         .i_rd_addr(tb_own ? tb_touched_rd_addr : eng_touched_rd_addr),
         .o_rd_data(touched_rd_data),

@@ -117,6 +117,7 @@ module tb_peeler;
         .WIDTH(RAM_DATA_W)
     ) u_node_ram (
         .i_clk    (clk),
+        .i_rst_n  (rst_n),
         .i_rd_en  (node_rd_en),
         .i_rd_addr(node_rd_addr),
         .o_rd_data(node_rd_data),
@@ -132,6 +133,7 @@ module tb_peeler;
           .WIDTH(RAM_DATA_W)
       ) u_edge_ram (
           .i_clk    (clk),
+          .i_rst_n  (rst_n),
           .i_rd_en  (edge_rd_en[bank]),
           .i_rd_addr(edge_rd_addr[bank]),
           .o_rd_data(edge_rd_data[bank]),
@@ -147,6 +149,7 @@ module tb_peeler;
         .WIDTH(NODE_W)
     ) u_touched_ram (
         .i_clk    (clk),
+        .i_rst_n  (rst_n),
         .i_rd_en  (touched_rd_en),
         .i_rd_addr(touched_rd_addr),
         .o_rd_data(touched_rd_data),

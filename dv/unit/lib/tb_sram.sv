@@ -77,6 +77,8 @@ module sram_1r1w_check #(
     output int   o_errs
 );
 
+  logic rst_n;
+
   logic rd_en = 1'b0;
   logic [ADDR_W-1:0] rd_addr = '0;
   logic [WIDTH-1:0] rd_data;
@@ -90,6 +92,7 @@ module sram_1r1w_check #(
       .WIDTH(WIDTH)
   ) u_dut (
       .i_clk    (i_clk),
+      .i_rst_n  (rst_n),
       .i_rd_en  (rd_en),
       .i_rd_addr(rd_addr),
       .o_rd_data(rd_data),
@@ -125,6 +128,11 @@ module sram_1r1w_check #(
     for (int index = 0; index < tb_sram.HOT_ADDRS; index++) begin
       hot[index] = ADDR_W'($urandom_range(DEPTH - 1));
     end
+
+    // Reset
+    rst_n = 1'b0;
+    repeat (4) @(negedge i_clk);
+    rst_n = 1'b1;
 
     // Fill
     for (int word = 0; word < DEPTH; word++) begin
@@ -187,6 +195,8 @@ module sram_1rw_check #(
     output int   o_errs
 );
 
+  logic rst_n;
+
   logic en = 1'b0;
   logic wr = 1'b0;
   logic [ADDR_W-1:0] addr = '0;
@@ -198,6 +208,7 @@ module sram_1rw_check #(
       .WIDTH(WIDTH)
   ) u_dut (
       .i_clk    (i_clk),
+      .i_rst_n  (rst_n),
       .i_en     (en),
       .i_wr     (wr),
       .i_addr   (addr),
@@ -231,6 +242,11 @@ module sram_1rw_check #(
     for (int index = 0; index < tb_sram.HOT_ADDRS; index++) begin
       hot[index] = ADDR_W'($urandom_range(DEPTH - 1));
     end
+
+    // Reset
+    rst_n = 1'b0;
+    repeat (4) @(negedge i_clk);
+    rst_n = 1'b1;
 
     // Fill
     for (int word = 0; word < DEPTH; word++) begin
