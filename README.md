@@ -113,10 +113,6 @@ Failing tests that stay in the suite are listed in `dv/known_issues.txt`. The re
   other unit was laid out this time, and `report_power` still has no VCD from a gate-level test.
 - Hold before clock-tree synthesis misses by 2.3 ps at macro write-enable pins, which the layout flow's
   hold repair would fix.
-- The write-staging flags in the RAM wrappers are not reset, because the wrappers have no reset port.
-  A write staged from the unknown state at power-up lands only in contents that are undefined until
-  the users write them, but this breaks the rule that control state is reset.
-- With the budget taken from the windows queued behind it, a correctable but slow window can fail when
   several windows wait (seen in `predecoder_switch` with egress stalls, a lone d = 7 defect matched
   across three space edges). This is the price of keeping quiet patches within 1,440 cycles beside a
   burst.
