@@ -113,6 +113,7 @@ Failing tests that stay in the suite are listed in `dv/known_issues.txt`. The re
   other unit was laid out this time, and `report_power` still has no VCD from a gate-level test.
 - Hold before clock-tree synthesis misses by 2.3 ps at macro write-enable pins, which the layout flow's
   hold repair would fix.
+- With the budget taken from the windows queued behind it, a correctable but slow window can fail when
   several windows wait (seen in `predecoder_switch` with egress stalls, a lone d = 7 defect matched
   across three space edges). This is the price of keeping quiet patches within 1,440 cycles beside a
   burst.
