@@ -16,8 +16,8 @@ The model has two layers.
   acyclic forest, and that every defect is covered an odd number of times by the corrections.
 - ``rk_ref_model_pkg`` models everything around it: streams and reference rounds, round order, drops,
   windows and flushes, cut bitmaps, sequence numbers, update packets, resynchronisation, shadowed
-  weights and configuration, the logical history and the counters. The predecoder is modelled and
-  switchable per patch.
+  weights and configuration, the logical history, the frame bits the host reads and the counters. The
+  predecoder is modelled and switchable per patch.
 
 Some outcomes depend on timing that the specification leaves open. A test then takes them from what the
 ports show:
@@ -28,8 +28,6 @@ ports show:
   flight, because the ring sizes are left to the design,
 - the reference round after a second failure from the first good window after the discard, from which
   the model replays the packets it kept.
-  weights and configuration, the logical history, the frame bits the host reads and the counters. The
-  predecoder is modelled and switchable, and is off in every test because it is not built yet.
 
 Testbench
 ---------
@@ -58,14 +56,22 @@ The hardest units have testbenches of their own with their own models: ingress a
 (``tb_front``, ``tb_defect_compressor``), window manager (``tb_window_manager``), the decode lane
 (``tb_decode_lane`` against ``rk_ref_decoder_pkg``, plus ``tb_cluster_engine`` and ``tb_peeler``), the
 Pauli frame (``tb_pauli_frame``), the power controller (``tb_power_ctrl``), host registers
-(``tb_host_regs``) and the weight tables (``tb_weight_config``). Every unit test runs the unit behind the
+(``tb_host_regs``), the weight tables (``tb_weight_config``), the predecoder (``tb_predecoder``
+against the model's predecoder class) and the RAM wrappers (``tb_sram``). Every unit test runs the unit behind the
 real clock gate with the top's enable rule, so a unit that drops its busy flag too early hangs or loses
 an event.
 
 Top-level tests
 ---------------
 
-Every test runs on a fixed seed (``dv/top/tests.list``) and is run by ``make test``.
+Every test runs on a fixed seed (``dv/top/tests.list``) and is run by ``make test``. Each test starts
+in a process of its own, because Verilator inlines every task into the process that calls it, and one
+process that called every test grew into a C++ function that took over half an hour to compile.
+
+The stratified threshold run (``make threshold``, ``dv/top/tb_top_threshold.svh`` and
+``dv/scripts/threshold.py``) runs experiments with exactly k faults per stratum on fixed seeds,
+compares the RTL's failure count with the model's per stratum, and weights the strata by their
+binomial probability at p = 0.1%. A short d = 5 set (``threshold_d5``) runs in ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -177,4 +183,3 @@ Not run yet
 
 - Coverage collection, gate-level simulation and ``make pnr`` with power. The SymbiYosys proofs run
   with ``make formal`` (see ``formal/README.rst``) and are not in CI yet.
-- The stratified threshold run of use case 3.

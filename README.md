@@ -62,7 +62,7 @@ The long run and the top-level figures were measured with the predecoder on, as 
 | Growth-engine enable duty, same run | <= 25% | 8.6% (X), 8.4% (Z) | `make long` |
 | Latency of three quiet d = 15 patches beside a burst on a fourth | <= 1,440 cycles | 888 cycles at most | `make top-burst_beside_quiet_d15` |
 | Committed windows matching the model bit for bit | all | all, in every top-level test | `make test` |
-| Residual syndrome after corrections (NumPy) | zero | RESIDUAL | `make residual` |
+| Residual syndrome after corrections (NumPy) | zero | 72 checks, 0 mismatches, 0 logical flips | `make residual` |
 | d = 5 single-round, every X and Z error of weight <= 2 | corrected | corrected, with and without the predecoder | `make top-single_round_d5_exhaustive`, `make top-single_round_d5_exhaustive_predecoder` |
 | Random weight-7 errors at d = 15 | corrected | corrected, with and without the predecoder | `make top-weight7_d15`, `make top-weight7_d15_predecoder` |
 | Up to 6 erased data qubits at d = 7 | corrected | corrected | `make top-erasure_d7` |
