@@ -71,7 +71,7 @@ The long run and the top-level figures were measured with the predecoder on, as 
 | Logical failures per round at p = 0.1%, d = 5, 7, 9 | falling with d, RTL equal to the model | 2.1e-6, 3.1e-8, 8.5e-10 (95% intervals up to 5.7e-5, 7.2e-5, 5.3e-5, which overlap), RTL equal to the model in every stratum, predecoder off | `make threshold` |
 | Lane window time at d = 15, p = 0.1%, mean | <= 150 cycles | 181 (X), 183 (Z) | `make run-tb_lane_targets` |
 | Lane window time, 99.9th percentile | <= 340 cycles | 427 (X), 460 (Z) | `make run-tb_lane_targets` |
-| Planted faults killed | all, at most 2 waived | MUTANTS | `make mutants` |
+| Planted faults killed | all, at most 2 waived | 33 of 34 killed, 1 waived as equivalent (lane, row 22) | `make mutants` |
 | Window manager commits in order, union-find keeps one root and every merge | proved | bounded proofs pass, the tracker's idle checked without the extra cycle | `make formal` |
 | Cells and area of the full design, ASAP7 | | 225,790 cells, 68,834 µm² of which macros 38,802 µm², 141 macros, 32,846 flops | `make synth` |
 | Setup slack at 384 MHz, slow corner, before placement | >= 0 | +185 ps (to `o_syn_tready`), +1,103 ps between registers | `make synth` |
