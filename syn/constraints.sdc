@@ -1,11 +1,13 @@
 # ASAP7 libraries are in picoseconds and femtofarads.
 
 # CLOCK
-create_clock -name core_clock -period 2604 [get_ports i_clk]
+# A lane unit takes its gated clocks from the top's clock gates as separate ports (i_engine_clk,
+# i_peel_clk and the like). They are one clock, so one clock is created on every clock port.
+set clock_ports [get_ports {i_clk i_*_clk}]
+create_clock -name core_clock -period 2604 $clock_ports
 
 # PORT GROUPS
-set clock_port [get_ports i_clk]
-set input_ports [delete_from_list [all_inputs] $clock_port]
+set input_ports [delete_from_list [all_inputs] $clock_ports]
 set output_ports [all_outputs]
 
 # NEIGHBOUR CLOCK LATENCY
