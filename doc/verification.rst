@@ -27,7 +27,9 @@ ports show:
 - a ring overflow from the round that raised the ring-overflow interrupt while it was the only round in
   flight, because the ring sizes are left to the design,
 - the reference round after a second failure from the first good window after the discard, from which
-  the model replays the packets it kept.
+  the model replays the packets it kept,
+- the start of a window's commit from the first cycle its header is shown at egress, which bounds the
+  model's count of held windows from above.
 
 Testbench
 ---------
@@ -163,6 +165,32 @@ binomial probability at p = 0.1%. A short d = 5 set (``threshold_d5``) runs in `
    * - ``write_meets_close``
      - weight and mode writes on, just before and just after a window close of one patch while the
        other patches stream
+
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+The internal cycle at which a host write is taken is not visible at the ports, so these tests place
+the write at a range of offsets from the port event that leads to the meeting. Every offset must give
+an outcome that the specification allows at that offset. The outcome may change only once, and the
+change must be seen between two consecutive offsets, which pins the meeting cycle. A counter is
+loaded with a nonzero count before each probe, so that an event that beat the clear would leave a
+value that is not allowed.
+
+- ``stats_clear_egress`` places STATS_CLEAR around the granted TLAST of a late update packet
+  (committed windows, late windows, histogram bin) and of a discard (failed windows).
+- ``stats_clear_lane`` places it after the TLAST of a round with one event of each type (defects
+  and escalations) and, found by bisection, around the overrun of a d = 15 window with a 300-cycle
+  budget.
+- ``frame_clear_meets_commit`` places FRAME_CLEAR around the granted TLAST of a window with toggles
+  and of a discard. The frame words and a logical response must match either the window applied
+  and then cleared, or cleared and then applied.
+- ``logical_meets_commit`` places a LOGICAL_REQ for the round that the window completes around
+  that window's TLAST. The window flips the parity of that round, so an answer taken before the
+  commit would be wrong.
+- ``held_count`` compares the queued count at the power controller (the lanes' ``o_held`` plus the
+  window manager's job list) with the model in every cycle. It may not exceed the model's count of
+  the last three cycles, and it must be exactly 3 while a heavy d = 15 window is in the X engine
+  and three other patches' windows wait, with egress free and with egress held.
 
 The predecoder is also on in ``four_patch_d15`` and the long run, and on some patches of about half of
 the other tests. ``+PREDECODER=<hex mask>`` turns it on for the patches in the mask in every

@@ -206,6 +206,7 @@ package rk_ref_model_pkg;
     bit new_stream;  // first window of a stream, cut starts empty
     stab_bits_t reference;  // outcomes of the stream reference
     bit keep_cut;  // cut crossings carry into the next window
+    longint commit_start = -1;  // first cycle the commit is known to have started
   endclass
 
   // PREDECODER
@@ -979,6 +980,27 @@ package rk_ref_model_pkg;
       cnt_dropped = saved_dropped;
       cnt_outside_bits = saved_outside;
       return 1;
+    endfunction
+
+    // HELD WINDOWS
+
+    // No port shows a commit start before the window's header, so the testbench marks it there.
+    function void mark_commit_start(int p, int s, int window_seq, longint at);
+      foreach (jobs[p][s][k])
+      if (jobs[p][s][k].seq == window_seq && jobs[p][s][k].commit_start < 0)
+        jobs[p][s][k].commit_start = at;
+    endfunction
+
+    // Windows of the lane that have closed and whose commit has not started by the given cycle.
+    // The budget takes this count less the window in the engine.
+    function int held_windows(int s, longint at);
+      int n = 0;
+      for (int p = 0; p < NUM_PATCHES; p++)
+      foreach (jobs[p][s][k])
+      if (!jobs[p][s][k].discard && jobs[p][s][k].close_cycle <= at &&
+          (jobs[p][s][k].commit_start < 0 || jobs[p][s][k].commit_start > at))
+        n++;
+      return n;
     endfunction
 
     // LANE RESULTS
