@@ -342,7 +342,7 @@ task automatic overrun_sweep(rk_sweep overruns);
     else if (overruns.outcome_at(middle) == 0) high = middle;
     else return;
   end
-  stats_probe_overrun(overruns, low - 1);
+  if (low > 1) stats_probe_overrun(overruns, low - 1);
   stats_probe_overrun(overruns, high + 1);
 endtask
 
