@@ -358,7 +358,7 @@ task automatic test_stats_clear_lane();
   wait_ready();
   run_patch(0, 2, 0);
   drain();
-  for (int offset = 1; offset <= 64; offset++) stats_probe_defects(lane, offset);
+  for (int offset = 1; offset <= 100; offset++) stats_probe_defects(lane, offset);
   foreach (lane[k]) judge_sweep(lane[k]);
 
   write_reg(REG_BUDGET_X, 300);
