@@ -190,7 +190,8 @@ value that is not allowed.
 - ``held_count`` compares the queued count at the power controller (the lanes' ``o_held`` plus the
   window manager's job list) with the model in every cycle. It may not exceed the model's count of
   the last three cycles, and it must be exactly 3 while a heavy d = 15 window is in the X engine
-  and three other patches' windows wait, with egress free and with egress held.
+  and three other patches' windows wait, with egress free and with egress held. No port shows when
+  a commit starts, so the count is checked from below only inside that interval.
 
 The predecoder is also on in ``four_patch_d15`` and the long run, and on some patches of about half of
 the other tests. ``+PREDECODER=<hex mask>`` turns it on for the patches in the mask in every
