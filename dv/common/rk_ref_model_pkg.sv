@@ -215,6 +215,7 @@ package rk_ref_model_pkg;
 
     rk_ref_window window;
     int radius;
+    int horizon;  // rounds held behind a defect, max(R, (d-1)/2)
     int defects[$];
     int escalated[$];
     int toggles[$];  // t * 256 + q
@@ -293,6 +294,33 @@ package rk_ref_model_pkg;
       return 1;
     endfunction
 
+    // Least number of edges from a node to the boundary node
+    function int boundary_distance(int node);
+      int t = node >> 7;
+      int i = (node >> 3) & 15;
+      int j = column(node);
+      int d = window.distance;
+      int least = (window.stype == 0) ? ((j < d - j) ? j : d - j) : ((i < d - i) ? i : d - i);
+      if (!window.single_round) begin
+        if (window.top_open && window.length - t < least) least = window.length - t;
+        if (window.bottom_open && t + 1 < least) least = t + 1;
+      end
+      return least;
+    endfunction
+
+    // Another defect whose cluster can reach the resolved one before it reaches its own boundary
+    local function bit within_reach(int node, int partner);
+      foreach (defects[k]) begin
+        int c = defects[k];
+        int reach;
+        if (c == node || c == partner) continue;
+        reach = boundary_distance(c) + 1;
+        if (hops(c, node) <= reach) return 1;
+        if (partner >= 0 && hops(c, partner) <= reach) return 1;
+      end
+      return 0;
+    endfunction
+
     local function bit erasure_near(int node);
       int t = node >> 7;
       foreach (window.erasures[k]) begin
@@ -316,12 +344,12 @@ package rk_ref_model_pkg;
       return 1;
     endfunction
 
-    // Entries held when a defect is taken: itself and the earlier ones of rounds t-R-1 to t.
+    // Entries held when a defect is taken: itself and the earlier ones of rounds t-H-1 to t.
     local function bit overflows();
       foreach (defects[k]) begin
         int t = defects[k] >> 7;
         int held = 0;
-        for (int m = 0; m <= k; m++) if ((defects[m] >> 7) >= t - radius - 1) held++;
+        for (int m = 0; m <= k; m++) if ((defects[m] >> 7) >= t - horizon - 1) held++;
         if (held > ENTRIES) return 1;
       end
       return 0;
@@ -341,6 +369,7 @@ package rk_ref_model_pkg;
       bit resolved[int];
       window  = w;
       radius  = (patch_radius == 0) ? (w.distance - 1) / 2 : patch_radius;
+      horizon = (radius > (w.distance - 1) / 2) ? radius : (w.distance - 1) / 2;
       defects = w.defects;
       escalated.delete();
       toggles.delete();
@@ -365,6 +394,7 @@ package rk_ref_model_pkg;
           if (!(partner inside {defects}) || resolved.exists(partner)) continue;
           if (erasure_near(partner)) continue;
           if (!isolated(a, partner) || !isolated(partner, a)) continue;
+          if (within_reach(a, partner)) continue;
           record(a, dir, qubit);
           resolved[a] = 1;
           resolved[partner] = 1;
@@ -373,7 +403,7 @@ package rk_ref_model_pkg;
         if (resolved.exists(a)) continue;
 
         // Single next to a boundary
-        if (!isolated(a, -1)) continue;
+        if (!isolated(a, -1) || within_reach(a, -1)) continue;
         for (int dir = 0; dir < 6; dir++) begin
           if (neighbour(a, dir, qubit) != -2) continue;
           record(a, dir, qubit);
