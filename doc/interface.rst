@@ -272,16 +272,28 @@ Predecoder
     first edge in direction order.
 
     Hop distance is |dt| + max(|di|, |dj|) on plaquette coordinates (t, i, j), and R is the patch's
-    isolation radius, (d-1)/2 when the register holds 0. The defects are taken in load order. A defect
-    a and a defect b joined by one edge are resolved as a pair when no other defect lies within R hops
-    of either and no erasure falls in rounds t-1 to t+1 of either. A defect that has no other defect
-    within R hops and no erasure in rounds t-1 to t+1 is resolved as a single to its first boundary
-    edge in direction order. The open top and the open bottom count as boundary edges. Every other
-    defect is escalated to the engine in load order.
+    isolation radius, (d-1)/2 when the register holds 0. The boundary distance b(c) of a defect c is
+    the least number of edges from c to the boundary node. It is the least of min(j, d-j) for an X
+    plaquette or min(i, d-i) for a Z plaquette, W - t when the top is open and t + 1 when the bottom
+    is open. Single-round windows take the space term only.
 
-    When the predecoder takes a defect of round t it holds that defect and every earlier defect of
-    rounds t-R-1 to t in 32 entries. A window in which these number more than 32 at any defect has
-    every defect escalated.
+    A pair or single is in reach of another defect c of the window when hop(c, m) <= b(c) + 1 for one
+    of its defects m. With equal weights the engine grows the cluster of c one hop at a time until it
+    touches the boundary after b(c) hops, so only a defect in reach can merge with the cluster that
+    the engine grows around the pair or single. Every other defect counts, whether it is resolved or
+    escalated.
+
+    The defects are taken in load order. A defect a and a defect b joined by one edge are resolved as
+    a pair when no other defect lies within R hops of either, no erasure falls in rounds t-1 to t+1 of
+    either, and the pair is in reach of no other defect. A defect that has no other defect within R
+    hops, no erasure in rounds t-1 to t+1 and is in reach of no other defect is resolved as a single
+    to its first boundary edge in direction order. The open top and the open bottom count as boundary
+    edges. Every other defect is escalated to the engine in load order.
+
+    The predecoder looks H = max(R, (d-1)/2) rounds back, because b(c) + 1 is at most (d-1)/2 + 1.
+    When it takes a defect of round t it holds that defect and every earlier defect of rounds t-H-1
+    to t in 32 entries. A window in which these number more than 32 at any defect has every defect
+    escalated.
 
     A resolved pair or single takes the engine's region filter. A space edge in rounds 0 to C-1 toggles
     the frame, and an up edge from round C-1 toggles the cut bitmap. A pair joined by a time edge is
