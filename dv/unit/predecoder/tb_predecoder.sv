@@ -352,6 +352,40 @@ module tb_predecoder;
       end
     end
 
+    // Reach at d = 7 (R = 3). The far defect c has b(c) = 3 and sits b(c) + 1 = 4 hops away, or one
+    // hop further. X plaquettes take j from the left boundary, Z plaquettes i from the top row.
+    for (int extra = 0; extra <= 1; extra++) begin
+      int single = (s == 0) ? node_at(3, 3, 1) : node_at(3, 1, 2);
+      int far = (s == 0) ? node_at(4 + extra, 4, 4) : node_at(4 + extra, 4, 3);
+      w = make_window(s, 7, 0);
+      c = add_defect_list($sformatf("reach_single_%0d_hops", 4 + extra), w, '{single, far});
+      check_model(c.engine && (c.escalated.size() == 2 - extra),
+                  $sformatf("single with c at %0d hops", 4 + extra));
+    end
+
+    // The open top shortens b(c) to W - t = 2, so the same four hops are out of reach. A closed
+    // top keeps b(c) = 3.
+    for (int closed = 0; closed <= 1; closed++) begin
+      int single = (s == 0) ? node_at(11, 3, 1) : node_at(11, 1, 2);
+      int far = (s == 0) ? node_at(12, 4, 4) : node_at(12, 4, 3);
+      w = closed ? make_flush(s, 7, 14) : make_window(s, 7, 0);
+      c = new_case($sformatf("reach_top_%s", closed ? "closed" : "open"), w);
+      if (closed) c.job.flush = 1;
+      w.defects = '{single, far};
+      void'(add(c));
+      check_model(c.escalated.size() == 1 + closed, $sformatf("reach with top closed %0d", closed));
+    end
+
+    // Time pair at R + 1 = 4 and 5 hops from a defect with b(c) = 3
+    for (int extra = 0; extra <= 1; extra++) begin
+      int low = (s == 0) ? node_at(3, 3, 3) : node_at(3, 3, 4);
+      w = make_window(s, 7, 0);
+      c = add_defect_list($sformatf("reach_pair_%0d_hops", 4 + extra), w,
+                          '{low, low + 128, low + (5 + extra) * 128});
+      check_model(c.escalated.size() == (extra ? 1 : 3),
+                  $sformatf("pair with c at %0d hops", 4 + extra));
+    end
+
     // Entry array: 32 and 33 held, split across R + 1 and R + 2 rounds, with a lone pair far above
     existing_stabs(s, 15, stabs);
     for (int count = 32; count <= 33; count++) begin
