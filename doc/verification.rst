@@ -172,6 +172,83 @@ configuration a test writes.
 the 99.9th-percentile latency is over 1,440 cycles, a window is more than one window late or a lane's
 engine enable duty is over 25%.
 
+Predecoder against the engine alone
+-----------------------------------
+
+``predecoder_d7`` failed on seeds 104 and 107 with the RTL equal to the model, so the rule was at
+fault. Both seeds place the DR-1 pattern at d = 7 while a measurement error moves one of its defects
+up a round. The window then holds a at (t, i, j) = (1, 3, 1), next to the left boundary, and c at
+(2, 4, 4), three edges from the right boundary and four hops from a. With R = 3 both were isolated,
+so a was resolved to the left boundary and the engine took c to the right one. The engine alone
+grows c for three hops, and in that step c touches the cluster around a as well as its own boundary.
+Peeling then joins c to a through data qubits (3,1), (4,2) and (4,3). Both matchings weigh 4 and
+differ by a logical operator, and the engine's choice matched the injected error. Seed 107 is the
+same window in another stream.
+
+The reach rule escalates a pair or single that another defect c reaches within b(c) + 1 hops, so a
+is escalated here and the window decodes as the engine alone decodes it. With equal weights and no
+erasure near the resolved defects, a resolution that no other defect reaches forms a cluster that
+no other cluster touches, so the engine's other clusters grow, merge and peel exactly as they would
+with it. The two tests stay in the suite as ``predecoder_d7_seed104`` and ``predecoder_d7_seed107``.
+
+The +1 is needed for singles, since the tie in the same step is what spoiled seed 104. A pair is
+even after half an edge and would only need hop(c, m) <= b(c), but we keep one bound for both.
+
+``make predecoder-compare`` runs the reference model alone, with no RTL, because the top testbench
+is too slow for this many streams. It drives two d = 7 or d = 9 patches with the same errors, the
+predecoder on one of them, in 6 streams of 120 rounds per seed on seeds 1 to 40. It also decodes
+every window of the predecoder patch with and without the predecoder and counts the windows whose
+committed toggles or cut differ. A stream end with a residual syndrome is left out, as in
+``predecoder_d7``. Failures are counted per stream end and type.
+
+.. list-table::
+   :header-rows: 1
+
+   * - d
+     - p
+     - Streams
+     - Failures with
+     - Failures without
+     - Added
+     - Removed
+     - Windows differing
+   * - 7
+     - 0.5%
+     - 240
+     - 39
+     - 39
+     - 0
+     - 0
+     - 0
+   * - 7
+     - 0.1%
+     - 240
+     - 10
+     - 10
+     - 0
+     - 0
+     - 0
+   * - 9
+     - 0.5%
+     - 240
+     - 13
+     - 13
+     - 0
+     - 0
+     - 0
+   * - 9
+     - 0.1%
+     - 240
+     - 1
+     - 1
+     - 0
+     - 0
+     - 0
+
+The comparison has no erasures. An erasure two or more rounds from a resolved defect can still give
+another defect a path of weight 0 towards it, which neither the reach rule nor the erasure rule
+covers. We have not measured how often this changes a decision.
+
 Targets
 -------
 

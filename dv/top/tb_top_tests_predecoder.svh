@@ -42,6 +42,8 @@ endtask
 task automatic test_predecoder_d7();
   int  radius = 0;
   int  streams = 6;
+  int  distance = 7;
+  int  removed = 0;
   int  flips_with = 0;
   int  flips_without = 0;
   int  unpaired = 0;
@@ -49,21 +51,22 @@ task automatic test_predecoder_d7();
   void'($value$plusargs("RADIUS=%d", radius));
   void'($value$plusargs("NOISE=%f", noise));
   void'($value$plusargs("STREAMS=%d", streams));
+  void'($value$plusargs("DISTANCE=%d", distance));
   wait_ready();
 
   // Patch 1 draws the same numbers as patch 0
   plants[1].rng = new(seed * 16);
   for (int p = 0; p < 2; p++) begin
     set_noise(p, noise, noise);
-    plants[p].set_distance(7);
+    plants[p].set_distance(distance);
   end
 
   for (int k = 0; k < streams; k++) begin
     int on = k % 2;
     bit flipped[2][NUM_TYPES];
     bit clean[2][NUM_TYPES];
-    configure(on, 1, 0, 7, 1, radius);
-    configure(1 - on, 1, 0, 7, 0, 0);
+    configure(on, 1, 0, distance, 1, radius);
+    configure(1 - on, 1, 0, distance, 0, 0);
     for (int p = 0; p < 2; p++) plants[p].inject_z[plants[p].round+30] = dr1_pattern();
     fork
       run_patch(0, 120, 1, 0);
@@ -76,8 +79,8 @@ task automatic test_predecoder_d7();
     for (int s = 0; s < NUM_TYPES; s++) begin
       qubit_bits_t errors = (s == 0) ? plants[p].error_z : plants[p].error_x;
       qubit_bits_t net = errors ^ frame_check.frame[p][s];
-      clean[p][s]   = syndrome(s, 7, net) == 0;
-      flipped[p][s] = clean[p][s] && ^(net & logical_support(s, 7));
+      clean[p][s]   = syndrome(s, distance, net) == 0;
+      flipped[p][s] = clean[p][s] && ^(net & logical_support(s, distance));
     end
 
     for (int s = 0; s < NUM_TYPES; s++) begin
@@ -87,6 +90,7 @@ task automatic test_predecoder_d7();
       end
       flips_with += flipped[on][s];
       flips_without += flipped[1-on][s];
+      removed += !flipped[on][s] && flipped[1-on][s];
       if (flipped[on][s] && !flipped[1-on][s])
         error($sformatf(
               "stream %0d type %0d: the predecoder on patch %0d adds a logical failure", k, s, on));
@@ -101,6 +105,7 @@ task automatic test_predecoder_d7();
 
   $display("FIGURE %0d streams, logical failures %0d with the predecoder, %0d without", streams,
            flips_with, flips_without);
+  $display("FIGURE d %0d, %0d failures removed by the predecoder", distance, removed);
   $display("FIGURE %0d of %0d stream ends left out with a residual syndrome", unpaired,
            streams * NUM_TYPES);
   $display("FIGURE defects %0d/%0d, escalated %0d/%0d", model.cnt_defects[0], model.cnt_defects[1],
