@@ -47,6 +47,8 @@ module rk_predecoder
   localparam int CORR_ADDR_W = $clog2(CORR_DEPTH);
   localparam int CORR_PTR_W = CORR_ADDR_W + 1;
   localparam int JOB_CORR_MAX = STORE_DEPTH + 1;  // one record per defect, then PRE_END
+  localparam int SLOTS = 32;  // isolation array entries
+  localparam int SLOT_W = $clog2(SLOTS);
   localparam int IN_DEPTH = 2;
   localparam int ENG_DEPTH = 4;
   localparam int TAIL_DEPTH = 4;
@@ -107,6 +109,7 @@ module rk_predecoder
   state_e state_r;
   job_t job_r;
   radius_t radius_r;
+  radius_t horizon_r;  // max(R, (d-1)/2)
   logic [(1<<T_W)-1:0] erased_rounds_r;  // bit t set by erasures in rounds t-1 to t+1
   logic bypass_r;
   logic overflow_r;
@@ -172,10 +175,17 @@ module rk_predecoder
       i_wt_uniform, job_r.distance[DIST_W-1:1]
   );
 
+  radius_t job_radius;
+  radius_t job_half;
+
+  assign job_half   = radius_t'(i_job.distance >> 1);
+  assign job_radius = (i_job.radius != '0) ? i_job.radius : job_half;
+
   always_ff @(posedge i_clk) begin
     if (job_take) begin
       job_r <= i_job;
-      radius_r <= (i_job.radius != '0) ? i_job.radius : radius_t'(i_job.distance >> 1);
+      radius_r <= job_radius;
+      horizon_r <= (job_radius > job_half) ? job_radius : job_half;
       erased_rounds_r <= {erasure_pad[(1<<T_W)-2:0], 1'b0} | erasure_pad | (erasure_pad >> 1);
     end
   end
@@ -189,9 +199,13 @@ module rk_predecoder
   logic resolved;
   logic edge_valid;
   pre_corr_t edge_corr;
+  logic unpair;
+  logic [SLOT_W-1:0] unpair_back;
+  logic unpair_r;  // store write of an unpaired lower end, array held
 
   rk_predecoder_array #(
-      .TYPE(TYPE)
+      .TYPE (TYPE),
+      .SLOTS(SLOTS)
   ) u_array (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
@@ -202,11 +216,12 @@ module rk_predecoder
       .i_bottom_open  (job_r.bottom_open),
       .i_single_round (job_r.single_round),
       .i_radius       (radius_r),
+      .i_horizon      (horizon_r),
       .i_erased_rounds(erased_rounds_r),
       .i_overflow     (overflow_r),
-      .i_defect_valid ((state_r == S_DEFECTS) && in_defect),
+      .i_defect_valid ((state_r == S_DEFECTS) && in_defect && !unpair_r),
       .i_defect       (in_node),
-      .i_drain        (state_r == S_DRAIN),
+      .i_drain        ((state_r == S_DRAIN) && !unpair_r),
       .o_insert       (insert),
       .o_overflow     (overflow_hit),
       .o_empty        (array_empty),
@@ -214,7 +229,9 @@ module rk_predecoder
       .o_retire_node  (retire_node),
       .o_resolved     (resolved),
       .o_corr_valid   (edge_valid),
-      .o_corr         (edge_corr)
+      .o_corr         (edge_corr),
+      .o_unpair       (unpair),
+      .o_unpair_back  (unpair_back)
   );
 
   // DEFECT STORE
@@ -242,13 +259,27 @@ module rk_predecoder
   assign store_rd_en = (out_state_r == O_STREAM) && (stream_index_r < out_r.count) &&
       (32'(eng_count) + 32'(stream_pending_r) < ENG_DEPTH);
 
+  logic [STORE_ADDR_W-1:0] unpair_index_r;
+  node_t unpair_node_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       store_wr_en_r <= 1'b0;
       stream_pending_r <= 1'b0;
+      unpair_r <= 1'b0;
     end else begin
-      store_wr_en_r <= retire;
+      store_wr_en_r <= retire || unpair_r;
       stream_pending_r <= store_rd_en;
+      unpair_r <= retire && unpair;
+    end
+  end
+
+  // Unpaired lower end
+  // It was stored as resolved. The array holds still for one cycle, so its rewrite has the write port.
+  always_ff @(posedge i_clk) begin
+    if (retire && unpair) begin
+      unpair_index_r <= store_count_r[STORE_ADDR_W-1:0] - STORE_ADDR_W'(unpair_back);
+      unpair_node_r  <= {retire_node[NODE_W-1-:T_W] - 1'b1, retire_node[STAB_W-1:0]};
     end
   end
 
@@ -263,6 +294,9 @@ module rk_predecoder
       store_wr_index_r  <= store_count_r[STORE_ADDR_W-1:0];
       store_wr_region_r <= region_r;
       store_wr_data_r   <= '{escalate: !resolved, node: retire_node};
+    end else if (unpair_r) begin
+      store_wr_index_r <= unpair_index_r;
+      store_wr_data_r  <= '{escalate: 1'b1, node: unpair_node_r};
     end
   end
 
@@ -558,7 +592,7 @@ module rk_predecoder
           end
         end
         S_DRAIN: begin
-          if (array_empty) begin
+          if (array_empty && !unpair_r) begin
             state_r <= S_ORDER;
           end
         end
@@ -728,6 +762,11 @@ module rk_predecoder
   a_defects_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (state_r == S_CONSUME) && in_valid |-> in_load.kind != LOAD_DEFECT);
+  a_unpair_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) unpair_r |-> !retire);
+  a_unpair_before_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      unpair_r |-> state_r inside {S_DEFECTS, S_DRAIN});
 `endif
 
 endmodule

@@ -3,38 +3,42 @@ module rk_predecoder_array
   import rk_pkg::*;
   import rk_lattice_pkg::*;
 #(
-    parameter stype_e TYPE = TYPE_X
+    parameter stype_e TYPE  = TYPE_X,
+    parameter int     SLOTS = 32
 ) (
-    input  logic                     i_clk,
-    input  logic                     i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
     // Job
-    input  dist_t                    i_distance,
-    input  logic      [     T_W-1:0] i_length,
-    input  logic      [     T_W-1:0] i_commit_len,
-    input  logic                     i_top_open,
-    input  logic                     i_bottom_open,
-    input  logic                     i_single_round,
-    input  radius_t                  i_radius,
-    input  logic      [(1<<T_W)-1:0] i_erased_rounds,  // bit t set by erasures in rounds t-1 to t+1
-    input  logic                     i_overflow,       // every leaving entry escalates
+    input dist_t i_distance,
+    input logic [T_W-1:0] i_length,
+    input logic [T_W-1:0] i_commit_len,
+    input logic i_top_open,
+    input logic i_bottom_open,
+    input logic i_single_round,
+    input radius_t i_radius,
+    input radius_t i_horizon,  // max(R, (d-1)/2)
+    input logic [(1<<T_W)-1:0] i_erased_rounds,  // bit t set by erasures in rounds t-1 to t+1
+    input logic i_overflow,  // every leaving entry escalates
     // Incoming defects
-    input  logic                     i_defect_valid,
-    input  node_t                    i_defect,
-    input  logic                     i_drain,
-    output logic                     o_insert,
-    output logic                     o_overflow,
-    output logic                     o_empty,
+    input logic i_defect_valid,
+    input node_t i_defect,
+    input logic i_drain,
+    output logic o_insert,
+    output logic o_overflow,
+    output logic o_empty,
     // Leaving entries
-    output logic                     o_retire,
-    output node_t                    o_retire_node,
-    output logic                     o_resolved,
-    output logic                     o_corr_valid,
-    output pre_corr_t                o_corr
+    output logic o_retire,
+    output node_t o_retire_node,
+    output logic o_resolved,
+    output logic o_corr_valid,
+    output pre_corr_t o_corr,
+    output logic o_unpair,  // earlier partner of this entry escalates
+    output logic [$clog2(SLOTS)-1:0] o_unpair_back  // entries retired since that partner
 );
 
-  localparam int SLOTS = 32;
   localparam int SLOT_W = $clog2(SLOTS);
   localparam int SLOT_COUNT_W = SLOT_W + 1;
+  localparam int REACH_W = DIST_W;  // b + 1, at most (d+1)/2
 
   typedef struct packed {
     wround_t t;
@@ -49,6 +53,8 @@ module rk_predecoder_array
     logic erased;  // erasure in rounds t-1 to t+1
     logic boundary;
     dir_e boundary_dir;  // first boundary edge in direction order
+    logic [1:0] reach;  // defects that reach this one, saturating at 2
+    logic deferred;  // upper end of a time pair, records the pair's edge
   } slot_t;
 
   wround_t defect_t;
@@ -59,7 +65,8 @@ module rk_predecoder_array
 
   // ENTRIES
   slot_t slots_r[SLOTS];
-  logic [T_W:0] horizon_r[SLOTS];  // t + R + 1
+  logic [T_W:0] horizon_r[SLOTS];  // t + H + 1
+  logic [REACH_W-1:0] reach_limit_r[SLOTS];  // own boundary distance b plus one
   logic [SLOTS-1:0] slot_valid_r;
   logic [SLOT_W-1:0] oldest_r;
   logic [SLOT_W-1:0] newest_r;
@@ -67,6 +74,7 @@ module rk_predecoder_array
 
   slot_t oldest;
   logic [1:0] partner_nearby;
+  logic [1:0] partner_reach;
   logic partner_erased;
   logic array_full;
   logic array_empty;
@@ -77,12 +85,13 @@ module rk_predecoder_array
 
   assign oldest = slots_r[oldest_r];
   assign partner_nearby = slots_r[oldest.partner].nearby;
+  assign partner_reach = slots_r[oldest.partner].reach;
   assign partner_erased = slots_r[oldest.partner].erased;
   assign array_full = (array_count_r == SLOT_COUNT_W'(SLOTS));
   assign array_empty = (array_count_r == '0);
 
   // An entry has every defect it depends on once a defect above its horizon is seen. Due entries
-  // are the oldest ones and never lie within R hops of a later defect, so defects keep entering
+  // are the oldest ones and never lie within H + 1 hops of a later defect, so defects keep entering
   // while they leave. A full array without a due entry holds 32 defects in range.
   logic [SLOTS-1:0] due;
 
@@ -98,9 +107,30 @@ module rk_predecoder_array
   assign insert = i_defect_valid && !array_full;
   assign overflow_hit = i_defect_valid && !oldest_due && array_full;
 
+  // Boundary distance of the incoming defect
+  logic [REACH_W-1:0] defect_reach;
+
+  always_comb begin
+    logic [T_W:0] across;
+    logic [T_W:0] bound;
+    logic [T_W:0] top_bound;
+    logic [T_W:0] bottom_bound;
+    across = (TYPE == TYPE_X) ?
+        (T_W + 1)'(stab_j(TYPE, defect_i, defect_jj)) : (T_W + 1)'(defect_i);
+    bound = (T_W + 1)'(i_distance) - across;
+    if (across < bound) bound = across;
+    top_bound = (T_W + 1)'(i_length) - (T_W + 1)'(defect_t);
+    bottom_bound = (T_W + 1)'(defect_t) + 1'b1;
+    if (!i_single_round && i_top_open && (top_bound < bound)) bound = top_bound;
+    if (!i_single_round && i_bottom_open && (bottom_bound < bound)) bound = bottom_bound;
+    defect_reach = REACH_W'(bound) + 1'b1;
+  end
+
   // Hops to the incoming defect
   logic [SLOTS-1:0] near_hit;
   logic [SLOTS-1:0] adjacent_hit;
+  logic [SLOTS-1:0] reaches_entry;  // incoming within b + 1 of its own
+  logic [SLOTS-1:0] entry_reaches;  // incoming within b + 1 of the entry's
   dir_e toward[SLOTS];
 
   always_comb begin
@@ -115,6 +145,8 @@ module rk_predecoder_array
       hops = hop_distance(TYPE, i_defect, slot_node);
       near_hit[k] = slot_valid_r[k] && (hops <= (T_W + 1)'(i_radius));
       adjacent_hit[k] = (hops == (T_W + 1)'(1));
+      reaches_entry[k] = slot_valid_r[k] && (hops <= (T_W + 1)'(defect_reach));
+      entry_reaches[k] = slot_valid_r[k] && (hops <= (T_W + 1)'(reach_limit_r[k]));
       if (defect_t != slots_r[k].t) begin
         toward[k] = DIR_UP;
       end else if (defect_i > slots_r[k].i) begin
@@ -159,6 +191,8 @@ module rk_predecoder_array
     for (int d = NUM_DIRS - 1; d >= 0; d--) begin
       if (fresh_boundary[d]) fresh.boundary_dir = dir_e'(d);
     end
+    fresh.reach = (|(entry_reaches & (entry_reaches - 1'b1))) ? 2'd2 : 2'(|entry_reaches);
+    fresh.deferred = 1'b0;
   end
 
   always_ff @(posedge i_clk) begin
@@ -187,9 +221,13 @@ module rk_predecoder_array
 
   always_ff @(posedge i_clk) begin
     if (insert) begin
-      slots_r[newest_r]   <= fresh;
-      horizon_r[newest_r] <= (T_W + 1)'(defect_t) + (T_W + 1)'(i_radius) + 1'b1;
+      slots_r[newest_r] <= fresh;
+      horizon_r[newest_r] <= (T_W + 1)'(defect_t) + (T_W + 1)'(i_horizon) + 1'b1;
+      reach_limit_r[newest_r] <= defect_reach;
       for (int k = 0; k < SLOTS; k++) begin
+        if (reaches_entry[k]) begin
+          slots_r[k].reach <= (slots_r[k].reach == 2'd0) ? 2'd1 : 2'd2;
+        end
         if (near_hit[k]) begin
           slots_r[k].nearby <= (slots_r[k].nearby == 2'd0) ? 2'd1 : 2'd2;
           if (slots_r[k].nearby == 2'd0) begin
@@ -203,16 +241,27 @@ module rk_predecoder_array
     end
     if (retire && pair_first) begin
       slots_r[oldest.partner].taken <= 1'b1;
+      slots_r[oldest.partner].deferred <= (oldest.dir == DIR_UP);
     end
   end
 
   // RETIRE
-  // A pair is decided by its first defect, when both have exactly one defect within R hops.
+  // A pair is decided by its first defect, when both have exactly one defect within R hops and are
+  // reached by no defect but each other. The upper end of a time pair can still be reached by a
+  // defect H + 1 rounds above it after the lower end has left. That entry then escalates both, and
+  // o_unpair tells the store to escalate the lower end, so the time pair's edge is recorded only
+  // when its upper end leaves.
+  logic unpair;
+
   assign pair_first = (oldest.nearby == 2'd1) && oldest.adjacent && oldest.later &&
-      (partner_nearby == 2'd1) && !oldest.erased && !partner_erased;
-  assign pair_second = (oldest.nearby == 2'd1) && oldest.adjacent && !oldest.later && oldest.taken;
-  assign single = (oldest.nearby == 2'd0) && !oldest.erased && oldest.boundary;
+      (partner_nearby == 2'd1) && !oldest.erased && !partner_erased &&
+      (oldest.reach == 2'd1) && (partner_reach == 2'd1);
+  assign pair_second = (oldest.nearby == 2'd1) && oldest.adjacent && !oldest.later && oldest.taken &&
+      (oldest.reach == 2'd1);
+  assign single = (oldest.nearby == 2'd0) && (oldest.reach == 2'd0) && !oldest.erased &&
+      oldest.boundary;
   assign resolved = !i_overflow && (pair_first || pair_second || single);
+  assign unpair = !i_overflow && oldest.taken && !pair_second;
 
   dir_e edge_dir;
   logic edge_toggle;
@@ -225,8 +274,10 @@ module rk_predecoder_array
     column = {oldest.jj, oldest.i[0] ^ TYPE};
     edge_toggle = !i_overflow && (pair_first || single) && (edge_dir >= DIR_PP) &&
         (oldest.t < i_commit_len);
-    edge_cut = !i_overflow && (pair_first || single) && (edge_dir == DIR_UP) &&
-        ((T_W + 1)'(oldest.t) + 1'b1 == (T_W + 1)'(i_commit_len));
+    edge_cut = !i_overflow && (
+        (single && (edge_dir == DIR_UP) &&
+         ((T_W + 1)'(oldest.t) + 1'b1 == (T_W + 1)'(i_commit_len))) ||
+        (pair_second && oldest.deferred && (oldest.t == i_commit_len)));
     edge_corr = '0;
     if (edge_cut) begin
       edge_corr.kind = PRE_CUT;
@@ -248,6 +299,8 @@ module rk_predecoder_array
   assign o_resolved = resolved;
   assign o_corr_valid = retire && (edge_toggle || edge_cut);
   assign o_corr = edge_corr;
+  assign o_unpair = retire && unpair;
+  assign o_unpair_back = oldest_r - oldest.partner;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -264,6 +317,16 @@ module rk_predecoder_array
   a_load_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       insert && !array_empty |-> defect_t >= slots_r[newest_r-1'b1].t);
+  a_partner_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      retire && pair_first |-> slot_valid_r[oldest.partner] && !slots_r[oldest.partner].later &&
+      !slots_r[oldest.partner].taken);
+  a_unpair_time_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      retire && unpair |-> oldest.deferred && (oldest.partner != oldest_r));
+  a_reach_covers_partner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      retire && oldest.taken |-> oldest.reach != 2'd0);
 `endif
 
 endmodule
