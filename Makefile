@@ -21,7 +21,7 @@ UNIT_TESTS := $(basename $(notdir $(wildcard dv/unit/*/tb_*.sv)))
 TOP_TESTS := $(shell sed -n 's/^\([a-z0-9_]\+\).*/\1/p' dv/top/tests.list 2>/dev/null)
 LONG_TESTS := $(shell sed -n 's/^# \([a-z0-9_]\+\) +TEST.*/\1/p' dv/top/tests.list 2>/dev/null)
 
-.PHONY: all lint test elab unit top long threshold residual mutants predecoder-compare clean help build-tb_top $(UNIT_TESTS:%=run-%) $(TOP_TESTS:%=top-%)
+.PHONY: all lint test elab unit top long threshold residual mutants predecoder-compare build-compare-model clean help build-tb_top $(UNIT_TESTS:%=run-%) $(TOP_TESTS:%=top-%)
 
 all: lint elab test
 
@@ -71,30 +71,44 @@ threshold: build-tb_top
 	  echo "threshold d $$0 k $$1 $$r"'
 	@python3 dv/scripts/threshold.py --p $(THRESHOLD_P) $(BUILD)/tb_top/threshold_d*_k*.log
 
-# Predecoder on and off over the same streams, kept out of CI. It runs the reference model alone,
-# because the top testbench takes too long for this many streams. An entry is distance:noise.
+# Predecoder on and off over the same streams, kept out of CI. An entry is distance:noise. The top
+# testbench runs by default, and COMPARE_MODEL=1 runs the reference model alone, which also counts
+# the windows that decode differently with the predecoder.
 COMPARE_CONFIGS ?= 7:0.005 7:0.001 9:0.005 9:0.001
 COMPARE_SEEDS ?= $(shell seq 1 40)
 COMPARE_STREAMS ?= 6
+COMPARE_MODEL ?= 0
 COMPARE_DIR := $(BUILD)/predecoder_compare
+ifeq ($(COMPARE_MODEL),1)
+COMPARE_SIM := $(CURDIR)/$(COMPARE_DIR)/sim
+COMPARE_NOTE := reference model alone, the RTL is not simulated
+else
+COMPARE_SIM := $(CURDIR)/$(BUILD)/tb_top/sim $(RUNFLAGS) +TEST=predecoder_d7
+COMPARE_NOTE := top testbench, every window checked against the model
+endif
 
-predecoder-compare:
-	@mkdir -p $(COMPARE_DIR) && rm -f $(COMPARE_DIR)/*.log
+build-compare-model:
+	@mkdir -p $(COMPARE_DIR)
 	@$(VERILATOR) --binary -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style --top-module predecoder_compare \
 	  -Mdir $(COMPARE_DIR) -o sim -f dv/common/common.f dv/unit/predecoder/predecoder_compare.sv \
 	  > $(COMPARE_DIR)/build.log 2>&1 || { echo "predecoder-compare: BUILD FAILED"; exit 1; }
-	@echo "predecoder-compare: reference model only, the RTL is not simulated"
+
+predecoder-compare: $(if $(filter 1,$(COMPARE_MODEL)),build-compare-model,build-tb_top)
+	@mkdir -p $(COMPARE_DIR) && rm -f $(COMPARE_DIR)/*.log
+	@echo "predecoder-compare: $(COMPARE_NOTE)"
 	@for entry in $(COMPARE_CONFIGS); do \
 	  IFS=: read d p <<< "$$entry"; for s in $(COMPARE_SEEDS); do echo "$$d $$p $$s"; done; \
-	done | xargs -P $(JOBS) -L 1 sh -c '$(COMPARE_DIR)/sim +DISTANCE=$$0 +NOISE=$$1 +SEED=$$2 \
-	  +STREAMS=$(COMPARE_STREAMS) > $(COMPARE_DIR)/d$$0_p$$1_s$$2.log 2>&1'
-	@awk 'FNR == 1 { logs++ } /^ERROR|%Error/ { bad++; print FILENAME ": " $$0 } \
-	  /^COMPARE/ { seen++; k = "d " $$3 " p " $$5; n[k] += $$9; w[k] += $$11; o[k] += $$13; \
-	    a[k] += $$15; r[k] += $$17; u[k] += $$19; x[k] += $$21 } \
-	  END { for (k in n) { printf "%s: %d streams, failures %d with and %d without, added %d, removed %d, stream ends left out %d, windows differing %d\n", \
-	    k, n[k], w[k], o[k], a[k], r[k], u[k], x[k]; ta += a[k]; tr += r[k]; tn += n[k] } \
-	    printf "total: %d streams, added %d, removed %d\n", tn, ta, tr; \
-	    if (seen != logs || bad) { print "predecoder-compare: FAILED, " logs - seen " runs without a result"; exit 1 } \
+	done | xargs -P $(JOBS) -L 1 sh -c 'cd $(COMPARE_DIR) && timeout 3000 $(COMPARE_SIM) +DISTANCE=$$0 \
+	  +NOISE=$$1 +SEED=$$2 +STREAMS=$(COMPARE_STREAMS) > d$$0_p$$1_s$$2.log 2>&1; true'
+	@awk 'FNR == 1 { logs++ } \
+	  /ERROR|%Error/ && !/adds a logical failure|TEST FAILED|Verilog .stop/ { bad++; print FILENAME ": " $$0 } \
+	  /^FIGURE compare/ { seen++; k = "d " $$4 " p " $$6; n[k] += $$8; w[k] += $$10; o[k] += $$12; \
+	    a[k] += $$14; r[k] += $$16; u[k] += $$18 } \
+	  /^FIGURE .* windows decode differently/ { x += $$2 } \
+	  END { for (k in n) { printf "%s: %d streams, failures %d with and %d without, added %d, removed %d, stream ends left out %d\n", \
+	    k, n[k], w[k], o[k], a[k], r[k], u[k]; ta += a[k]; tr += r[k]; tn += n[k] } \
+	    printf "total: %d streams, added %d, removed %d, windows decoded differently %d\n", tn, ta, tr, x; \
+	    if (seen != logs || bad) { print "predecoder-compare: FAILED, " logs - seen " runs without a result, " bad " errors"; exit 1 } \
 	    if (ta) { print "predecoder-compare: FAILED, the predecoder adds failures"; exit 1 } }' \
 	  $(COMPARE_DIR)/d*.log
 

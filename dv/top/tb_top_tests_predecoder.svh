@@ -43,6 +43,7 @@ task automatic test_predecoder_d7();
   int  radius = 0;
   int  streams = 6;
   int  distance = 7;
+  int  added = 0;
   int  removed = 0;
   int  flips_with = 0;
   int  flips_without = 0;
@@ -90,6 +91,7 @@ task automatic test_predecoder_d7();
       end
       flips_with += flipped[on][s];
       flips_without += flipped[1-on][s];
+      added += flipped[on][s] && !flipped[1-on][s];
       removed += !flipped[on][s] && flipped[1-on][s];
       if (flipped[on][s] && !flipped[1-on][s])
         error($sformatf(
@@ -105,7 +107,9 @@ task automatic test_predecoder_d7();
 
   $display("FIGURE %0d streams, logical failures %0d with the predecoder, %0d without", streams,
            flips_with, flips_without);
-  $display("FIGURE d %0d, %0d failures removed by the predecoder", distance, removed);
+  $display(
+      "FIGURE compare d %0d noise %0.4f streams %0d with %0d without %0d added %0d removed %0d unpaired %0d",
+      distance, noise, streams, flips_with, flips_without, added, removed, unpaired);
   $display("FIGURE %0d of %0d stream ends left out with a residual syndrome", unpaired,
            streams * NUM_TYPES);
   $display("FIGURE defects %0d/%0d, escalated %0d/%0d", model.cnt_defects[0], model.cnt_defects[1],

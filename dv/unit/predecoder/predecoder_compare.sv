@@ -11,8 +11,8 @@ module predecoder_compare;
 
   function automatic bit [31:0] cfg_word(int d, bit predecoder);
     bit [31:0] value = '0;
-    value[0] = 1;
-    value[2] = predecoder;
+    value[0]   = 1;
+    value[2]   = predecoder;
     value[7:4] = d[3:0];
     return value;
   endfunction
@@ -26,7 +26,9 @@ module predecoder_compare;
           " (%0d,%0d,%0d)",
           nodes[k] >> 7,
           (nodes[k] >> 3) & 15,
-          plaq_column(stype, (nodes[k] >> 3) & 15, nodes[k] & 7)
+          plaq_column(
+              stype, (nodes[k] >> 3) & 15, nodes[k] & 7
+          )
       )
     };
     return text;
@@ -99,9 +101,10 @@ module predecoder_compare;
     window_differences++;
     foreach (whole.defects[k])
     if (!(whole.defects[k] inside {predecoder.escalated})) resolved.push_back(whole.defects[k]);
-    $display("WINDOW stream %0d patch %0d type %0d seq %0d W %0d top %0d bottom %0d erasures %0d",
-             stream, p, s, job.seq, whole.length, whole.top_open, whole.bottom_open,
-             whole.erasures.size());
+    $display(
+        "ERROR window stream %0d patch %0d type %0d seq %0d W %0d top %0d bottom %0d erasures %0d",
+        stream, p, s, job.seq, whole.length, whole.top_open, whole.bottom_open,
+        whole.erasures.size());
     $display("  defects (t,i,j)%s", node_text(s, whole.defects));
     $display("  resolved%s", node_text(s, resolved));
     $display("  toggles alone %p, with the predecoder %p and %p", alone.toggles, after.toggles,
@@ -153,7 +156,9 @@ module predecoder_compare;
       for (int p = 0; p < 2; p++) begin
         model.accept_packet(plants[p].next_round(r == 0, r == rounds - 1));
         for (int s = 0; s < NUM_TYPES; s++)
-        while (model.has_job(p, s)) begin
+        while (model.has_job(
+            p, s
+        )) begin
           check_window(k, p, s);
           void'(model.next_update(p, s, STATUS_OK));
         end
@@ -186,9 +191,9 @@ module predecoder_compare;
 
     foreach (model.errors[k]) $display("ERROR model: %s", model.errors[k]);
     $display(
-        "COMPARE d %0d noise %0.4f seed %0d streams %0d with %0d without %0d added %0d removed %0d unpaired %0d windows %0d",
-        distance, noise, seed, streams, flips_with, flips_without, added, removed, unpaired,
-        window_differences);
+        "FIGURE compare d %0d noise %0.4f streams %0d with %0d without %0d added %0d removed %0d unpaired %0d",
+        distance, noise, streams, flips_with, flips_without, added, removed, unpaired);
+    $display("FIGURE %0d windows decode differently with the predecoder", window_differences);
   endtask
 
   initial begin

@@ -359,8 +359,8 @@ module tb_predecoder;
       int far = (s == 0) ? node_at(4 + extra, 4, 4) : node_at(4 + extra, 4, 3);
       w = make_window(s, 7, 0);
       c = add_defect_list($sformatf("reach_single_%0d_hops", 4 + extra), w, '{single, far});
-      check_model(c.engine && (c.escalated.size() == 2 - extra),
-                  $sformatf("single with c at %0d hops", 4 + extra));
+      check_model(c.engine && (c.escalated.size() == 2 - extra), $sformatf(
+                  "single with c at %0d hops", 4 + extra));
     end
 
     // The open top shortens b(c) to W - t = 2, so the same four hops are out of reach. A closed
@@ -382,8 +382,8 @@ module tb_predecoder;
       w = make_window(s, 7, 0);
       c = add_defect_list($sformatf("reach_pair_%0d_hops", 4 + extra), w,
                           '{low, low + 128, low + (5 + extra) * 128});
-      check_model(c.escalated.size() == (extra ? 1 : 3),
-                  $sformatf("pair with c at %0d hops", 4 + extra));
+      check_model(c.escalated.size() == (extra ? 1 : 3), $sformatf(
+                  "pair with c at %0d hops", 4 + extra));
     end
 
     // Entry array: 32 and 33 held, split across R + 1 and R + 2 rounds, with a lone pair far above
