@@ -194,12 +194,15 @@ with it. The two tests stay in the suite as ``predecoder_d7_seed104`` and ``pred
 The +1 is needed for singles, since the tie in the same step is what spoiled seed 104. A pair is
 even after half an edge and would only need hop(c, m) <= b(c), but we keep one bound for both.
 
-``make predecoder-compare`` runs the reference model alone, with no RTL, because the top testbench
-is too slow for this many streams. It drives two d = 7 or d = 9 patches with the same errors, the
-predecoder on one of them, in 6 streams of 120 rounds per seed on seeds 1 to 40. It also decodes
-every window of the predecoder patch with and without the predecoder and counts the windows whose
-committed toggles or cut differ. A stream end with a residual syndrome is left out, as in
-``predecoder_d7``. Failures are counted per stream end and type.
+``make predecoder-compare`` runs ``predecoder_d7`` at d = 7 and d = 9, p = 0.5% and 0.1%, with 6
+streams of 120 rounds per seed on seeds 1 to 40, and adds up the failures with and without the
+predecoder. The top testbench checks every window against the model on the way.
+``make predecoder-compare COMPARE_MODEL=1`` runs the same streams on the reference model alone
+(``dv/unit/predecoder/predecoder_compare.sv``). It also decodes every window of the predecoder patch
+with and without the predecoder and counts the windows whose committed toggles or cut differ. A
+stream end with a residual syndrome is left out, as in ``predecoder_d7``, and failures are counted
+per stream end and type. The table below was measured with ``COMPARE_MODEL=1``, and no window
+decoded differently.
 
 .. list-table::
    :header-rows: 1
@@ -211,13 +214,11 @@ committed toggles or cut differ. A stream end with a residual syndrome is left o
      - Failures without
      - Added
      - Removed
-     - Windows differing
    * - 7
      - 0.5%
      - 240
      - 39
      - 39
-     - 0
      - 0
      - 0
    * - 7
@@ -227,13 +228,11 @@ committed toggles or cut differ. A stream end with a residual syndrome is left o
      - 10
      - 0
      - 0
-     - 0
    * - 9
      - 0.5%
      - 240
      - 13
      - 13
-     - 0
      - 0
      - 0
    * - 9
@@ -243,7 +242,9 @@ committed toggles or cut differ. A stream end with a residual syndrome is left o
      - 1
      - 0
      - 0
-     - 0
+
+The same run on the model before the reach rule added 3 failures at d = 7 (1 at 0.5% and 2 at
+0.1%), each from one window that decoded differently, and none at d = 9.
 
 The comparison has no erasures. An erasure two or more rounds from a resolved defect can still give
 another defect a path of weight 0 towards it, which neither the reach rule nor the erasure rule
