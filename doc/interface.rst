@@ -274,8 +274,8 @@ Predecoder
     Hop distance is |dt| + max(|di|, |dj|) on plaquette coordinates (t, i, j), and R is the patch's
     isolation radius, (d-1)/2 when the register holds 0. The boundary distance b(c) of a defect c is
     the least number of edges from c to the boundary node. It is the least of min(j, d-j) for an X
-    plaquette or min(i, d-i) for a Z plaquette, W - t when the top is open and t + 1 when the bottom
-    is open. Single-round windows take the space term only.
+    plaquette or min(i, d-i) for a Z plaquette, W - t when the top of a window of W rounds is open,
+    and t + 1 when the bottom is open. Single-round windows take the space term only.
 
     A pair or single is in reach of another defect c of the window when hop(c, m) <= b(c) + 1 for one
     of its defects m. With equal weights the engine grows the cluster of c one hop at a time until it
