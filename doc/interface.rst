@@ -290,9 +290,9 @@ Predecoder
     to its first boundary edge in direction order. The open top and the open bottom count as boundary
     edges. Every other defect is escalated to the engine in load order.
 
-    The predecoder looks H = max(R, (d-1)/2) rounds back, because b(c) + 1 is at most (d-1)/2 + 1.
-    When it takes a defect of round t it holds that defect and every earlier defect of rounds t-H-1
-    to t in 32 entries. A window in which these number more than 32 at any defect has every defect
+    The predecoder's horizon is max(R, (d-1)/2) rounds, because b(c) + 1 is at most (d-1)/2 + 1.
+    When it takes a defect of round t it holds that defect and every earlier defect of rounds
+    t - horizon - 1 to t in 32 entries. A window in which these number more than 32 at any defect has every defect
     escalated.
 
     A resolved pair or single takes the engine's region filter. A space edge in rounds 0 to C-1 toggles
