@@ -344,7 +344,7 @@ package rk_ref_model_pkg;
       return 1;
     endfunction
 
-    // Entries held when a defect is taken: itself and the earlier ones of rounds t-H-1 to t.
+    // Entries held when a defect is taken: itself and the earlier ones of rounds t - horizon - 1 to t.
     local function bit overflows();
       foreach (defects[k]) begin
         int t = defects[k] >> 7;
