@@ -202,7 +202,7 @@ predecoder. The top testbench checks every window against the model on the way.
 with and without the predecoder and counts the windows whose committed toggles or cut differ. A
 stream end with a residual syndrome is left out, as in ``predecoder_d7``, and failures are counted
 per stream end and type. The table below was measured with ``COMPARE_MODEL=1``, and no window
-decoded differently.
+decoded differently. The top-testbench run of the target has not been run yet.
 
 .. list-table::
    :header-rows: 1
