@@ -1,7 +1,9 @@
 // Syndrome ingress: packet checks, round order per patch, round buffer and detection XOR.
 module rk_ingress
   import rk_pkg::*;
-(
+#(
+    parameter int NUM_SLOTS = 16  // round buffer packets, a power of two
+) (
     input  logic                         i_clk,
     input  logic                         i_rst_n,
     // Syndrome stream
@@ -29,8 +31,7 @@ module rk_ingress
   import rk_lattice_pkg::stab_exists;
   import rk_lattice_pkg::qubit_exists;
 
-  localparam int NUM_SLOTS = 16;
-  localparam int SLOT_W = 4;
+  localparam int SLOT_W = $clog2(NUM_SLOTS);
   localparam int SLOT_COUNT_W = SLOT_W + 1;
   localparam int BUF_DEPTH = NUM_SLOTS * BEATS_PER_PACKET;
   localparam int BUF_ADDR_W = SLOT_W + BEAT_W;
@@ -553,6 +554,82 @@ module rk_ingress
       o_det_valid && o_det_beat.first |-> o_det_beat.data == '0);
   a_drop_owed_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) drop_owed_r <= DROP_OWED_W'(NUM_SLOTS + 1));
+
+  // Round order and packet accounting
+  localparam int TALLY_W = 32;
+
+  typedef logic [TALLY_W-1:0] tally_t;
+
+  logic out_start;
+  patch_t out_patch;
+  logic [NUM_PATCHES-1:0] out_seen_r;
+  logic [NUM_PATCHES-1:0] out_final_r;
+  logic [NUM_PATCHES-1:0] read_dropped_r;  // since the patch's last round left
+  round_t out_round_r[NUM_PATCHES];
+  logic [1:0] released_r;  // rounds fully issued whose last beat has not left
+  tally_t ended_r;
+  tally_t left_r;
+  tally_t pulses_r;
+  tally_t held;
+  tally_t lost_pulsed_r;
+  tally_t lost_left_r;
+  tally_t lost_dropped_r;
+
+  assign out_start = o_det_valid && i_det_ready && (o_det_beat.beat == '0);
+  assign out_patch = o_det_beat.patch;
+  assign held = tally_t'(slot_count_r) + tally_t'(released_r) + tally_t'(drop_owed_r) +
+      tally_t'(ev_dropped_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_seen_r <= '0;
+      out_final_r <= '0;
+      read_dropped_r <= '0;
+      released_r <= '0;
+      ended_r <= '0;
+      left_r <= '0;
+      pulses_r <= '0;
+      lost_pulsed_r <= '0;
+      lost_left_r <= '0;
+      lost_dropped_r <= '0;
+    end else begin
+      if (read_drop) begin
+        read_dropped_r[head_patch] <= 1'b1;
+      end
+      if (out_start) begin
+        out_seen_r[out_patch] <= 1'b1;
+        out_final_r[out_patch] <= o_det_beat.final_round;
+        read_dropped_r[out_patch] <= 1'b0;
+        out_round_r[out_patch] <= o_det_beat.round;
+      end
+      released_r <= released_r + 2'(issue && (issue_beat_r == LAST_BEAT)) - 2'(round_done);
+      ended_r <= ended_r + tally_t'(packet_end);
+      left_r <= left_r + tally_t'(round_done);
+      pulses_r <= pulses_r + tally_t'(o_ev_dropped);
+      lost_pulsed_r <= lost_pulsed_r + (o_ev_lost ? tally_t'(o_ev_lost_count) : '0);
+      lost_left_r <= lost_left_r + ((out_start && o_det_beat.gap) ?
+          tally_t'(o_det_beat.gap_size) : '0);
+      lost_dropped_r <= lost_dropped_r + ((read_drop && head_desc.header.gap) ?
+          tally_t'(head_desc.header.gap_size) : '0);
+    end
+  end
+
+  a_round_next :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      out_start && !o_det_beat.first |-> out_seen_r[out_patch] && !out_final_r[out_patch] &&
+      (o_det_beat.round == out_round_r[out_patch] + 1'b1));
+  a_gap_follows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      out_start && o_det_beat.gap && !read_dropped_r[out_patch] |->
+      o_det_beat.first && out_seen_r[out_patch] && !out_final_r[out_patch] &&
+      (o_det_beat.round == out_round_r[out_patch] + 1'b1 + o_det_beat.gap_size));
+  a_packets_balance :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ended_r == left_r + pulses_r + held);
+  a_drops_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_busy |-> ended_r == left_r + pulses_r);
+  a_lost_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !o_busy |-> lost_pulsed_r == lost_left_r + lost_dropped_r);
 `endif
 
 endmodule

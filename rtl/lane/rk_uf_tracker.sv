@@ -460,6 +460,173 @@ module rk_uf_tracker
   a_one_fresh_report :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_fresh_valid |-> o_fresh_node != BOUNDARY_NODE);
+
+  // Reference partition
+  // A request's union is applied when the tracker leaves T_UNION_LOSER, so that the reference
+  // matches the RAM that the finds of the request read. Member bits are clear at init, as the lane
+  // leaves the node RAM between jobs.
+  logic ref_member_r[NUM_NODES];
+  node_t ref_root_r[NUM_NODES];  // members only
+  cluster_t ref_cluster_r[NUM_NODES];  // roots only
+  logic [COUNT_W-1:0] ref_active_r;
+  logic fresh_due_r[NUM_NODES];
+  node_t fresh_due_root_r[NUM_NODES];
+  logic [COUNT_W-1:0] fresh_due_count_r;
+  logic req_valid_r;  // taken and not yet resolved
+  node_t req_x_r;
+  node_t req_y_r;
+  edge_loc_t req_edge_r;
+
+  function automatic node_t ref_root(input node_t n);
+    return ref_member_r[n] ? ref_root_r[n] : n;
+  endfunction
+
+  function automatic cluster_t ref_cluster(input node_t n);
+    return ref_member_r[n] ? ref_cluster_r[ref_root_r[n]] : SINGLE;
+  endfunction
+
+  node_t ref_x;
+  node_t ref_y;
+  cluster_t ref_cx;
+  cluster_t ref_cy;
+  logic ref_x_wins;
+  node_t ref_winner;
+  node_t ref_loser;
+  cluster_t ref_merged;
+  logic ref_union;
+  logic find_node_ok;
+  node_t find_root;
+  logic fresh_due_now;
+  node_t fresh_root_now;
+
+  always_comb begin
+    ref_x  = ref_root(req_x_r);
+    ref_y  = ref_root(req_y_r);
+    ref_cx = ref_cluster(req_x_r);
+    ref_cy = ref_cluster(req_y_r);
+    if (ref_x == BOUNDARY_NODE) begin
+      ref_x_wins = 1'b1;
+    end else if (ref_y == BOUNDARY_NODE) begin
+      ref_x_wins = 1'b0;
+    end else if (ref_cx.size != ref_cy.size) begin
+      ref_x_wins = ref_cx.size > ref_cy.size;
+    end else begin
+      ref_x_wins = ref_x < ref_y;
+    end
+    ref_winner = ref_x_wins ? ref_x : ref_y;
+    ref_loser = ref_x_wins ? ref_y : ref_x;
+    ref_merged.size = ref_cx.size + ref_cy.size;
+    ref_merged.parity = ref_cx.parity ^ ref_cy.parity;
+    ref_merged.boundary = ref_cx.boundary | ref_cy.boundary;
+    ref_union = req_valid_r && (state_r == T_UNION_LOSER);
+
+    // Nodes on a find path belong to the cluster of the end being found
+    find_root = (state_r == T_FIND_X) ? ref_x : ref_y;
+    find_node_ok = (rd_entry.member == ref_member_r[cand_r]) &&
+        (!rd_entry.member || (ref_root(cand_r) == find_root)) && (chain_start_r || rd_entry.member)
+        && (!rd_entry.member || (root_hit == (ref_root_r[cand_r] == cand_r))) &&
+        (!root_hit || (rd_cluster == ref_cluster_r[cand_r]));
+
+    // A fresh end is reported with its root in the union or in the winner write after it
+    fresh_due_now = fresh_due_r[o_fresh_node];
+    fresh_root_now = fresh_due_root_r[o_fresh_node];
+    if (ref_union && (o_fresh_node == req_x_r) && !ref_member_r[req_x_r]) begin
+      fresh_due_now  = 1'b1;
+      fresh_root_now = ref_winner;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      req_valid_r <= 1'b0;
+      ref_active_r <= '0;
+      fresh_due_count_r <= '0;
+    end else begin
+      if (i_init) begin
+        for (int n = 0; n < NUM_NODES; n++) begin
+          ref_member_r[n] <= 1'b0;
+          fresh_due_r[n]  <= 1'b0;
+        end
+        ref_member_r[BOUNDARY_NODE] <= 1'b1;
+        ref_root_r[BOUNDARY_NODE] <= BOUNDARY_NODE;
+        ref_cluster_r[BOUNDARY_NODE] <= BOUNDARY_CLUSTER;
+        ref_active_r <= '0;
+        fresh_due_count_r <= '0;
+      end else if (i_create_valid && o_create_ready) begin
+        ref_member_r[i_create_node] <= 1'b1;
+        ref_root_r[i_create_node] <= i_create_node;
+        ref_cluster_r[i_create_node] <= SINGLE_ODD;
+        ref_active_r <= ref_active_r + 1'b1;
+      end
+
+      if (ref_union) begin
+        for (int n = 0; n < NUM_NODES; n++) begin
+          if (ref_member_r[n] && (ref_root_r[n] == ref_loser)) begin
+            ref_root_r[n] <= ref_winner;
+          end
+        end
+        ref_member_r[req_x_r] <= 1'b1;
+        ref_member_r[req_y_r] <= 1'b1;
+        ref_root_r[req_x_r] <= ref_winner;
+        ref_root_r[req_y_r] <= ref_winner;
+        ref_cluster_r[ref_winner] <= ref_merged;
+        ref_active_r <= ref_active_r + COUNT_W'(is_active(
+            ref_merged.parity, ref_merged.boundary
+        )) - COUNT_W'(is_active(
+            ref_cx.parity, ref_cx.boundary
+        )) - COUNT_W'(is_active(
+            ref_cy.parity, ref_cy.boundary
+        ));
+        if (!ref_member_r[req_y_r]) begin
+          fresh_due_r[req_y_r] <= 1'b1;
+          fresh_due_root_r[req_y_r] <= ref_winner;
+        end
+      end
+      if (o_fresh_valid) begin
+        fresh_due_r[o_fresh_node] <= 1'b0;
+      end
+      fresh_due_count_r <= fresh_due_count_r
+          + COUNT_W'(ref_union && !ref_member_r[req_x_r])
+          + COUNT_W'(ref_union && !ref_member_r[req_y_r]) - COUNT_W'(o_fresh_valid);
+
+      if (ref_union || ((state_r == T_FIND_Y) && resolved && (state_nxt == T_IDLE))) begin
+        req_valid_r <= 1'b0;
+      end
+      if (accept) begin
+        req_valid_r <= 1'b1;
+        req_x_r <= i_merge_x;
+        req_y_r <= i_merge_y;
+        req_edge_r <= i_merge_edge;
+      end
+    end
+  end
+
+  a_find_in_cluster :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == T_FIND_X || state_r == T_FIND_Y) |-> find_node_ok);
+  a_find_roots :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == T_FIND_Y) && resolved |-> (root_x_r == ref_x) && (cand_r == ref_y) &&
+      (cluster_x_r == ref_cx) && (rd_cluster == ref_cy) &&
+      (fresh_x_r == !ref_member_r[req_x_r]) && (fresh_hit == !ref_member_r[req_y_r]));
+  a_union_roots :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == T_UNION_LOSER |-> (winner == ref_winner) && (loser == ref_loser) &&
+      (merged == ref_merged));
+  a_active_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_idle |-> o_active_count == ref_active_r);
+  a_tree_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_tree_valid |-> ref_union && (o_tree_edge == req_edge_r) && (ref_x != ref_y));
+  a_fresh_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_fresh_valid |-> fresh_due_now && (o_fresh_root == fresh_root_now));
+  a_reports_before_next :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> !req_valid_r || ref_union);
+  a_reports_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_idle |-> !req_valid_r && (fresh_due_count_r == '0));
 `endif
 
 endmodule

@@ -345,6 +345,117 @@ module rk_window_manager
         list_pick[t] |-> !blocked[t][pick_entry[t].job.patch]);
   end
 
+  // Commit order as the lanes see it
+  localparam int HELD_DEPTH = NUM_PATCHES + 1;  // one window per patch, plus one to catch a second
+  localparam int HELD_W = $clog2(HELD_DEPTH + 1);
+  localparam int NUM_SEQS = 1 << SEQ_W;
+
+  logic seal_take;
+  logic [NUM_TYPES-1:0] job_take;
+  logic [NUM_TYPES-1:0] done_take;
+  logic [NUM_TYPES-1:0] load_end;
+  seq_t next_seq_r[NUM_TYPES][NUM_PATCHES];
+  seq_t done_seq_r[NUM_TYPES][NUM_PATCHES];
+  round_t last_first_r[NUM_TYPES][NUM_PATCHES];
+  logic [NUM_PATCHES-1:0] have_first_r[NUM_TYPES];
+  logic [NUM_SEQS-1:0] sealed_r[NUM_TYPES][NUM_PATCHES];  // sealed, not yet taken
+  patch_t held_patch_r[NUM_TYPES][HELD_DEPTH];
+  seq_t held_seq_r[NUM_TYPES][HELD_DEPTH];
+  logic [HELD_W-1:0] held_count_r[NUM_TYPES];
+  logic [NUM_TYPES-1:0] loading_r;
+  logic [NUM_PATCHES-1:0] held_any[NUM_TYPES];
+  round_t first_step[NUM_TYPES];
+
+  assign seal_take = o_seal_valid && i_seal_ready;
+
+  always_comb begin
+    for (int t = 0; t < NUM_TYPES; t++) begin
+      job_take[t]   = o_job_valid[t] && i_job_ready[t];
+      done_take[t]  = i_cut_valid[t] && o_cut_ready[t] && (i_cut[t].kind == CUT_DONE);
+      load_end[t]   = o_load_valid[t] && i_load_ready[t] && (o_load[t].kind == LOAD_END);
+      first_step[t] = o_job[t].first_round - last_first_r[t][o_job[t].patch];
+      held_any[t]   = '0;
+      for (int k = 0; k < HELD_DEPTH; k++) begin
+        if (HELD_W'(k) < held_count_r[t]) begin
+          held_any[t][held_patch_r[t][k]] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int t = 0; t < NUM_TYPES; t++) begin
+      if (!i_rst_n) begin
+        held_count_r[t] <= '0;
+        loading_r[t] <= 1'b0;
+        have_first_r[t] <= '0;
+        for (int p = 0; p < NUM_PATCHES; p++) begin
+          next_seq_r[t][p] <= '0;
+          done_seq_r[t][p] <= '0;
+          sealed_r[t][p]   <= '0;
+        end
+      end else begin
+        if (seal_take) begin
+          sealed_r[t][o_seal_patch][o_seal_seq] <= 1'b1;
+        end
+        if (job_take[t]) begin
+          next_seq_r[t][o_job[t].patch] <= o_job[t].seq + 1'b1;
+          last_first_r[t][o_job[t].patch] <= o_job[t].first_round;
+          have_first_r[t][o_job[t].patch] <= 1'b1;
+          sealed_r[t][o_job[t].patch][o_job[t].seq] <= 1'b0;
+        end
+        if (done_take[t]) begin
+          done_seq_r[t][held_patch_r[t][0]] <= held_seq_r[t][0] + 1'b1;
+          for (int k = 0; k < HELD_DEPTH - 1; k++) begin
+            held_patch_r[t][k] <= held_patch_r[t][k+1];
+            held_seq_r[t][k]   <= held_seq_r[t][k+1];
+          end
+        end
+        if (job_take[t] && (held_count_r[t] - HELD_W'(done_take[t]) < HELD_W'(HELD_DEPTH))) begin
+          held_patch_r[t][held_count_r[t]-HELD_W'(done_take[t])] <= o_job[t].patch;
+          held_seq_r[t][held_count_r[t]-HELD_W'(done_take[t])]   <= o_job[t].seq;
+        end
+        held_count_r[t] <= held_count_r[t] - HELD_W'(done_take[t]) + HELD_W'(job_take[t]);
+        loading_r[t] <= (loading_r[t] && !load_end[t]) || job_take[t];
+      end
+    end
+  end
+
+  for (genvar t = 0; t < NUM_TYPES; t++) begin : g_assert_order
+    a_seq_in_order :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        job_take[t] |-> o_job[t].seq == next_seq_r[t][o_job[t].patch]);
+    a_first_round_rises :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        job_take[t] && have_first_r[t][o_job[t].patch] |->
+        (first_step[t] != '0) && !first_step[t][ROUND_W-1]);
+    a_sealed_or_discard :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        job_take[t] |-> o_job[t].discard == !sealed_r[t][o_job[t].patch][o_job[t].seq]);
+    a_seal_once :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        seal_take |-> !sealed_r[t][o_seal_patch][o_seal_seq]);
+    a_offer_after_done :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_job_valid[t] |-> !held_any[t][o_job[t].patch]);
+    a_held_room :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        held_count_r[t] <= HELD_W'(NUM_PATCHES));
+    a_done_in_order :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        done_take[t] |-> held_seq_r[t][0] == done_seq_r[t][held_patch_r[t][0]]);
+    a_cut_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_cut_ready[t] |-> held_count_r[t] != '0);
+    a_load_taken :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_load_valid[t] |-> loading_r[t]);
+    // o_seal_seq shows the next number of the presented event's patch, seal or not
+    a_nothing_left :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !o_busy && (held_count_r[t] == '0) |->
+        (sealed_r[t][i_evt.patch] == '0) && (next_seq_r[t][i_evt.patch] == o_seal_seq));
+  end
+
 `endif
 
 endmodule
