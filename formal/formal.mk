@@ -17,8 +17,9 @@ FORMAL_SIMS := window_order uf_merge ingress
 FORMAL_TASKS := $(foreach proof,$(FORMAL_PROOFS),$(FORMAL_TASKS_$(proof):%=$(proof).%))
 FORMAL_RESULTS := $(FORMAL_TASKS) $(FORMAL_SIMS:%=%.sim)
 
-# Start order, longest first, so that the last slot does not wait on a long proof
-FORMAL_ORDER := $(FORMAL_RESULTS:%=formal-%)
+# The longest tasks start first, so that the last free slot does not wait on one of them
+FORMAL_LONG := window_order.one_patch uf_merge.three_rounds window_order.cover ingress.prove
+FORMAL_ORDER := $(addprefix formal-,$(FORMAL_LONG) $(filter-out $(FORMAL_LONG),$(FORMAL_RESULTS)))
 
 .PHONY: formal formal-sim $(FORMAL_TASKS:%=formal-%) $(FORMAL_SIMS:%=formal-%.sim) \
         $(FORMAL_SIMS:%=formal-sim-%)

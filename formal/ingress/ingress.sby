@@ -7,6 +7,8 @@ prove: mode bmc
 prove: depth 23
 cover: mode cover
 cover: depth 23
+prove: timeout 1200
+cover: timeout 1200
 
 [engines]
 prove: abc bmc3

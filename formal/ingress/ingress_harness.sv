@@ -50,19 +50,6 @@ module ingress_harness
     started_r <= 1'b1;
   end
 
-`ifdef FORMAL
-  // Reset only at the start and rounds from 0 in small steps keep the depth within reach.
-  always_comb begin
-    assume (i_rst_n == started_r);
-    assume (i_start_round == '0);
-    assume (!i_round_any);
-    assume (i_syn_go);
-    for (int p = 1; p < USED_PATCHES; p++) begin
-      assume (!i_enable_flip[p]);
-    end
-  end
-`endif
-
   // DESIGN
   logic                         syn_valid_r;
   logic                         syn_ready;
@@ -171,6 +158,20 @@ module ingress_harness
       end
     end
   end
+
+`ifdef FORMAL
+  // Reset only at the start, rounds from 0 in small steps, no gap inside a packet and one enable
+  // that changes keep the depth within reach.
+  always_comb begin
+    assume (i_rst_n == started_r);
+    assume (i_start_round == '0);
+    assume (!i_round_any);
+    assume (i_syn_go || !open_now);
+    for (int p = 1; p < USED_PATCHES; p++) begin
+      assume (!i_enable_flip[p]);
+    end
+  end
+`endif
 
   // CONFIGURATION
   // A patch is enabled again only between its packets. An enable that falls and rises inside one

@@ -9,6 +9,9 @@ three_rounds: depth 11
 one_round: depth 14
 cover: mode cover
 cover: depth 12
+three_rounds: timeout 1500
+one_round: timeout 1500
+cover: timeout 300
 
 [engines]
 prove: abc bmc3

@@ -9,6 +9,9 @@ one_patch: depth 17
 two_patches: depth 14
 cover: mode cover
 cover: depth 13
+one_patch: timeout 1500
+two_patches: timeout 1500
+cover: timeout 1500
 
 [engines]
 prove: abc bmc3
