@@ -12,7 +12,22 @@ RK_POWER_VCD ?=
 RK_POWER_SCOPE ?= tb_top/dut
 STA := FLOW_HOME=$(FLOW_HOME) sta -no_splash -exit syn/flow/sta.tcl
 
-.PHONY: synth synth-units pnr
+# Gate-level runs take the netlist of the last make synth.
+GLS_HOME := $(abspath $(BUILD))/gls
+GLS_NETLIST := $(SYNTH_HOME)/results/asap7/rk_scd_top/base/1_2_yosys.v
+CELL_VERILOG := $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v))
+RTL_PKGS := $(shell grep '_pkg\.sv$$' $(RTL_F))
+GLS_TEST ?= logical_readout_predecoder
+GLS_QUIET_TEST ?= four_patch_d15
+GLS_TIMEOUT ?= 7200
+
+# The testbench clock period is 10 ns and the VCD ticks are 10 ps. The ticks are rewritten as 2.604 ps
+# so that one testbench cycle lasts the SDC period of 2,604 ps, because report_power takes toggle
+# rates per second of simulated time. sta.tcl fails the run if the two periods still differ.
+GLS_VCD_TICK := 10ps
+GLS_VCD_SCALED_TICK := 2.604ps
+
+.PHONY: synth synth-units pnr gls gls-reset gls-build gls-top power power-quiet
 
 synth:
 	@mkdir -p $(SYNTH_HOME)
@@ -56,13 +71,76 @@ pnr:
 	  sed -n '/^design /,/^Startpoint/p' $(PNR_HOME)/$$unit.sta.log | sed '$$d'; \
 	  grep -q "^timing: MET" $(PNR_HOME)/$$unit.sta.log || status=1; \
 	done; \
-	if [ -z "$(RK_POWER_VCD)" ]; then \
-	  echo "pnr: power FAILED, RK_POWER_VCD names no VCD"; status=1; \
-	elif [ ! -f $(SYNTH_VARS) ]; then \
-	  echo "pnr: power FAILED, run make synth first"; status=1; \
-	else \
-	  RK_STAGE=synth RK_VARS=$(SYNTH_VARS) RK_POWER_VCD=$(RK_POWER_VCD) \
-	    RK_POWER_SCOPE=$(RK_POWER_SCOPE) $(STA) > $(PNR_HOME)/power.log 2>&1 || status=1; \
-	  sed -n '/^Group/,/^Total/p' $(PNR_HOME)/power.log; \
-	fi; \
+	$(MAKE) --no-print-directory gls power power-quiet || status=1; \
 	exit $$status
+
+# GATE-LEVEL SIMULATION
+gls: gls-reset gls-top
+
+define gls_inputs
+@test -f $(GLS_NETLIST) || { echo "$(1): FAILED, no netlist, run make synth first"; exit 1; }
+@test -n "$(CELL_VERILOG)" || { echo "$(1): FAILED, no ASAP7 cell Verilog under $(FLOW_HOME)"; exit 1; }
+endef
+
+# Reset from X in Icarus. Flops and macro words start at X.
+gls-reset:
+	$(call gls_inputs,gls-reset)
+	@mkdir -p $(GLS_HOME)/reset
+	@iverilog -g2012 -DRK_GATE_LEVEL -s tb_gls_reset -o $(GLS_HOME)/reset/sim $(RTL_PKGS) \
+	  $(CELL_VERILOG) $(MACROS) $(GLS_NETLIST) dv/gls/tb_gls_reset.sv > $(GLS_HOME)/reset/build.log 2>&1 \
+	  || { echo "gls-reset: BUILD FAILED (see $(GLS_HOME)/reset/build.log)"; exit 1; }
+	@start=$$(date +%s); \
+	  cd $(GLS_HOME)/reset && timeout $(GLS_TIMEOUT) /usr/bin/time -f "memory %M kB" vvp -n sim > run.log 2>&1; \
+	  rc=$$?; grep "^FIGURE\|^STATUS\|^memory" run.log; \
+	  if [ $$rc -eq 0 ] && grep -q "^TEST PASSED" run.log; then \
+	    echo "gls-reset: PASS in $$(( $$(date +%s) - start )) s"; \
+	  else echo "gls-reset: FAIL (see $(GLS_HOME)/reset/run.log)"; grep ERROR run.log | head -20; exit 1; fi
+
+# The top-level testbench on the netlist, in Verilator, with the activity dumped from the start of
+# the test. The testbench reaches no signal inside the design, so the netlist build drops no check.
+gls-build:
+	$(call gls_inputs,gls-build)
+	@mkdir -p $(GLS_HOME)/tb_top
+	@start=$$(date +%s); \
+	  /usr/bin/time -f "gls-build: memory %M kB" $(VERILATOR) $(VFLAGS) --trace -DRK_GATE_LEVEL \
+	  --top-module tb_top -Mdir $(GLS_HOME)/tb_top -o sim -Idv/common $(RTL_PKGS) $(CELL_VERILOG) \
+	  $(MACROS) $(GLS_NETLIST) $$(cat dv/top/tb_top.f) dv/top/tb_top.sv dv/gls/tb_gls_dump.sv \
+	  > $(GLS_HOME)/tb_top/build.log 2>&1 \
+	  || { echo "gls-build: BUILD FAILED (see $(GLS_HOME)/tb_top/build.log)"; exit 1; }; \
+	  tail -1 $(GLS_HOME)/tb_top/build.log; \
+	  echo "gls-build: built in $$(( $$(date +%s) - start )) s"
+
+# $(1) test, $(2) VCD. The simulator writes the VCD into a pipe that rescales and compresses it.
+define gls_run
+@cd $(GLS_HOME)/tb_top && start=$$(date +%s); \
+  set -o pipefail; \
+  timeout $(GLS_TIMEOUT) /usr/bin/time -f "memory %M kB" ./sim $(RUNFLAGS) \
+    $(shell sed -n 's/^$(1) \(.*\)/\1/p' dv/top/tests.list) +VCD=/dev/fd/3 3>&1 > $(1).log 2>&1 \
+    | sed '1,/^\$$enddefinitions/s/^\$$timescale $(GLS_VCD_TICK) \$$end$$/$$timescale $(GLS_VCD_SCALED_TICK) $$end/' \
+    | gzip -1 > $(2); rc=$$?; \
+  grep "^FIGURE\|^VCD\|^memory" $(1).log; \
+  if [ $$rc -eq 0 ] && grep -q "^TEST PASSED" $(1).log && ! grep -q "%Error\|Assertion failed" $(1).log; \
+  then echo "gls-top: $(1) PASS on the netlist in $$(( $$(date +%s) - start )) s"; \
+  else echo "gls-top: $(1) FAIL on the netlist (see $(GLS_HOME)/tb_top/$(1).log)"; tail -5 $(1).log; exit 1; fi
+endef
+
+gls-top: gls-build
+	$(call gls_run,$(GLS_TEST),$(GLS_TEST).vcd.gz)
+
+# POWER
+# $(1) test, $(2) log
+define power_run
+@test -s $(GLS_HOME)/tb_top/$(1).vcd.gz || { echo "power: FAILED, no VCD of $(1)"; exit 1; }
+@RK_STAGE=synth RK_VARS=$(SYNTH_VARS) RK_POWER_VCD=$(GLS_HOME)/tb_top/$(1).vcd.gz \
+  RK_POWER_SCOPE=$(RK_POWER_SCOPE) RK_POWER_ONLY=1 $(STA) > $(2) 2>&1 \
+  || { echo "power: FAILED (see $(2))"; grep "^power" $(2); exit 1; }
+@sed -n '/^Group/,/^Total/p' $(2); grep "^power" $(2)
+endef
+
+power: gls-top
+	$(call power_run,$(GLS_TEST),$(GLS_HOME)/power.log)
+
+# Quiet chip, four d = 15 patches at p = 0.1%
+power-quiet: gls-build
+	$(call gls_run,$(GLS_QUIET_TEST),$(GLS_QUIET_TEST).vcd.gz)
+	$(call power_run,$(GLS_QUIET_TEST),$(GLS_HOME)/power_quiet.log)

@@ -10,12 +10,15 @@ module fakeram7_256x32 (
 
   logic [31:0] mem[256];
 
+  // Contents start random. The gate-level reset run leaves them at X instead.
+`ifndef RK_GATE_LEVEL
   initial begin
     for (int w = 0; w < 256; w++) begin
       mem[w] = $urandom();
     end
     rd_out = $urandom();
   end
+`endif
 
   always @(posedge clk) begin
     if (ce_in) begin

@@ -13,13 +13,16 @@ module fakeregfile_128x64 (
 
   logic [63:0] mem[128];
 
-  // Contents start random, because the macro is never initialised.
+  // Contents start random, because the macro is never initialised. The gate-level run leaves them
+  // at X instead.
+`ifndef RK_GATE_LEVEL
   initial begin
     for (int w = 0; w < 128; w++) begin
       mem[w] = {$urandom(), $urandom()};
     end
     rdata_out = {$urandom(), $urandom()};
   end
+`endif
 
   // Read returns the contents before a same-cycle write.
   always @(posedge rclk) begin

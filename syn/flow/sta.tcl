@@ -1,5 +1,6 @@
 source $::env(RK_VARS)
 set stage $::env(RK_STAGE)
+set power_only [expr {[info exists ::env(RK_POWER_ONLY)] && $::env(RK_POWER_ONLY) != ""}]
 set path_count 10
 suppress_msg 1111 1140 1212
 
@@ -28,6 +29,8 @@ if {$stage == "synth"} {
   read_verilog $::env(RESULTS_DIR)/1_2_yosys.v
   link_design $::env(DESIGN_NAME)
   read_sdc $::env(SDC_FILE)
+}
+if {$stage == "synth" && !$power_only} {
   set raw_slack [worst_slack slow max]
 
   # High-fanout nets (tie cells, resets, the wide RAM write masks) are not buffered until placement
@@ -48,7 +51,7 @@ if {$stage == "synth"} {
     puts "untimed before placement: [get_full_name $net]"
     set_false_path -through $net
   }
-} else {
+} elseif {$stage != "synth"} {
   read_verilog $::env(RESULTS_DIR)/6_final.v
   link_design $::env(DESIGN_NAME)
   read_sdc $::env(RESULTS_DIR)/6_final.sdc
@@ -84,48 +87,116 @@ puts [format "area %.1f um2, of which macros %.1f um2" $area $macro_area]
 puts [format "flops %d" $flop_count]
 puts [format "macros %d" $macro_count]
 puts [format "clock gates %d" $gate_count]
-if {$stage == "synth"} {
+if {$stage == "synth" && !$power_only} {
   puts [format "unbuffered nets %d, slow setup slack through them %s ps" \
     [llength $untimed_nets] $raw_slack]
 }
 
 # SLACK
-set met 1
-foreach corner {slow fast} {
-  foreach check {max min} {
-    set slack [worst_slack $corner $check]
-    if {$slack == "none" || $slack < 0} {
-      set met 0
+if {!$power_only} {
+  set met 1
+  foreach corner {slow fast} {
+    foreach check {max min} {
+      set slack [worst_slack $corner $check]
+      if {$slack == "none" || $slack < 0} {
+        set met 0
+      }
+      puts [format "%s %s slack %s ps" $corner [expr {$check == "max" ? "setup" : "hold"}] $slack]
     }
-    puts [format "%s %s slack %s ps" $corner [expr {$check == "max" ? "setup" : "hold"}] $slack]
   }
-}
-puts [expr {$met ? "timing: MET" : "timing: VIOLATED"}]
+  puts [expr {$met ? "timing: MET" : "timing: VIOLATED"}]
 
-# Port budgets assume an ideal clock outside the unit. Register paths are reported alone.
-foreach corner {slow fast} {
-  foreach check {max min} {
-    set slack [worst_slack $corner $check -from [all_registers] -to [all_registers]]
-    puts [format "%s %s slack between registers %s ps" $corner \
-      [expr {$check == "max" ? "setup" : "hold"}] $slack]
+  # Port budgets assume an ideal clock outside the unit. Register paths are reported alone.
+  foreach corner {slow fast} {
+    foreach check {max min} {
+      set slack [worst_slack $corner $check -from [all_registers] -to [all_registers]]
+      puts [format "%s %s slack between registers %s ps" $corner \
+        [expr {$check == "max" ? "setup" : "hold"}] $slack]
+    }
   }
-}
 
-# WORST PATHS
-foreach corner {slow fast} {
-  foreach check {max min} {
-    report_checks -scenes $corner -path_delay $check -group_path_count $path_count \
-      -endpoint_path_count 1 -format end
+  # WORST PATHS
+  foreach corner {slow fast} {
+    foreach check {max min} {
+      report_checks -scenes $corner -path_delay $check -group_path_count $path_count \
+        -endpoint_path_count 1 -format end
+    }
   }
+  report_checks -scenes slow -path_delay max -group_path_count 3 -endpoint_path_count 1 \
+    -fields {fanout slew} -digits 1
+  report_checks -scenes fast -path_delay min -group_path_count 1 -digits 1
 }
-report_checks -scenes slow -path_delay max -group_path_count 3 -endpoint_path_count 1 \
-  -fields {fanout slew} -digits 1
-report_checks -scenes fast -path_delay min -group_path_count 1 -digits 1
 
 # POWER
-if {[info exists ::env(RK_POWER_VCD)] && $::env(RK_POWER_VCD) != ""} {
-  read_vcd -scope $::env(RK_POWER_SCOPE) $::env(RK_POWER_VCD)
-  foreach corner {slow fast} {
-    report_power -scene $corner
+proc power_fail {message} {
+  puts "power: FAILED, $message"
+  exit 1
+}
+
+proc total_power {cells scene} {
+  set sum 0.0
+  foreach cell $cells {
+    set sum [expr {$sum + [lindex [sta::instance_power $cell $scene] 3]}]
   }
+  return $sum
+}
+
+# Units behind their own clock gates, by instance name in the flattened netlist
+set gated_units {u_ingress u_compressor u_window g_lane u_frame u_weight}
+
+if {[info exists ::env(RK_POWER_VCD)] && $::env(RK_POWER_VCD) != ""} {
+  set vcd $::env(RK_POWER_VCD)
+  if {![file readable $vcd]} {
+    power_fail "cannot read $vcd"
+  }
+  sta::redirect_string_begin
+  set read_failed [catch {read_vcd -scope $::env(RK_POWER_SCOPE) $vcd} message]
+  set text [sta::redirect_string_end]
+  puts $text
+  if {$read_failed} {
+    power_fail "read_vcd: $message"
+  }
+  if {![regexp {Annotated ([0-9]+) pin activities} $text -> annotated] || $annotated == 0} {
+    power_fail "no pin of the netlist found in $vcd under $::env(RK_POWER_SCOPE)"
+  }
+
+  # Toggle rates are taken per second of simulated time, so the VCD clock must run at the SDC period.
+  if {[regexp {differs from SDC clock period} $text]} {
+    power_fail "the clock period in $vcd is not the SDC period"
+  }
+
+  set keys(-scene) slow
+  set scene [sta::parse_scene keys]
+  report_power -scene slow
+  lassign [sta::design_power $scene] internal switching leakage total
+  if {![string is double -strict $total] || $total <= 0.0} {
+    power_fail "report_power gave no total"
+  }
+
+  set macros {}
+  set gated {}
+  foreach cell [get_cells *] {
+    set name [get_full_name $cell]
+    if {[string match fake* [get_property $cell ref_name]]} {
+      lappend macros $cell
+    }
+    foreach unit $gated_units {
+      if {[string match "${unit}*" $name]} {
+        lappend gated $cell
+        break
+      }
+    }
+  }
+  if {[llength $gated] == 0} {
+    power_fail "no cell of the clock-gated units found by name"
+  }
+  set macro_power [total_power $macros $scene]
+  set gated_power [total_power $gated $scene]
+  puts [format "power: annotated pins %d" $annotated]
+  puts [format "power: total %.3f mW, internal %.3f mW, switching %.3f mW, leakage %.3f mW" \
+    [expr {$total * 1e3}] [expr {$internal * 1e3}] [expr {$switching * 1e3}] [expr {$leakage * 1e3}]]
+  puts [format "power: macros %.3f mW (%.1f%%), %d instances" \
+    [expr {$macro_power * 1e3}] [expr {100.0 * $macro_power / $total}] [llength $macros]]
+  puts [format "power: clock-gated units %.3f mW (%.1f%%), %d cells" \
+    [expr {$gated_power * 1e3}] [expr {100.0 * $gated_power / $total}] [llength $gated]]
 }
