@@ -105,25 +105,53 @@ module tb_gls_reset;
     if (errors <= 20) $display("[%0d] ERROR %s", cycle, message);
   endtask
 
+  localparam int NUM_CONTROLS = 12;
+  string control_names[NUM_CONTROLS] = '{
+      "o_syn_tready",
+      "o_frm_tvalid",
+      "o_frm_tlast",
+      "o_axil_awready",
+      "o_axil_wready",
+      "o_axil_bvalid",
+      "o_axil_bresp",
+      "o_axil_arready",
+      "o_axil_rvalid",
+      "o_axil_rresp",
+      "o_irq",
+      "o_frm_tdata while valid"
+  };
+
+  int x_cycles[NUM_CONTROLS];
+  int last_x_cycle[NUM_CONTROLS];
+
   initial begin : control_check
+    logic [NUM_CONTROLS-1:0] unknown;
     forever begin
       @(negedge clk);
       sample_point();
       if (checking) begin
         checked_cycles++;
-        if ($isunknown(syn_tready)) fail($sformatf("o_syn_tready is %b", syn_tready));
-        if ($isunknown(frm_tvalid)) fail($sformatf("o_frm_tvalid is %b", frm_tvalid));
-        if ($isunknown(frm_tlast)) fail($sformatf("o_frm_tlast is %b", frm_tlast));
-        if ($isunknown(axil_awready)) fail($sformatf("o_axil_awready is %b", axil_awready));
-        if ($isunknown(axil_wready)) fail($sformatf("o_axil_wready is %b", axil_wready));
-        if ($isunknown(axil_bvalid)) fail($sformatf("o_axil_bvalid is %b", axil_bvalid));
-        if ($isunknown(axil_bresp)) fail($sformatf("o_axil_bresp is %b", axil_bresp));
-        if ($isunknown(axil_arready)) fail($sformatf("o_axil_arready is %b", axil_arready));
-        if ($isunknown(axil_rvalid)) fail($sformatf("o_axil_rvalid is %b", axil_rvalid));
-        if ($isunknown(axil_rresp)) fail($sformatf("o_axil_rresp is %b", axil_rresp));
-        if ($isunknown(irq)) fail($sformatf("o_irq is %b", irq));
-        if (frm_tvalid === 1'b1 && $isunknown(frm_tdata))
-          fail($sformatf("o_frm_tdata is %h while valid", frm_tdata));
+        unknown = {
+          frm_tvalid === 1'b1 && $isunknown(frm_tdata),
+          $isunknown(irq),
+          $isunknown(axil_rresp),
+          $isunknown(axil_rvalid),
+          $isunknown(axil_arready),
+          $isunknown(axil_bresp),
+          $isunknown(axil_bvalid),
+          $isunknown(axil_wready),
+          $isunknown(axil_awready),
+          $isunknown(frm_tlast),
+          $isunknown(frm_tvalid),
+          $isunknown(syn_tready)
+        };
+        for (int k = 0; k < NUM_CONTROLS; k++) begin
+          if (unknown[k]) begin
+            if (x_cycles[k] == 0) fail({control_names[k], " is X or Z"});
+            x_cycles[k]++;
+            last_x_cycle[k] = cycle;
+          end
+        end
       end
     end
   end
@@ -250,6 +278,11 @@ module tb_gls_reset;
   // RUN
 
   task automatic finish_run();
+    for (int k = 0; k < NUM_CONTROLS; k++) begin
+      if (x_cycles[k] != 0)
+        $display("FIGURE %s unknown in %0d cycles, the last at cycle %0d", control_names[k],
+                 x_cycles[k], last_x_cycle[k]);
+    end
     $display("FIGURE %0d cycles checked after reset, %0d frame words in %0d packets", checked_cycles,
              frame_words, frame_packets);
     if (errors == 0 && checked_cycles > 0) $display("TEST PASSED gls_reset");

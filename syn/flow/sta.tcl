@@ -141,8 +141,65 @@ proc total_power {cells scene} {
   return $sum
 }
 
-# Units behind their own clock gates, by instance name in the flattened netlist
-set gated_units {u_ingress u_compressor u_window g_lane u_frame u_weight}
+# The flattened netlist has lost the unit names, so the clock-gated units are found from the gates.
+# Their part is every flop and macro clocked by a gate, the gates themselves and the logic that feeds
+# only those endpoints. Logic shared with a free-running endpoint is counted apart.
+proc clock_domains {} {
+  set gated_endpoints {}
+  set free_endpoints {}
+  set gated_cells [get_cells -quiet -filter "ref_name =~ ICG*" *]
+  set gated_clock_pins {}
+  foreach gate $gated_cells {
+    foreach pin [get_pins -of_objects [get_nets -of_objects [get_pins [get_full_name $gate]/GCLK]]] {
+      if {[get_property $pin direction] == "input"} {
+        lappend gated_clock_pins [get_full_name $pin]
+      }
+    }
+  }
+  set gated_sinks [dict create]
+  foreach name $gated_clock_pins {
+    dict set gated_sinks [file dirname $name] 1
+  }
+  foreach cell [get_cells *] {
+    set ref [get_property $cell ref_name]
+    if {![string match DFF* $ref] && ![string match fake* $ref]} {
+      continue
+    }
+    set data_pins {}
+    foreach pin [get_pins -of_objects $cell -filter "direction == input"] {
+      if {![get_property $pin is_clock]} {
+        lappend data_pins $pin
+      }
+    }
+    if {[dict exists $gated_sinks [get_full_name $cell]]} {
+      lappend gated_cells $cell
+      lappend gated_endpoints {*}$data_pins
+    } else {
+      lappend free_endpoints {*}$data_pins
+    }
+  }
+  set gated_cone [dict create]
+  foreach cell [all_fanin -to $gated_endpoints -only_cells -flat] {
+    dict set gated_cone [get_full_name $cell] $cell
+  }
+  set free_cone [dict create]
+  foreach cell [all_fanin -to $free_endpoints -only_cells -flat] {
+    dict set free_cone [get_full_name $cell] 1
+  }
+  set shared_cells {}
+  dict for {name cell} $gated_cone {
+    set ref [get_property $cell ref_name]
+    if {[string match DFF* $ref] || [string match fake* $ref] || [string match ICG* $ref]} {
+      continue
+    }
+    if {[dict exists $free_cone $name]} {
+      lappend shared_cells $cell
+    } else {
+      lappend gated_cells $cell
+    }
+  }
+  return [list $gated_cells $shared_cells]
+}
 
 if {[info exists ::env(RK_POWER_VCD)] && $::env(RK_POWER_VCD) != ""} {
   set vcd $::env(RK_POWER_VCD)
@@ -173,25 +230,11 @@ if {[info exists ::env(RK_POWER_VCD)] && $::env(RK_POWER_VCD) != ""} {
     power_fail "report_power gave no total"
   }
 
-  set macros {}
-  set gated {}
-  foreach cell [get_cells *] {
-    set name [get_full_name $cell]
-    if {[string match fake* [get_property $cell ref_name]]} {
-      lappend macros $cell
-    }
-    foreach unit $gated_units {
-      if {[string match "${unit}*" $name]} {
-        lappend gated $cell
-        break
-      }
-    }
-  }
-  if {[llength $gated] == 0} {
-    power_fail "no cell of the clock-gated units found by name"
-  }
+  set macros [get_cells -quiet -filter "ref_name =~ fake*" *]
+  lassign [clock_domains] gated shared
   set macro_power [total_power $macros $scene]
   set gated_power [total_power $gated $scene]
+  set shared_power [total_power $shared $scene]
   puts [format "power: annotated pins %d" $annotated]
   puts [format "power: total %.3f mW, internal %.3f mW, switching %.3f mW, leakage %.3f mW" \
     [expr {$total * 1e3}] [expr {$internal * 1e3}] [expr {$switching * 1e3}] [expr {$leakage * 1e3}]]
@@ -199,4 +242,6 @@ if {[info exists ::env(RK_POWER_VCD)] && $::env(RK_POWER_VCD) != ""} {
     [expr {$macro_power * 1e3}] [expr {100.0 * $macro_power / $total}] [llength $macros]]
   puts [format "power: clock-gated units %.3f mW (%.1f%%), %d cells" \
     [expr {$gated_power * 1e3}] [expr {100.0 * $gated_power / $total}] [llength $gated]]
+  puts [format "power: logic shared with free-running flops %.3f mW (%.1f%%), %d cells" \
+    [expr {$shared_power * 1e3}] [expr {100.0 * $shared_power / $total}] [llength $shared]]
 }
