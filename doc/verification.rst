@@ -172,6 +172,58 @@ configuration a test writes.
 the 99.9th-percentile latency is over 1,440 cycles, a window is more than one window late or a lane's
 engine enable duty is over 25%.
 
+Gate-level runs
+---------------
+
+The gate-level runs take the flattened netlist of the last ``make synth``, the installed ASAP7 cell
+Verilog (RVT, typical corner) and the macro models in ``dv/macros``. They run outside CI, and
+``make pnr`` calls them after the layouts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Simulator
+     - Run
+   * - ``make gls-reset``
+     - Icarus Verilog 13
+     - reset from X (``dv/gls/tb_gls_reset.sv``)
+   * - ``make gls-top``
+     - Verilator 5.052
+     - ``gap_late_short`` from the top-level test list, with its VCD
+   * - ``make power``
+     - OpenSTA
+     - ``report_power`` at the slow corner on the VCD of ``gap_late_short``
+   * - ``make power-quiet``
+     - Verilator 5.052, OpenSTA
+     - ``four_patch_d15`` on the netlist and ``report_power`` on its VCD
+
+In the reset run every flop starts at X, and the macro models are built with ``RK_GATE_LEVEL``, which
+leaves their words at X instead of random values. ``i_rst_n`` is held low for the four cycles that the
+specification asks for, with every valid input low. From the first cycle after reset, every control
+output must be 0 or 1 in every cycle: ``o_syn_tready``, ``o_frm_tvalid``, ``o_frm_tlast``, the
+AXI4-Lite ready, valid and response outputs and ``o_irq``, and ``o_frm_tdata`` while valid. The run
+then polls STATUS until ``ready``, enables patch 0 at d = 3 with the predecoder, sends 13 rounds with a
+data error and a measurement error, drains the update packets and reads the committed-window counter.
+Flops that the RTL leaves without reset may stay at X inside.
+
+``gap_late_short`` was chosen for the netlist because it runs both lanes at p = 0.2%, the predecoder,
+frame backpressure, a resynchronisation and a logical readout in about 80 rounds. It is checked against
+the model exactly as at RTL. The testbench reaches no signal inside the design, so the netlist build
+drops no testbench check. The RTL's own assertions are not in the netlist and are not checked there.
+Verilator has no X, so X propagation is covered by the reset run only.
+
+Activity is dumped from the start of the test (after the testbench's own reset) to its end. The
+testbench clock period is 10 ns and the VCD ticks are 10 ps. The make rule rewrites the tick as
+2.604 ps on the fly, so that one testbench cycle lasts the SDC period, because ``report_power`` takes
+toggle rates per second of simulated time. ``sta.tcl`` fails the run if the VCD clock still differs
+from the SDC clock, if no pin is annotated or if the report has no total.
+
+The flattened netlist keeps unit names on flops and macros only, so ``sta.tcl`` finds the clock-gated
+units from the clock gates. Their share is every flop and macro clocked by a gate, the gates, and the
+logic that feeds only those endpoints. Logic that also feeds a free-running flop (the host registers,
+the power controller and the port gating) is reported apart.
+
 Targets
 -------
 

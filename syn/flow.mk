@@ -17,7 +17,7 @@ GLS_HOME := $(abspath $(BUILD))/gls
 GLS_NETLIST := $(SYNTH_HOME)/results/asap7/rk_scd_top/base/1_2_yosys.v
 CELL_VERILOG := $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v))
 RTL_PKGS := $(filter rtl/pkg/%,$(shell cat $(RTL_F)))
-GLS_TEST ?= logical_readout_predecoder
+GLS_TEST ?= gap_late_short
 GLS_QUIET_TEST ?= four_patch_d15
 GLS_TIMEOUT ?= 7200
 
