@@ -233,5 +233,6 @@ in the suite as a failing test listed in ``dv/known_issues.txt``.
 Not run yet
 -----------
 
-- Coverage collection, gate-level simulation and ``make pnr`` with power. The SymbiYosys proofs run
+- Coverage collection, the top-level test on the netlist and both power figures. ``make gls-reset``
+  has run and fails on ``o_frm_tlast`` only (see the README). The SymbiYosys proofs run
   with ``make formal`` (see ``formal/README.rst``) and are not in CI yet.

@@ -45,6 +45,8 @@ unit has its own clock gate, and nothing sweeps the lattice per round.
 | `make long` | the 2,000-round four-patch run of use case 1, outside CI |
 | `make threshold` | the stratified threshold run of use case 3, outside CI |
 | `make formal`, `make synth`, `make pnr` | proofs, synthesis with timing and the per-unit table, unit layouts, outside CI |
+| `make gls-reset` | reset of the synthesized netlist from X in Icarus, outside CI |
+| `make gls-top`, `make power`, `make power-quiet` | a top-level test on the netlist in Verilator and `report_power` on its activity, outside CI |
 | `.ci/run` | everything CI runs, from a clean clone |
 
 The register header for software is `sw/include/rk_scd_regs.h`. The specification is
@@ -73,9 +75,11 @@ The long run and the top-level figures were measured with the predecoder on, as 
 | Lane window time, 99.9th percentile | <= 340 cycles | 427 (X), 460 (Z) | `make run-tb_lane_targets` |
 | Planted faults killed | all, at most 2 waived | 33 of 34 killed, 1 waived as equivalent (lane, row 22) | `make mutants` |
 | Window manager commits in order, union-find keeps one root and every merge | proved | bounded proofs pass, the tracker's idle checked without the extra cycle | `make formal` |
-| Cells and area of the full design, ASAP7 | | 225,790 cells, 68,834 µm² of which macros 38,802 µm², 141 macros, 32,846 flops | `make synth` |
-| Setup slack at 384 MHz, slow corner, before placement | >= 0 | +185 ps (to `o_syn_tready`), +1,103 ps between registers | `make synth` |
+| Cells and area of the full design, ASAP7 | | 222,101 cells, 68,199 µm² of which macros 38,802 µm², 141 macros, 32,334 flops | `make synth` |
+| Setup slack at 384 MHz, slow corner, before placement | >= 0 | +177 ps (to `o_syn_tready`), +1,018 ps between registers | `make synth` |
 | Hold slack, fast corner, before clock-tree synthesis | >= 0 | -2.3 ps at macro write-enable pins | `make synth` |
+| Control outputs of the netlist known after reset from X (Icarus) | every cycle after reset | all but `o_frm_tlast` (X until the first frame word, see known issues), STATUS.ready at cycle 2,056, 6 windows committed | `make gls-reset` |
+| Top-level test on the netlist (Verilator), power at the slow corner, quiet-chip power | | not run (see known issues) | `make gls-top`, `make power`, `make power-quiet` |
 | Lane layout (`rk_decode_lane`) | routed, no DRC, slack >= 0 | not routed (see known issues) | `make pnr` |
 
 Cells and area per unit from `make synth` (units mapped again with their hierarchy kept):
@@ -110,7 +114,18 @@ Failing tests that stay in the suite are listed in `dv/known_issues.txt`. The re
   face channels. The same runs show a clock tree of about 630 ps to the flops and 830 ps to the macro
   clock pins, and setup at -428 ps after clock-tree synthesis. The SDC now credits the neighbouring
   block with 500 ps of latency on input min delays, after 100 ps left 4,036 hold violations. No
-  other unit was laid out this time, and `report_power` still has no VCD from a gate-level test.
+  other unit was laid out this time.
+- `make gls-reset` fails on one output. `o_frm_tlast` comes from a data register of the frame output
+  stage (`out_last_r` in `rk_pauli_frame`) that has no reset, so it is X from reset until the first
+  update word leaves the block (about 2,400 cycles in the run). `o_frm_tvalid` is low meanwhile, and
+  every other control output is known from the first cycle after reset. Resetting that register is a
+  one-line RTL change that we have not made.
+- The top-level test on the netlist (`gap_late_short`) and both power figures have not been measured.
+  The targets are in place, but the Verilator build of the 222,000-cell netlist was never started,
+  because the shared machine had under 2 GB free from the time the netlist was ready. `read_vcd` on
+  a Verilator VCD, `report_power` and the per-instance sums were tried on a small netlist only, and
+  the split into clock-gated and free-running logic has not run. The quiet-chip power of use case 1
+  is therefore still open.
 - Hold before clock-tree synthesis misses by 2.3 ps at macro write-enable pins, which the layout flow's
   hold repair would fix.
 - With the budget taken from the windows queued behind it, a correctable but slow window can fail when
@@ -125,8 +140,8 @@ Failing tests that stay in the suite are listed in `dv/known_issues.txt`. The re
   every stratum, and the point estimates fall with d, but the confidence intervals overlap because
   the strata with no failure leave wide upper bounds. About 10^6 experiments per low stratum at d = 7
   and 9 would be needed.
-- Coverage and the gate-level run from X in Icarus have not been run, and the formal proofs are not in
-  CI yet. `make formal` passes, with proofs bounded at depths of 11 to 17 cycles.
+- Coverage has not been run, and the formal proofs are not in CI yet. `make formal` passes, with
+  proofs bounded at depths of 11 to 17 cycles.
 - A STATS_CLEAR that meets a counted event, and a FRAME_CLEAR in the exact cycle a window commits, are
   not tested at the top level. The lane's held-job count that feeds the budget is checked by RTL
   assertions only.
