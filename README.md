@@ -78,7 +78,7 @@ The long run and the top-level figures were measured with the predecoder on, as 
 | Cells and area of the full design, ASAP7 | | 222,101 cells, 68,199 µm² of which macros 38,802 µm², 141 macros, 32,334 flops | `make synth` |
 | Setup slack at 384 MHz, slow corner, before placement | >= 0 | +177 ps (to `o_syn_tready`), +1,018 ps between registers | `make synth` |
 | Hold slack, fast corner, before clock-tree synthesis | >= 0 | -2.3 ps at macro write-enable pins | `make synth` |
-| Control outputs of the netlist known after reset from X (Icarus) | every cycle after reset | all but `o_frm_tlast` (X until the first frame word, see known issues), STATUS.ready at cycle 2,056, 6 windows committed | `make gls-reset` |
+| Control outputs of the netlist known after reset from X (Icarus) | every cycle after reset | all but `o_frm_tlast` (X for 2,410 cycles, until the first frame word, see known issues), STATUS.ready at cycle 2,056, 6 windows committed, 3.5 min and 0.8 GB | `make gls-reset` |
 | Top-level test on the netlist (Verilator), power at the slow corner, quiet-chip power | | not run (see known issues) | `make gls-top`, `make power`, `make power-quiet` |
 | Lane layout (`rk_decode_lane`) | routed, no DRC, slack >= 0 | not routed (see known issues) | `make pnr` |
 
@@ -117,7 +117,7 @@ Failing tests that stay in the suite are listed in `dv/known_issues.txt`. The re
   other unit was laid out this time.
 - `make gls-reset` fails on one output. `o_frm_tlast` comes from a data register of the frame output
   stage (`out_last_r` in `rk_pauli_frame`) that has no reset, so it is X from reset until the first
-  update word leaves the block (about 2,400 cycles in the run). `o_frm_tvalid` is low meanwhile, and
+  update word leaves the block (the first 2,410 cycles after reset in the run). `o_frm_tvalid` is low meanwhile, and
   every other control output is known from the first cycle after reset. Resetting that register is a
   one-line RTL change that we have not made.
 - The top-level test on the netlist (`gap_late_short`) and both power figures have not been measured.
