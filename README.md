@@ -117,9 +117,9 @@ Failing tests that stay in the suite are listed in `dv/known_issues.txt`. The re
   other unit was laid out this time.
 - `make gls-reset` fails on one output. `o_frm_tlast` comes from a data register of the frame output
   stage (`out_last_r` in `rk_pauli_frame`) that has no reset, so it is X from reset until the first
-  update word leaves the block (the first 2,410 cycles after reset in the run). `o_frm_tvalid` is low meanwhile, and
-  every other control output is known from the first cycle after reset. Resetting that register is a
-  one-line RTL change that we have not made.
+  update word leaves the block (the first 2,410 cycles after reset in the run). `o_frm_tvalid` is
+  low meanwhile, and every other control output is known from the first cycle after reset. Resetting
+  that register is a one-line RTL change that we have not made.
 - The top-level test on the netlist (`gap_late_short`) and both power figures have not been measured.
   The targets are in place, but the Verilator build of the 222,000-cell netlist was never started,
   because the shared machine had under 2 GB free from the time the netlist was ready. `read_vcd` on
