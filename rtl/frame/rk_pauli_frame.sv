@@ -270,11 +270,13 @@ module rk_pauli_frame
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       out_valid_r <= 1'b0;
+      out_last_r <= 1'b0;
       locked_r <= 1'b0;
       owner_r <= 1'b0;
     end else if (out_load) begin
       out_valid_r <= grant_valid;
       if (grant_valid) begin
+        out_last_r <= word_last[grant];
         locked_r <= !word_last[grant];
         owner_r  <= grant;
       end
@@ -284,7 +286,6 @@ module rk_pauli_frame
   always_ff @(posedge i_clk) begin
     if (out_load && grant_valid) begin
       out_data_r <= word_data[grant];
-      out_last_r <= word_last[grant];
       out_failed_r <= word_failed[grant];
       out_close_time_r <= word_close_time[grant];
     end
