@@ -14,6 +14,15 @@ VFLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style 
           -Wno-MULTIDRIVEN --x-assign unique --x-initial unique
 RUNFLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
+# Every test build carries line, branch and user coverage, and every run writes its own data file
+# to $(BUILD)/coverage. COVERAGE=0 only serves to time the plain build.
+COVERAGE ?= 1
+COVERAGE_DIR := $(BUILD)/coverage
+ifeq ($(COVERAGE),1)
+VFLAGS += --coverage-line --coverage-user
+COVER_BIND := dv/cover/rk_cover_pkg.sv dv/cover/rk_cover_bind.sv
+endif
+
 # A unit test is dv/unit/<area>/tb_<name>.sv with top module tb_<name>, plus the files listed in
 # tb_<name>.f. The top-level testbench dv/top/tb_top.sv is built once and run once per line of
 # dv/top/tests.list ("<name> <plusargs>"); lines starting with # are not run.
@@ -21,12 +30,12 @@ UNIT_TESTS := $(basename $(notdir $(wildcard dv/unit/*/tb_*.sv)))
 TOP_TESTS := $(shell sed -n 's/^\([a-z0-9_]\+\).*/\1/p' dv/top/tests.list 2>/dev/null)
 LONG_TESTS := $(shell sed -n 's/^# \([a-z0-9_]\+\) +TEST.*/\1/p' dv/top/tests.list 2>/dev/null)
 
-.PHONY: all lint test elab unit top long threshold residual mutants clean help build-tb_top $(UNIT_TESTS:%=run-%) $(TOP_TESTS:%=top-%)
+.PHONY: all lint test elab unit top long threshold residual coverage mutants clean help build-tb_top $(UNIT_TESTS:%=run-%) $(TOP_TESTS:%=top-%)
 
 all: lint elab test
 
 help:
-	@echo "targets: lint elab test unit top long threshold residual mutants formal synth pnr run-<unit test> top-<top test> clean"
+	@echo "targets: lint elab test coverage unit top long threshold residual mutants formal synth pnr run-<unit test> top-<top test> clean"
 
 # LINT
 lint:
@@ -38,7 +47,7 @@ elab:
 
 # TESTS
 test:
-	@rm -rf $(BUILD)/results
+	@rm -rf $(BUILD)/results $(COVERAGE_DIR)
 	@$(MAKE) --no-print-directory -k -j $(TEST_JOBS) unit top || true
 	@./dv/summarize.sh $(BUILD)/results dv/known_issues.txt $(UNIT_TESTS) $(TOP_TESTS)
 
@@ -50,6 +59,13 @@ top: $(TOP_TESTS:%=top-%)
 residual: top-four_patch_d15
 	@cd $(BUILD)/tb_top && ./sim $(RUNFLAGS) +TEST=four_patch_d15 +SEED=5 +DUMP=four_patch_d15.dump > residual_run.log 2>&1
 	@python3 dv/scripts/residual_check.py $(BUILD)/tb_top/four_patch_d15.dump
+
+# COVERAGE
+# Merges the data files of the last make test. Fails on a missing file, a figure under 90% or a
+# cover point that was never hit.
+coverage:
+	@./dv/scripts/coverage.py --data $(COVERAGE_DIR) --exclusions dv/coverage_exclusions.txt \
+	  --rtl $(RTL_F) --threshold 90 $(UNIT_TESTS) $(TOP_TESTS)
 
 # Runs kept out of CI for their length
 long: $(LONG_TESTS:%=top-%)
@@ -72,15 +88,16 @@ threshold: build-tb_top
 	@python3 dv/scripts/threshold.py --p $(THRESHOLD_P) $(BUILD)/tb_top/threshold_d*_k*.log
 
 define build_cmd
-	@mkdir -p $(BUILD)/$(1) $(BUILD)/results
+	@mkdir -p $(BUILD)/$(1) $(BUILD)/results $(COVERAGE_DIR)
 	@$(VERILATOR) $(VFLAGS) --top-module $(1) -Mdir $(BUILD)/$(1) -o sim -Idv/common \
-	  -f $(RTL_F) $(MACROS) $$(shell cat $(2)/$(1).f 2>/dev/null) $(2)/$(1).sv \
+	  -f $(RTL_F) $(MACROS) $$(shell cat $(2)/$(1).f 2>/dev/null) $(COVER_BIND) $(2)/$(1).sv \
 	  > $(BUILD)/$(1)/build.log 2>&1 \
 	  || { echo "$(1): BUILD FAILED (see $(BUILD)/$(1)/build.log)"; echo FAIL > $(BUILD)/results/$(3); exit 1; }
 endef
 
 define run_cmd
-	@cd $(BUILD)/$(1) && timeout 3000 ./sim $(RUNFLAGS) $(4) > $(3).log 2>&1; rc=$$$$?; \
+	@mkdir -p $(COVERAGE_DIR) && rm -f $(COVERAGE_DIR)/$(3).dat
+	@cd $(BUILD)/$(1) && timeout 3000 ./sim $(RUNFLAGS) $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(abspath $(COVERAGE_DIR))/$(3).dat) $(4) > $(3).log 2>&1; rc=$$$$?; \
 	  if [ $$$$rc -eq 0 ] && grep -q "^TEST PASSED" $(3).log && ! grep -q "%Error\|Assertion failed" $(3).log; \
 	  then echo PASS > ../results/$(3); echo "$(3): PASS"; \
 	  else echo FAIL > ../results/$(3); echo "$(3): FAIL (see $(BUILD)/$(1)/$(3).log)"; tail -5 $(3).log; exit 1; fi

@@ -644,6 +644,7 @@ module tb_top;
   `include "tb_top_tests_predecoder.svh"
   `include "tb_top_tests_errors.svh"
   `include "tb_top_tests_host.svh"
+  `include "tb_top_cover.svh"
 
   initial begin : main
     longint dump_fd = 0;

@@ -1,0 +1,189 @@
+#!/usr/bin/env python3
+import argparse
+import fnmatch
+import re
+import subprocess
+import sys
+from collections import defaultdict
+from pathlib import Path
+
+BRANCH_KINDS = {"if", "else", "elsif", "case"}
+
+
+def fail(message):
+    print(f"coverage: FAILED: {message}")
+    sys.exit(1)
+
+
+def expand_lines(spec, first):
+    if not spec:
+        return [first]
+    lines = []
+    for part in spec.split(","):
+        low, _, high = part.partition("-")
+        lines.extend(range(int(low), int(high or low) + 1))
+    return lines
+
+
+def read_points(path):
+    points = []
+    for number, text in enumerate(path.read_text().splitlines(), 1):
+        if text.startswith("# SystemC::Coverage"):
+            continue
+        match = re.fullmatch(r"C '(.*)' (\d+)", text)
+        if not match:
+            fail(f"{path}:{number}: unparsed line: {text[:80]}")
+        fields = {}
+        for item in match.group(1).split("\x01")[1:]:
+            key, _, value = item.partition("\x02")
+            fields[key] = value
+        if "f" not in fields or "l" not in fields or "t" not in fields:
+            fail(f"{path}:{number}: point without file, line or type")
+        fields["count"] = int(match.group(2))
+        points.append(fields)
+    return points
+
+
+def read_exclusions(path):
+    rules = []
+    for number, text in enumerate(path.read_text().splitlines(), 1):
+        if not text.strip() or text.startswith("#"):
+            continue
+        parts = [part.strip() for part in text.split("|")]
+        if len(parts) != 4 or not all(parts):
+            fail(f"{path}:{number}: expected 'files | from | to | reason'")
+        rules.append((number, *parts))
+    return rules
+
+
+def excluded_lines(rules, files):
+    excluded = defaultdict(set)
+    for number, pattern, start, end, _ in rules:
+        matched = False
+        for name in files:
+            if not fnmatch.fnmatch(name, pattern):
+                continue
+            source = Path(name).read_text().splitlines()
+            inside = False
+            for index, text in enumerate(source, 1):
+                if not inside and start in text:
+                    inside = True
+                    matched = True
+                    begin = index
+                if inside:
+                    excluded[name].add(index)
+                    if end in text and (index > begin or start == end):
+                        inside = False
+        if not matched:
+            fail(f"exclusion on line {number} matches no RTL line")
+    return excluded
+
+
+def cover_name(point):
+    if point["t"] == "covergroup":
+        return point.get("h", "?")
+    return point.get("o") or f"{point['f']}:{point['l']}"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--data", required=True, type=Path)
+    parser.add_argument("--exclusions", required=True, type=Path)
+    parser.add_argument("--rtl", required=True, type=Path)
+    parser.add_argument("--threshold", type=float, default=90.0)
+    parser.add_argument("tests", nargs="+")
+    args = parser.parse_args()
+
+    # DATA FILES
+    files = []
+    for test in args.tests:
+        path = args.data / f"{test}.dat"
+        if not path.is_file():
+            fail(f"no data file for {test} ({path})")
+        if not any(text.startswith("C '") for text in path.read_text().splitlines()):
+            fail(f"{test} wrote no coverage points")
+        files.append(str(path))
+
+    merged = args.data / "merged.dat"
+    for command in (
+        ["verilator_coverage", "--write", str(merged)] + files,
+        ["verilator_coverage", "--write-info", str(args.data / "merged.info"), str(merged)],
+        ["verilator_coverage", "--annotate", str(args.data / "annotate"), "--annotate-min", "1",
+         str(merged)],
+    ):
+        result = subprocess.run(command, capture_output=True, text=True)
+        if result.returncode != 0:
+            fail(f"{' '.join(command[:2])}: {result.stderr.strip()[:200]}")
+    points = read_points(merged)
+
+    # SHIPPED RTL AND EXCLUSIONS
+    shipped = [line.strip() for line in args.rtl.read_text().splitlines()
+               if line.strip().startswith("rtl/")]
+    excluded = excluded_lines(read_exclusions(args.exclusions), shipped)
+
+    lines = defaultdict(dict)
+    branches = defaultdict(lambda: [0, 0])
+    for point in points:
+        name = point["f"]
+        if name not in shipped or point["t"] not in ("line", "branch"):
+            continue
+        first = int(point["l"])
+        for line in expand_lines(point.get("S"), first):
+            if line not in excluded[name]:
+                lines[name][line] = lines[name].get(line, 0) + point["count"]
+        if (point["t"] == "branch" or point.get("o") in BRANCH_KINDS) and first not in excluded[name]:
+            branches[name][0] += point["count"] > 0
+            branches[name][1] += 1
+
+    # PER-FILE FIGURES
+    def percent(hit, total):
+        return 100.0 * hit / total if total else 100.0
+
+    print(f"{'file':44} {'lines':>13} {'%':>6} {'branches':>13} {'%':>6}")
+    totals = [0, 0, 0, 0]
+    low = []
+    for name in shipped:
+        line_hit = sum(count > 0 for count in lines[name].values())
+        line_total = len(lines[name])
+        branch_hit, branch_total = branches[name]
+        if line_total == 0 and branch_total == 0:
+            continue
+        totals = [a + b for a, b in zip(totals, (line_hit, line_total, branch_hit, branch_total))]
+        line_pct = percent(line_hit, line_total)
+        branch_pct = percent(branch_hit, branch_total)
+        print(f"{name:44} {line_hit:6}/{line_total:<6} {line_pct:6.1f} "
+              f"{branch_hit:6}/{branch_total:<6} {branch_pct:6.1f}")
+        if min(line_pct, branch_pct) < args.threshold:
+            low.append(name)
+    line_pct = percent(totals[0], totals[1])
+    branch_pct = percent(totals[2], totals[3])
+    print(f"{'total':44} {totals[0]:6}/{totals[1]:<6} {line_pct:6.1f} "
+          f"{totals[2]:6}/{totals[3]:<6} {branch_pct:6.1f}")
+    for name in low:
+        print(f"below {args.threshold:.0f}%: {name}")
+
+    # COVER POINTS
+    covers = [point for point in points if point["t"] in ("user", "covergroup")]
+    if not covers:
+        fail("no cover points in the data")
+    unhit = 0
+    print(f"\n{'cover point':56} {'hits':>10}")
+    for point in sorted(covers, key=lambda p: (p["f"], int(p["l"]), p.get("h", ""))):
+        name = cover_name(point)
+        print(f"{name:56} {point['count']:10}")
+        unhit += point["count"] == 0
+
+    status = []
+    if line_pct < args.threshold:
+        status.append(f"line coverage {line_pct:.1f}% under {args.threshold:.0f}%")
+    if branch_pct < args.threshold:
+        status.append(f"branch coverage {branch_pct:.1f}% under {args.threshold:.0f}%")
+    if unhit:
+        status.append(f"{unhit} cover points never hit")
+    if status:
+        fail(", ".join(status))
+    print("coverage: passed")
+
+
+if __name__ == "__main__":
+    main()
