@@ -48,7 +48,7 @@ elab:
 # TESTS
 test:
 	@rm -rf $(BUILD)/results $(COVERAGE_DIR)
-	@$(MAKE) --no-print-directory -k -j $(TEST_JOBS) unit top || true
+	@$(MAKE) --no-print-directory -k -j $(TEST_JOBS) top unit || true
 	@./dv/summarize.sh $(BUILD)/results dv/known_issues.txt $(UNIT_TESTS) $(TOP_TESTS)
 
 unit: $(UNIT_TESTS:%=run-%)

@@ -7,7 +7,6 @@ import sys
 from collections import defaultdict
 from pathlib import Path
 
-BRANCH_KINDS = {"if", "else", "elsif", "case"}
 
 
 def fail(message):
@@ -131,7 +130,9 @@ def main():
         for line in expand_lines(point.get("S"), first):
             if line not in excluded[name]:
                 lines[name][line] = lines[name].get(line, 0) + point["count"]
-        if (point["t"] == "branch" or point.get("o") in BRANCH_KINDS) and first not in excluded[name]:
+        # Branches are Verilator's own if, else and ternary points plus every case item.
+        is_branch = point["t"] == "branch" or (point["t"] == "line" and point.get("o") == "case")
+        if is_branch and first not in excluded[name]:
             branches[name][0] += point["count"] > 0
             branches[name][1] += 1
 
