@@ -143,11 +143,16 @@ def main():
     print(f"{'file':44} {'lines':>13} {'%':>6} {'branches':>13} {'%':>6}")
     totals = [0, 0, 0, 0]
     low = []
+    missing = []
     for name in shipped:
         line_hit = sum(count > 0 for count in lines[name].values())
         line_total = len(lines[name])
         branch_hit, branch_total = branches[name]
         if line_total == 0 and branch_total == 0:
+            # A package may hold no code, but a module without points was never elaborated.
+            if any(text.startswith("module ") for text in Path(name).read_text().splitlines()):
+                print(f"{name:44} no coverage points")
+                missing.append(name)
             continue
         totals = [a + b for a, b in zip(totals, (line_hit, line_total, branch_hit, branch_total))]
         line_pct = percent(line_hit, line_total)
@@ -165,8 +170,6 @@ def main():
 
     # COVER POINTS
     covers = [point for point in points if point["t"] in ("user", "covergroup")]
-    if not covers:
-        fail("no cover points in the data")
     unhit = 0
     print(f"\n{'cover point':56} {'hits':>10}")
     for point in sorted(covers, key=lambda p: (p["f"], int(p["l"]), p.get("h", ""))):
@@ -175,10 +178,14 @@ def main():
         unhit += point["count"] == 0
 
     status = []
+    if missing:
+        status.append(f"{len(missing)} RTL files without coverage points")
     if line_pct < args.threshold:
         status.append(f"line coverage {line_pct:.1f}% under {args.threshold:.0f}%")
     if branch_pct < args.threshold:
         status.append(f"branch coverage {branch_pct:.1f}% under {args.threshold:.0f}%")
+    if not covers:
+        status.append("no cover points in the data")
     if unhit:
         status.append(f"{unhit} cover points never hit")
     if status:
