@@ -172,6 +172,106 @@ configuration a test writes.
 the 99.9th-percentile latency is over 1,440 cycles, a window is more than one window late or a lane's
 engine enable duty is over 25%.
 
+Coverage
+--------
+
+Every testbench is built once with Verilator line, branch and user coverage (``--coverage-line
+--coverage-user``), and every test run writes its own data file (``build/coverage/<test>.dat``). There
+is no second simulation pass for coverage. ``make coverage`` merges the files of the last ``make
+test`` with ``verilator_coverage`` and sums them per RTL file with ``dv/scripts/coverage.py``. It also
+leaves an lcov file (``build/coverage/merged.info``) and annotated sources
+(``build/coverage/annotate``) for reading what was missed.
+
+- A line counts as hit when any line or branch point that covers it was hit.
+- Branches are the if, else and ``?:`` points that Verilator records, plus every case item.
+- Only the files of ``rtl/rk_scd.f`` count. Testbenches, the RAM macro models and the cover monitors
+  do not.
+- The target fails when lines or branches of the shipped RTL are under 90%, when a cover point was
+  never hit, when a test has no data file or wrote no points, when a module file has no points, when a
+  line of a data file cannot be parsed, and when an exclusion matches no RTL line.
+
+Exclusions are kept in ``dv/coverage_exclusions.txt``, one per line with its reason. The only one is
+the assertion section of every module, from ```ifndef SYNTHESIS`` to its ```endif``. No RTL is left out
+because a test does not reach it.
+
+Cover points on internal signals are bound into the RTL from ``dv/cover/rk_cover_bind.sv``, so the RTL
+files carry none. They sit on the union-find tracker, the predecoder and its isolation array, the
+decode lane ports, the window commit ports and the top. The bind file is compiled into every
+testbench, so a unit test counts wherever it instantiates a bound module. Cover points seen at the
+ports (syndrome stream, frame updates, host bus and resets) are covergroups and cover properties in
+``dv/top/tb_top_cover.svh``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Plan item
+     - Cover points
+   * - design-review cases
+     - ``c_dr1_escalate_partner_not_adjacent``, ``c_dr2_logical_request_waits``,
+       ``c_dr3_mode_change_in_stream``, ``c_dr4_two_boundary_edges``, ``c_dr5_weight_zero_slverr``,
+       ``c_dr6_resync_while_window_waits``, ``c_dr7_event_ring_overflow``, ``c_dr8_fold``,
+       ``c_dr9_commit_stalled_budget_stopped``, ``c_dr11_union``, ``c_dr12_three_windows_queued``,
+       ``c_r2_1_open_bottom_defect``, ``c_r2_2_second_failure_resync``,
+       ``c_r2_3_budget_from_deadline``, ``c_r2_4_logical_request_after_restart``,
+       ``c_r2_5_distance_of_idle_patch``, ``c_r2_6_unequal_weights_escalate``,
+       ``c_r3_1_engine_runs_while_held``, ``c_r3_2_escalate_erasure``,
+       ``c_r3_4_reset_after_weight_write``, ``c_r3_5_time_weight_single_round``,
+       ``c_r3_6_same_edge_twice``, ``c_r3_7_frame_write_meets_read``
+   * - windowing corner cases
+     - ``c_pair_straddles_commit_boundary``, ``c_pre_pair_across_commit``,
+       ``c_boundary_and_merge_same_step``, ``c_boundary_cluster_merges``,
+       ``c_merge_through_erased_edge``, ``c_time_chain_crosses_cut``,
+       ``c_distance_change_window_in_flight``
+   * - predecoder outcomes
+     - ``c_pre_pair``, ``c_pre_pair_second``, ``c_pre_single_space_boundary``,
+       ``c_pre_single_top_boundary``, ``c_pre_single_bottom_boundary``, escalations
+       ``c_pre_escalate_crowded``, ``c_pre_escalate_partner_crowded``,
+       ``c_pre_escalate_interior_single``, ``c_pre_escalate_after_overflow``, DR-1, R2-6 and R3-2
+       above, and ``c_pre_array_overflow``
+   * - interrupts and counters
+     - ``irq_cause_cg`` (one bin per IRQ_STATUS bit, read by the host with the interrupt high),
+       ``c_event_*`` for every counter event, the overflow counters (dropped packets, ring overflows,
+       lost rounds) among them
+   * - host, ports and resets
+     - ``c_host_write_at_window_close``, ``frame_header_cg`` (status, flush, lane),
+       ``c_syn_gap``, ``c_syn_late_or_duplicate``, ``c_syn_short_packet``, ``c_syn_long_packet``,
+       ``c_syn_stall``, ``c_frame_read_meets_update_end``, ``c_reset_traffic_every_port`` and one
+       point per port, ``c_first_cycle_syndrome``, ``c_first_cycle_host``
+
+DR-10 (a sampling method), DR-13 (a synthesis figure), DR-14 (covered by DR-3 and DR-6), R3-3 (no unit
+of the block uses the one-port RAM wrapper) and R3-8 (union-find with unit weights, no design change)
+have no cover point. The cover monitors of the isolation array and the tracker read internal
+signals by name (``oldest``, ``pair_first``, ``root_x_r``, ``cluster_x_r``), so a rename there must be
+followed in the bind file.
+
+Coverage costs build time and little run time. We timed ``make run-<test>`` with ``COVERAGE=0``
+(plain) and with the default ``COVERAGE=1`` under ``/usr/bin/time``. The machine was loaded, so CPU
+time is compared and not wall time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Build CPU, plain
+     - Build CPU, coverage
+     - Run CPU, plain and coverage
+   * - ``tb_pauli_frame``
+     - 56 s
+     - 70 s (+24%)
+     - 0.4 s and 0.4 s
+   * - ``tb_host_regs``
+     - 207 s
+     - 229 s (+10%)
+     - 0.2 s and 0.2 s
+
+Verilator warns ``SIDEEFFECT`` on the case items of ``rk_host_regs`` in coverage builds only. The
+items call a pure function, so the warning is harmless.
+
+The full ``make test`` with coverage did not finish in the session that added it. The machine was
+shared with other builds, and the ``tb_top`` build had not completed after an hour, so ``make
+coverage`` has not yet been run on a complete set of data files and there are no per-file figures or
+cover-point counts to record here yet.
+
 Targets
 -------
 
@@ -181,5 +281,5 @@ in the suite as a failing test listed in ``dv/known_issues.txt``.
 Not run yet
 -----------
 
-- Coverage collection, gate-level simulation and ``make pnr`` with power. The SymbiYosys proofs run
-  with ``make formal`` (see ``formal/README.rst``) and are not in CI yet.
+- ``make coverage`` on a complete ``make test``, gate-level simulation and ``make pnr`` with power.
+  The SymbiYosys proofs run with ``make formal`` (see ``formal/README.rst``) and are not in CI yet.
