@@ -162,16 +162,16 @@ module rk_predecoder_array_cover
       leave && single && (boundary_dir == DIR_DOWN));
 
   c_dr4_two_boundary_edges :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      insert && ($countones(fresh_boundary) >= 2));
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) insert && ($countones(
+      fresh_boundary
+  ) >= 2));
 
   // Escalated
   c_pre_escalate_crowded :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) leave && (nearby == 2'd2));
 
   c_dr1_escalate_partner_not_adjacent :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      leave && (nearby == 2'd1) && !adjacent);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) leave && (nearby == 2'd1) && !adjacent);
 
   c_pre_escalate_partner_crowded :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -197,23 +197,23 @@ endmodule
 module rk_decode_lane_cover
   import rk_pkg::*;
 (
-    input logic               i_pre_clk,
-    input logic               i_peel_clk,
-    input logic               i_rst_n,
-    input logic               i_job_valid,
-    input logic               o_job_ready,
-    input job_t               i_job,
-    input logic               i_load_valid,
-    input logic               o_load_ready,
-    input load_t              i_load,
-    input logic               o_commit_valid,
-    input logic               i_commit_ready,
-    input logic               o_cut_valid,
-    input logic               i_cut_ready,
-    input cut_t               o_cut,
-    input logic               o_budget_run,
-    input logic               i_overrun,
-    input logic [PATCH_W:0]   o_held
+    input logic              i_pre_clk,
+    input logic              i_peel_clk,
+    input logic              i_rst_n,
+    input logic              i_job_valid,
+    input logic              o_job_ready,
+    input job_t              i_job,
+    input logic              i_load_valid,
+    input logic              o_load_ready,
+    input load_t             i_load,
+    input logic              o_commit_valid,
+    input logic              i_commit_ready,
+    input logic              o_cut_valid,
+    input logic              i_cut_ready,
+    input cut_t              o_cut,
+    input logic              o_budget_run,
+    input logic              i_overrun,
+    input logic  [PATCH_W:0] o_held
 );
   localparam int STAB_SLOTS = 1 << (2 * RC_W);
 
@@ -266,14 +266,14 @@ endmodule
 module rk_window_commit_cover
   import rk_pkg::*;
 (
-    input logic                                   i_clk,
-    input logic                                   i_rst_n,
-    input logic   [  NUM_TYPES-1:0]               i_start_valid,
-    input patch_t [  NUM_TYPES-1:0]               i_start_patch,
+    input logic                                      i_clk,
+    input logic                                      i_rst_n,
+    input logic   [  NUM_TYPES-1:0]                  i_start_valid,
+    input patch_t [  NUM_TYPES-1:0]                  i_start_patch,
     input logic   [  NUM_TYPES-1:0][NUM_PATCHES-1:0] o_blocked,
-    input logic   [NUM_PATCHES-1:0]               i_resync,
-    input logic   [  NUM_TYPES-1:0]               o_fold_start,
-    input logic   [NUM_PATCHES-1:0]               o_resync_req
+    input logic   [NUM_PATCHES-1:0]                  i_resync,
+    input logic   [  NUM_TYPES-1:0]                  o_fold_start,
+    input logic   [NUM_PATCHES-1:0]                  o_resync_req
 );
   logic gap_meets_wait;
 
@@ -304,26 +304,26 @@ endmodule
 module rk_scd_top_cover
   import rk_pkg::*;
 (
-    input logic                                   i_clk,
-    input logic                                   i_rst_n,
-    input logic       [  NUM_UNITS-1:0]           unit_en,
-    input stat_events_t                           events,
-    input logic                                   wcmd_valid,
-    input logic                                   wcmd_ready_raw,
-    input wcmd_t                                  wcmd,
-    input logic                                   wcmd_error,
-    input logic                                   seal_valid,
-    input logic                                   seal_ready_raw,
-    input patch_t                                 seal_patch,
-    input patch_cfg_t [NUM_PATCHES-1:0]           active_cfg,
-    input logic       [NUM_PATCHES-1:0]           stream_idle,
-    input logic       [  NUM_TYPES-1:0][PATCH_W:0] lane_held,
-    input logic       [  NUM_TYPES-1:0][PATCH_W:0] queued,
-    input logic       [  NUM_TYPES-1:0]           job_start,
-    input logic       [  NUM_TYPES-1:0]           budget_run,
-    input logic       [  NUM_TYPES-1:0]           overrun,
-    input logic       [  NUM_TYPES-1:0][TIME_W-1:0] budget,
-    input logic                                   lresp_valid
+    input logic                                       i_clk,
+    input logic                                       i_rst_n,
+    input logic         [  NUM_UNITS-1:0]             unit_en,
+    input stat_events_t                               events,
+    input logic                                       wcmd_valid,
+    input logic                                       wcmd_ready_raw,
+    input wcmd_t                                      wcmd,
+    input logic                                       wcmd_error,
+    input logic                                       seal_valid,
+    input logic                                       seal_ready_raw,
+    input patch_t                                     seal_patch,
+    input patch_cfg_t   [NUM_PATCHES-1:0]             active_cfg,
+    input logic         [NUM_PATCHES-1:0]             stream_idle,
+    input logic         [  NUM_TYPES-1:0][ PATCH_W:0] lane_held,
+    input logic         [  NUM_TYPES-1:0][ PATCH_W:0] queued,
+    input logic         [  NUM_TYPES-1:0]             job_start,
+    input logic         [  NUM_TYPES-1:0]             budget_run,
+    input logic         [  NUM_TYPES-1:0]             overrun,
+    input logic         [  NUM_TYPES-1:0][TIME_W-1:0] budget,
+    input logic                                       lresp_valid
 );
   patch_cfg_t [NUM_PATCHES-1:0] active_cfg_r;
   logic [NUM_TYPES-1:0][TIME_W:0] engine_cycles_r;
