@@ -305,16 +305,42 @@ Overrun
 
 Budget
     A window's cycle count starts when the lane's growth engine takes it and advances in every cycle in
-    which the lane works on the window. In the cycle after each such cycle the window overruns when
-    its count passes the larger of the budget register and deadline - age - 80 - budget x queued. Age is the time from the window's close to the engine's
-    start. Queued is the number of the lane's other windows that have closed and whose commit has not
-    started, wherever they wait (the window manager's job list, the predecoder or the commit merge),
-    taken two cycles late. A window that closes later therefore shortens the budget of the window in
-    the engine, down to the budget register, so one slow window cannot make the windows behind it
-    late, while a window alone keeps the time left to its deadline. A limit that falls while the
-    count stands still is compared when the count moves again. The count stops when commit starts,
-    so a commit is never cut short. A window that is committed without the
-    engine has no budget and cannot overrun.
+    which the lane works on the window. The count stops when commit starts, so a commit is never cut
+    short. A window that is committed without the engine has no budget and cannot overrun.
+
+    The limit leaves every window waiting behind the engine enough time for its own deadline. Queued is
+    the number of the lane's other windows that have closed and whose commit has not started, wherever
+    they wait (the window manager's job list, the predecoder or the commit merge). Every window that
+    queued counts holds a stamp, which is the cycle in which queued first counted it less 12. The stamp
+    is therefore never earlier than the handshake of the window's closing TLAST. When queued falls,
+    the oldest stamps are dropped. With C the close of the window in the engine (its closing TLAST), A
+    its age (from C to the engine's start), B the lane's budget register, D the deadline register and
+    S1 to Sq the stamps from the oldest, the limit is
+
+    ``max(B, D - A - 80 + min(0, S1 - C - B, S2 - C - 2B, ..., Sq - C - qB))``
+
+    The k-th term is the latest count at which the first k windows behind can each still take B cycles
+    and meet their own deadlines. A window alone keeps the time left to its deadline, and windows that
+    close later leave it more time than windows that closed with it. The limit never falls below B.
+
+    The first limit is taken 4 cycles after the engine's start, and then in every cycle after a cycle
+    in which the count moved. A limit uses the queued counts up to 5 cycles before. The window overruns
+    in the cycle after its count passes the limit, and a limit that falls while the count stands still
+    is compared when the count moves again.
+
+Failures under backpressure
+    A window that the model corrects can still fail by overrun when windows queue behind it, for
+    example while egress stalls hold their commits. A testbench can bound the limit from the ports.
+    For a cycle t, take the lane's other windows whose closing TLAST handshake came at or before t and
+    whose update packet's TLAST handshake had not come by t. Let T1 to Tq be their closing TLAST cycles
+    from the oldest, and L(t) the limit formula above with Tk in place of Sk. The ports see a window
+    close earlier and commit later than the limit does, so L(t - 5) is never above the design's limit
+    at t. A correctable window may therefore fail only when its final count is larger than the least
+    L(t) over the cycles from 5 before its engine start to the TLAST handshake of its own update
+    packet.
+
+    The count and the engine's start are not seen at the ports. A testbench reads them from the power
+    and deadline controller's job start, close time and run inputs of the lane.
 
 Resynchronisation
 -----------------

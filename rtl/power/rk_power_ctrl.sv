@@ -23,6 +23,9 @@ module rk_power_ctrl
   localparam int SLACK_W = TIME_W + 5;  // signed, holds deadline - age - 80 - 7 x budget
   localparam int IO_RESERVE = 80;  // ingress and egress share of the deadline
   localparam int QUEUED_W = PATCH_W + 1;
+  localparam int QUEUE_DEPTH = (1 << QUEUED_W) - 1;
+  localparam int STAMP_LAG = 13;  // stamp is 12 cycles before the queued count rose
+  localparam int LIMIT_DELAY = 4;  // job start to the first valid limit
 
   // UNIT ENABLES
   // Enables reset to ones so that every unit sees the reset and the first cycle after it.
@@ -52,14 +55,21 @@ module rk_power_ctrl
   assign o_now = now_r;
 
   // LANE BUDGETS
-  // The queued count is registered first and the limit one cycle later, so the limit in every cycle
-  // comes from the count of two cycles before. The first limit is valid two cycles after the job
-  // start, when the counter is at most 1. The limit stops with the counter, so that an overrun
-  // cannot rise after commit has started.
+  // Every window behind the engine keeps a stamp, pushed when the queued count rises and dropped
+  // from the oldest end when it falls. The limit is the tightest of the engine window's own deadline
+  // and, for the k-th window behind it, that window's deadline less k budgets. The stamp is moved
+  // back toward the closing TLAST, which is at least 15 cycles before the count rises, so it never
+  // falls before the TLAST.
   logic [NUM_TYPES-1:0][QUEUED_W-1:0] queued_r;
+  logic [NUM_TYPES-1:0][QUEUED_W-1:0] entries_r;
+  stamp_t stamp_r[NUM_TYPES][1:QUEUE_DEPTH];
+  stamp_t [NUM_TYPES-1:0] close_r;
   logic [NUM_TYPES-1:0][SLACK_W-1:0] base_r;  // deadline - age - 80
   logic [NUM_TYPES-1:0][TIME_W-1:0] floor_r;
-  logic [NUM_TYPES-1:0] pending_r;
+  logic [SLACK_W-1:0] multiple_r[NUM_TYPES][1:QUEUE_DEPTH];  // k x budget
+  logic signed [SLACK_W-1:0] term_r[NUM_TYPES][1:QUEUE_DEPTH];
+  logic signed [SLACK_W-1:0] tightest_r[NUM_TYPES];
+  logic [NUM_TYPES-1:0][LIMIT_DELAY-2:0] pending_r;
   logic [NUM_TYPES-1:0][TIME_W-1:0] limit_r;
   logic [NUM_TYPES-1:0] limit_valid_r;
   logic [NUM_TYPES-1:0][TIME_W-1:0] count_r;
@@ -68,8 +78,12 @@ module rk_power_ctrl
   for (genvar lane = 0; lane < NUM_TYPES; lane++) begin : g_lane
     stamp_t age;
     logic [SLACK_W-1:0] base_nxt;
-    logic [SLACK_W-1:0] budget_wide;
-    logic [SLACK_W-1:0] load;
+    stamp_t stamp_nxt[1:QUEUE_DEPTH];
+    logic [QUEUED_W-1:0] drop;
+    logic signed [SLACK_W-1:0] term_nxt[1:QUEUE_DEPTH];
+    logic signed [SLACK_W-1:0] pair_min[4];
+    logic signed [SLACK_W-1:0] quad_min[2];
+    logic signed [SLACK_W-1:0] tightest_nxt;
     logic signed [SLACK_W-1:0] slack;
     logic above_floor;
     logic [TIME_W-1:0] limit_nxt;
@@ -78,36 +92,77 @@ module rk_power_ctrl
     assign age = now_r - i_job_close_time[lane];
     assign base_nxt = SLACK_W'(i_deadline) - SLACK_W'(age) - SLACK_W'(IO_RESERVE);
 
-    // Limit from the queued count
-    assign budget_wide = SLACK_W'(floor_r[lane]);
-    assign load = (queued_r[lane][0] ? budget_wide : '0) +
-        (queued_r[lane][1] ? budget_wide << 1 : '0) + (queued_r[lane][2] ? budget_wide << 2 : '0);
-    assign slack = signed'(base_r[lane]) - signed'(load);
+    // Stamp queue
+    assign drop = entries_r[lane] - queued_r[lane];
+
+    always_comb begin
+      for (int k = 1; k <= QUEUE_DEPTH; k++) begin
+        stamp_nxt[k] = stamp_r[lane][k];
+        if (queued_r[lane] < entries_r[lane]) begin
+          if (k + int'(drop) <= QUEUE_DEPTH) stamp_nxt[k] = stamp_r[lane][k+int'(drop)];
+        end else if (k > int'(entries_r[lane]) && k <= int'(queued_r[lane])) begin
+          stamp_nxt[k] = now_r - TIME_W'(STAMP_LAG);
+        end
+      end
+    end
+
+    // Deadline terms of the windows behind
+    always_comb begin
+      for (int k = 1; k <= QUEUE_DEPTH; k++) begin
+        stamp_t gap;
+        gap = stamp_r[lane][k] - close_r[lane];
+        term_nxt[k] = '0;
+        if (k <= int'(entries_r[lane]))
+          term_nxt[k] = SLACK_W'(signed'(gap)) - signed'(multiple_r[lane][k]);
+      end
+    end
+
+    // Least term as a tree of pairs, with the zero of the own deadline in the spare leaf
+    always_comb begin
+      for (int k = 0; k < 3; k++)
+      pair_min[k] = (term_r[lane][2*k+1] < term_r[lane][2*k+2]) ? term_r[lane][2*k+1] :
+          term_r[lane][2*k+2];
+      pair_min[3] = (term_r[lane][QUEUE_DEPTH] < 0) ? term_r[lane][QUEUE_DEPTH] : '0;
+      for (int k = 0; k < 2; k++)
+      quad_min[k] = (pair_min[2*k] < pair_min[2*k+1]) ? pair_min[2*k] : pair_min[2*k+1];
+      tightest_nxt = (quad_min[0] < quad_min[1]) ? quad_min[0] : quad_min[1];
+    end
+
+    // Limit
+    assign slack = signed'(base_r[lane]) + tightest_r[lane];
     assign above_floor = slack > signed'(SLACK_W'(floor_r[lane]));
     assign limit_nxt = above_floor ? slack[TIME_W-1:0] : floor_r[lane];
 
     always_ff @(posedge i_clk) begin
       queued_r[lane] <= i_queued[lane];
+      stamp_r[lane] <= stamp_nxt;
+      term_r[lane] <= term_nxt;
+      tightest_r[lane] <= tightest_nxt;
       if (i_job_start[lane]) begin
+        close_r[lane] <= i_job_close_time[lane];
         base_r[lane]  <= base_nxt;
         floor_r[lane] <= i_budget[lane];
+        for (int k = 1; k <= QUEUE_DEPTH; k++)
+        multiple_r[lane][k] <= SLACK_W'(k) * SLACK_W'(i_budget[lane]);
       end
-      if (pending_r[lane] || i_budget_run[lane]) begin
+      if ((|pending_r[lane]) || i_budget_run[lane]) begin
         limit_r[lane] <= limit_nxt;
       end
     end
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
-        pending_r[lane] <= 1'b0;
+        entries_r[lane] <= '0;
+        pending_r[lane] <= '0;
         limit_valid_r[lane] <= 1'b0;
         count_r[lane] <= '0;
         overrun_r[lane] <= 1'b0;
       end else begin
-        pending_r[lane] <= i_job_start[lane];
+        entries_r[lane] <= queued_r[lane];
+        pending_r[lane] <= {pending_r[lane][LIMIT_DELAY-3:0], i_job_start[lane]};
         if (i_job_start[lane]) begin
           limit_valid_r[lane] <= 1'b0;
-        end else if (pending_r[lane]) begin
+        end else if (pending_r[lane][LIMIT_DELAY-2]) begin
           limit_valid_r[lane] <= 1'b1;
         end
 
@@ -166,8 +221,14 @@ module rk_power_ctrl
     ));
     a_limit_frozen_when_idle :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        !i_budget_run[lane] && !pending_r[lane] |=> $stable(
+        !i_budget_run[lane] && !(|pending_r[lane]) |=> $stable(
         limit_r[lane]
+    ));
+    a_entries_follow_queued :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+        i_rst_n
+    ) |-> entries_r[lane] == $past(
+        i_queued[lane], 2
     ));
   end
 

@@ -6,6 +6,9 @@ module tb_power_ctrl;
   localparam int WATCHDOG = 1_000_000;
   localparam int JOBS = 2000;  // per lane
   localparam int IO_RESERVE = 80;
+  localparam int STAMP_BACK = 12;  // a stamp is this many cycles before the queued count rose
+  localparam int QUEUE_MAX = 7;
+  localparam int FIRST_LIMIT = 4;  // cycles from the job start to the first limit
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -50,9 +53,14 @@ module tb_power_ctrl;
   int first_limit[NUM_TYPES];
   int age[NUM_TYPES];
   int count[NUM_TYPES];
-  int queued_late[NUM_TYPES];  // i_queued of the cycle before
-  int queued_later[NUM_TYPES];  // i_queued two cycles before, which the limit uses
+  int close_at_start[NUM_TYPES];
+  int since_start[NUM_TYPES];
+  bit limit_held[NUM_TYPES];  // a limit has been taken for the window
+  int queued_seen[NUM_TYPES][$];  // i_queued of the last cycles, newest last
+  int stamps[NUM_TYPES][$];  // windows behind the engine, oldest first
+  int stamps_seen[NUM_TYPES][$];  // one snapshot per cycle, newest last, entries then stamps
   bit ran_last[NUM_TYPES];  // the count moved in the cycle before
+  bit reset_last[NUM_TYPES];
   bit expect_overrun[NUM_TYPES];
   bit job_seen[NUM_TYPES];
   bit first_eval[NUM_TYPES];
@@ -75,10 +83,53 @@ module tb_power_ctrl;
     if (errors > 10) $fatal(1, "TEST FAILED: too many errors");
   endtask
 
-  // Budget rule written out in plain integers
-  function automatic int budget_limit(int lane, int window_age, int waiting);
-    int slack = int'(deadline) - window_age - IO_RESERVE - int'(budget[lane]) * waiting;
+  // Budget rule written out in plain integers. The stamps are those of the windows queued five
+  // cycles before, as the limit sees them.
+  function automatic int budget_limit(int lane, int window_age, int close, int behind[$]);
+    int tightest = 0;
+    int slack;
+    foreach (behind[k]) begin
+      int gap = (behind[k] - close) & 16'hffff;
+      if (gap > 32767) gap -= 65536;
+      if (gap - (k + 1) * int'(budget[lane]) < tightest)
+        tightest = gap - (k + 1) * int'(budget[lane]);
+    end
+    slack = int'(deadline) - window_age - IO_RESERVE + tightest;
     return (slack > int'(budget[lane])) ? slack : int'(budget[lane]);
+  endfunction
+
+  // Queued count of two cycles before against the stamps: a fall drops the oldest stamps, a rise
+  // adds stamps of that cycle less 12.
+  task automatic track_queued(int lane, bit in_reset);
+    int behind[$];
+    queued_seen[lane].push_back(int'(queued[lane]));
+    if (queued_seen[lane].size() > 3) void'(queued_seen[lane].pop_front());
+    if (in_reset) stamps[lane].delete();
+    else if (queued_seen[lane].size() == 3) begin
+      int target = queued_seen[lane][0];
+      while (stamps[lane].size() > target) void'(stamps[lane].pop_front());
+      while (stamps[lane].size() < target)
+        stamps[lane].push_back((since_reset - 2 - STAMP_BACK) & 16'hffff);
+    end
+    stamps_seen[lane].push_back(stamps[lane].size());
+    foreach (stamps[lane][k]) stamps_seen[lane].push_back(stamps[lane][k]);
+  endtask
+
+  // Stamps as they stood three cycles before
+  function automatic void stamps_behind(int lane, output int behind[$]);
+    int snapshot = 0;
+    int at = 0;
+    int starts[$];
+    while (at < stamps_seen[lane].size()) begin
+      starts.push_back(at);
+      at += 1 + stamps_seen[lane][at];
+    end
+    behind.delete();
+    if (starts.size() < 4) return;
+    snapshot = starts[starts.size()-4];
+    for (int k = 1; k <= stamps_seen[lane][snapshot]; k++)
+      behind.push_back(stamps_seen[lane][snapshot+k]);
+    if (starts.size() > 6) stamps_seen[lane] = stamps_seen[lane][starts[starts.size()-6]:$];
   endfunction
 
   function automatic int age_now(int lane);
@@ -107,9 +158,9 @@ module tb_power_ctrl;
         count[l] = 0;
         expect_overrun[l] = 1'b0;
         job_seen[l] = 1'b0;
-        queued_late[l] = int'(queued[l]);
-        queued_later[l] = int'(queued[l]);
         ran_last[l] = 1'b0;
+        track_queued(l, 1'b1);
+        reset_last[l] = 1'b1;
       end
     end else begin
       if (unit_en !== expect_en) fail($sformatf("enables %b, expected %b", unit_en, expect_en));
@@ -137,35 +188,46 @@ module tb_power_ctrl;
       end
 
       for (int lane = 0; lane < NUM_TYPES; lane++) begin
+        int behind[$];
+        track_queued(lane, reset_last[lane]);
+        reset_last[lane] = 1'b0;
+        stamps_behind(lane, behind);
         if (job_start[lane]) begin
           close_window(lane);
           age[lane] = age_now(lane);
+          close_at_start[lane] = int'(job_close_time[lane]);
           if (age[lane] > 32767) future_close++;
           job_seen[lane] = 1'b1;
           first_eval[lane] = 1'b1;
+          limit_held[lane] = 1'b0;
+          since_start[lane] = 0;
           took_floor[lane] = 1'b0;
           took_formula[lane] = 1'b0;
           expect_overrun[lane] = 1'b0;
           count[lane] = 0;
         end else if (job_seen[lane]) begin
-          last_limit  = limit[lane];
-          limit[lane] = budget_limit(lane, age[lane], queued_later[lane]);
-          if (first_eval[lane]) first_limit[lane] = limit[lane];
-          if (budget_run[lane]) begin
-            if (limit[lane] == int'(budget[lane])) took_floor[lane] = 1'b1;
-            else took_formula[lane] = 1'b1;
+          since_start[lane]++;
+
+          // The limit is taken once at the fourth cycle and then whenever the count has moved
+          if (since_start[lane] >= FIRST_LIMIT && (ran_last[lane] || !limit_held[lane])) begin
+            last_limit  = limit[lane];
+            limit[lane] = budget_limit(lane, age[lane], close_at_start[lane], behind);
+            if (first_eval[lane]) first_limit[lane] = limit[lane];
+            if (budget_run[lane]) begin
+              if (limit[lane] == int'(budget[lane])) took_floor[lane] = 1'b1;
+              else took_formula[lane] = 1'b1;
+            end
+            if (count[lane] > limit[lane] && !expect_overrun[lane]) begin
+              expect_overrun[lane] = 1'b1;
+              overruns[lane]++;
+              if (!first_eval[lane] && count[lane] <= last_limit) queue_overruns++;
+            end
+            first_eval[lane] = 1'b0;
+            limit_held[lane] = 1'b1;
           end
-          if (ran_last[lane] && count[lane] > limit[lane] && !expect_overrun[lane]) begin
-            expect_overrun[lane] = 1'b1;
-            overruns[lane]++;
-            if (!first_eval[lane] && count[lane] <= last_limit) queue_overruns++;
-          end
-          first_eval[lane] = 1'b0;
           if (budget_run[lane] && count[lane] < 65535) count[lane]++;
         end
         ran_last[lane] = job_seen[lane] && !job_start[lane] && budget_run[lane];
-        queued_later[lane] = queued_late[lane];
-        queued_late[lane] = int'(queued[lane]);
       end
       expect_en = busy | wake;
       since_reset++;
@@ -187,7 +249,11 @@ module tb_power_ctrl;
   bit directed_done = 1'b0;
 
   task automatic start_window(int lane, int window_budget, int window_age, int waiting);
+
+    // Empty the stamp queue first, so that the waiting windows are stamped in the start cycle
     @(negedge clk);
+    queued[lane] = '0;
+    repeat (3) @(negedge clk);
     budget[lane] = 16'(window_budget);
     queued[lane] = 3'(waiting);
     job_close_time[lane] = now - stamp_t'(window_age);
@@ -212,8 +278,10 @@ module tb_power_ctrl;
   endtask
 
   // The deadline register stays at 1440 throughout, so a window alone with age 300 gets
-  // 1440 - 300 - 80 = 1060 cycles. Queued is changed only while the count runs or before it resumes,
-  // because once i_budget_run stays low the commit may have started and no overrun is due.
+  // 1440 - 300 - 80 = 1060 cycles. Windows waiting at the start are stamped 12 cycles after their
+  // close time, and a rise during the window is stamped about age + count - 12 after the close.
+  // Queued is changed only while the count runs or before it resumes, because once i_budget_run
+  // stays low the commit may have started and no overrun is due.
   task automatic directed_cases(int lane);
     // Alone, at the limit and one past
     start_window(lane, 100, 300, 0);
@@ -239,61 +307,68 @@ module tb_power_ctrl;
     repeat (1200) @(negedge clk);
     expect_overrun_flag(lane, 1'b0, "long after commit start");
 
+    // Waiting at the start, stamped 288 after the close: 1060 + 288 - 4 x 100 = 948
+    start_window(lane, 100, 300, 4);
+    run_for(lane, 948);
+    expect_overrun_flag(lane, 1'b0, "waiting at the start, at the limit");
+    run_for(lane, 1);
+    expect_overrun_flag(lane, 1'b1, "waiting at the start, one past the limit");
+
     // Rise down to the register
     start_window(lane, 200, 100, 0);
     run_for(lane, 200);
-    queued[lane] = 3'd7;  // 1260 - 7 x 200 is below 200
+    queued[lane] = 3'd7;  // about 1260 + 289 - 7 x 200, below 200
     repeat (20) @(negedge clk);
     expect_overrun_flag(lane, 1'b0, "at the register after a rise");
     run_for(lane, 1);
     expect_overrun_flag(lane, 1'b1, "one past the register after a rise");
 
     // Rise during the window
-    start_window(lane, 150, 200, 0);
+    start_window(lane, 400, 200, 0);
     run_for(lane, 400);
-    queued[lane] = 3'd3;  // 1160 becomes 710
-    run_for(lane, 200);
-    queued[lane] = 3'd5;  // 410, below the count of 600
-    run_for(lane, 4);
+    queued[lane] = 3'd3;  // about 1160 + 589 - 3 x 400 = 549
+    run_for(lane, 100);
+    expect_overrun_flag(lane, 1'b0, "queued rise during the window, under the limit");
+    run_for(lane, 100);
     expect_overrun_flag(lane, 1'b1, "queued rise during the window");
 
-    // Rise onto the count
-    start_window(lane, 100, 300, 0);
-    run_for(lane, 659);
-    queued[lane] = 3'd4;
+    // A late close leaves the own deadline in force
+    start_window(lane, 300, 300, 0);
+    run_for(lane, 300);
+    queued[lane] = 3'd1;  // about 589 - 300, above zero
+    run_for(lane, 760);
+    expect_overrun_flag(lane, 1'b0, "late close, at the limit");
     run_for(lane, 1);
-    repeat (10) @(negedge clk);
-    expect_overrun_flag(lane, 1'b0, "queued rise onto the count");
-    run_for(lane, 1);
-    expect_overrun_flag(lane, 1'b1, "one past the count after a rise");
+    expect_overrun_flag(lane, 1'b1, "late close, one past the limit");
 
     // Fall during the window
-    start_window(lane, 100, 300, 4);  // 660 at the start
+    start_window(lane, 100, 300, 4);  // 948 at the start
     run_for(lane, 600);
-    queued[lane] = 3'd1;  // 960
+    queued[lane] = 3'd1;  // 1060
     run_for(lane, 300);
     expect_overrun_flag(lane, 1'b0, "queued fall during the window");
-    run_for(lane, 60);
+    run_for(lane, 160);
     expect_overrun_flag(lane, 1'b0, "at the limit after a fall");
     run_for(lane, 1);
     expect_overrun_flag(lane, 1'b1, "one past the limit after a fall");
 
     // Rise for a single cycle
-    start_window(lane, 100, 300, 0);
+    start_window(lane, 200, 300, 0);
     run_for(lane, 500);
     budget_run[lane] = 1'b1;
-    queued[lane] = 3'd7;
+    queued[lane] = 3'd7;  // about 1060 + 789 - 7 x 200 = 449
     @(negedge clk);
     queued[lane] = 3'd0;
-    run_for(lane, 4);
+    run_for(lane, 8);
     expect_overrun_flag(lane, 1'b1, "queued rise for one cycle");
 
     // Fall just before the count reaches the old limit
-    start_window(lane, 100, 300, 4);  // 660 at the start
-    run_for(lane, 656);
+    start_window(lane, 100, 300, 4);  // 948 at the start
+    run_for(lane, 938);
     queued[lane] = 3'd1;
     run_for(lane, 20);
     expect_overrun_flag(lane, 1'b0, "queued fall before the old limit");
+    queued[lane] = 3'd0;
   endtask
 
 
@@ -343,7 +418,7 @@ module tb_power_ctrl;
         end
         job_start[lane]  = 1'b1;
         budget_run[lane] = logic'($urandom_range(0, 1));
-        expected_limit   = budget_limit(lane, age_now(lane), int'(queued[lane]));
+        expected_limit   = budget_limit(lane, age_now(lane), int'(job_close_time[lane]), stamps[lane]);
         @(negedge clk);
         job_start[lane] = 1'b0;
 
