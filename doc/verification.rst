@@ -136,7 +136,9 @@ binomial probability at p = 0.1%. A short d = 5 set (``threshold_d5``) runs in `
        spread over rounds t-R-1 to t, and not when they are further apart
    * - ``predecoder_switch``
      - predecoder enable and radius changed mid-stream on one patch while three others stream, the
-       change taking effect from the patch's next window close
+       change taking effect from the patch's next window close. Every failed window must have run past
+       the least limit that the ports allow (see Failures under backpressure in the interface
+       specification)
    * - ``single_round_d5_exhaustive_predecoder``, ``weight7_d15_predecoder``
      - the two correction tests again with the predecoder on
    * - ``ring_overflow_d15``
@@ -170,7 +172,10 @@ configuration a test writes.
 
 ``four_patch_d15_long``, the 2,000-round use-case run, is kept out of CI for its length. It fails when
 the 99.9th-percentile latency is over 1,440 cycles, a window is more than one window late or a lane's
-engine enable duty is over 25%.
+engine enable duty is over 25%. On a quiet chip nothing may fail either, so it also fails on any
+failed or discarded header in either lane, and on a non-zero overrun, failed-window, ring-overflow,
+dropped-packet, lost-round or late-window counter read over the host bus at the end. It runs on the
+CI seed and on seed 104, where a window failed under the earlier budget rule.
 
 Targets
 -------

@@ -296,6 +296,95 @@ task automatic wait_update_started(int p, int seq_closed, int limit = 20000);
   error($sformatf("no update packet of patch %0d window %0d", p, seq_closed));
 endtask
 
+// ENGINE WINDOWS
+// The count and the engine start are not at the ports, so they are read from the power and deadline
+// controller's inputs. The close is found from the age, which needs no offset between the clocks.
+typedef struct {
+  longint start;
+  longint close;
+  int count;
+} engine_window_t;
+
+engine_window_t engine_windows[NUM_TYPES][$];
+
+task automatic watch_engine_windows();
+  forever begin
+    @(posedge clk);
+    sample_point();
+    for (int s = 0; s < NUM_TYPES; s++) begin
+      int size = engine_windows[s].size();
+      if (!rst_n) continue;
+      if (dut.u_power.i_job_start[s]) begin
+        stamp_t age = dut.u_power.o_now - dut.u_power.i_job_close_time[s];
+        engine_windows[s].push_back('{cycle, cycle - longint'(age), 0});
+      end else if (size > 0 && dut.u_power.i_budget_run[s]) begin
+        engine_windows[s][size-1].count++;
+      end
+    end
+  end
+endtask
+
+// Least limit the ports allow over the window's time, with the lane's other windows that had closed
+// and not finished their update packet taken as queued, oldest first.
+function automatic longint least_port_limit(int s, engine_window_t window, longint update_tlast,
+                                            int budget);
+  longint least = longint'(1) << 40;
+  longint closes[$];
+  longint tlasts[$];
+  for (int p = 0; p < NUM_PATCHES; p++)
+  foreach (frame_check.cycle_log[p][s][k]) begin
+    longint latency = frame_check.latency_log[p][s][k];
+    longint close = frame_check.cycle_log[p][s][k] - latency;
+    if (latency < 0 || close == window.close) continue;
+    closes.push_back(close);
+    tlasts.push_back(frame_check.cycle_log[p][s][k]);
+  end
+  for (longint t = window.start - 5; t <= update_tlast; t++) begin
+    longint queued[$];
+    longint tightest = 0;
+    longint limit;
+    foreach (closes[k]) if (closes[k] <= t && tlasts[k] > t) queued.push_back(closes[k]);
+    queued.sort();
+    foreach (queued[k]) begin
+      longint term = queued[k] - window.close - (k + 1) * budget;
+      if (term < tightest) tightest = term;
+    end
+    limit = frame_check.deadline - (window.start - window.close) - 80 + tightest;
+    if (limit < budget) limit = budget;
+    if (limit < least) least = limit;
+  end
+  return least;
+endfunction
+
+// Every failed window must have run past the least limit the ports allow.
+task automatic check_failures_against_limit();
+  bit [31:0] budget[NUM_TYPES];
+  read_reg(REG_BUDGET_X, budget[0]);
+  read_reg(REG_BUDGET_Z, budget[1]);
+  for (int p = 0; p < NUM_PATCHES; p++)
+  for (int s = 0; s < NUM_TYPES; s++)
+  foreach (frame_check.status_log[p][s][k]) begin
+    longint update_tlast = frame_check.cycle_log[p][s][k];
+    longint close = update_tlast - frame_check.latency_log[p][s][k];
+    int found = -1;
+    longint least;
+    if (frame_check.status_log[p][s][k] != STATUS_FAILED) continue;
+    foreach (engine_windows[s][w])
+      if (engine_windows[s][w].close >= close - 1 && engine_windows[s][w].close <= close + 1) found = w;
+    if (found < 0) begin
+      error($sformatf("patch %0d type %0d header %h failed without an engine start", p, s,
+                      frame_check.header_log[p][s][k]));
+      continue;
+    end
+    least = least_port_limit(s, engine_windows[s][found], update_tlast, budget[s]);
+    $display("FIGURE patch %0d type %0d header %h failed at count %0d, least port limit %0d", p, s,
+             frame_check.header_log[p][s][k], engine_windows[s][found].count, least);
+    if (engine_windows[s][found].count <= least)
+      error($sformatf("patch %0d type %0d header %h failed at count %0d within the limit %0d", p, s,
+                      frame_check.header_log[p][s][k], engine_windows[s][found].count, least));
+  end
+endtask
+
 // Patch 0 (d = 7) goes through predecoder enables and radii while patches 1 to 3 stream with fixed
 // settings. The DR-1 pattern in every commit region of patch 0 is resolved differently at radius 1
 // or 2 than by the engine, so a setting taken one window early or late changes the toggles. Writes
@@ -327,9 +416,12 @@ task automatic test_predecoder_switch();
   egress_stall_percent = 20;
 
   // Egress stalls make windows queue, and a slow window (a lone defect matched across three space
-  // edges) may then overrun under the budget that the windows behind it leave. The specification
-  // allows it, so the model takes a failed status from the header and folds the window.
+  // edges) may then overrun under the budget that the windows behind it leave. The model takes a
+  // failed status from the header, and every failure is checked against the limit afterwards.
   for (int p = 0; p < NUM_PATCHES; p++) model.failures_allowed[p] = 1;
+  fork
+    watch_engine_windows();
+  join_none
   set_noise(0, 0.001, 0.001);
   set_noise(1, 0.002, 0.002);
   set_noise(2, 0.002, 0.002);
@@ -382,31 +474,104 @@ task automatic test_predecoder_switch();
     end
   join
   drain();
+  check_failures_against_limit();
   $display("FIGURE patch 0 closed %0d windows over %0d settings", model.seq[0], enables.size());
 endtask
 
 // LONG RUN
 
-// The use-case run, checked against the targets of the requirements.
+int least_margin[NUM_TYPES] = '{65535, 65535};  // limit less count, least seen
+
+task automatic watch_limit_margin();
+  forever begin
+    @(posedge clk);
+    sample_point();
+    for (int s = 0; s < NUM_TYPES; s++)
+    if (rst_n && dut.u_power.limit_valid_r[s] &&
+        int'(dut.u_power.limit_r[s]) - int'(dut.u_power.count_r[s]) < least_margin[s])
+      least_margin[s] = int'(dut.u_power.limit_r[s]) - int'(dut.u_power.count_r[s]);
+  end
+endtask
+
+// The use-case run, checked against the targets of the requirements. On a quiet chip every error
+// count must stay at zero as well.
 task automatic test_four_patch_long();
   bit [31:0] engine[NUM_TYPES];
+  int largest_count[NUM_TYPES] = '{0, 0};
   bit [31:0] total;
+  bit [31:0] counter;
+  int failed[NUM_TYPES];
+  int discarded[NUM_TYPES];
   real mean;
   longint max;
   longint p999;
+  string lane_name[NUM_TYPES] = '{"X", "Z"};
+  bit [11:0] counter_addr[6] = '{
+      REG_CNT_OVERRUNS,
+      REG_CNT_FAILED_WINDOWS,
+      REG_CNT_RING_OVERFLOWS,
+      REG_CNT_DROPPED_PACKETS,
+      REG_CNT_LOST_ROUNDS,
+      REG_CNT_LATE_WINDOWS
+  };
+  string counter_name[6] = '{
+      "overruns",
+      "failed windows",
+      "ring overflows",
+      "dropped packets",
+      "lost rounds",
+      "late windows"
+  };
+
+  fork
+    watch_engine_windows();
+    watch_limit_margin();
+  join_none
   test_four_patch(2000);
   latency_figures(frame_check.latencies, mean, max, p999);
   if (p999 > 1440) error($sformatf("99.9th-percentile latency %0d cycles, target 1440", p999));
   if (frame_check.windows_late_one != 0)
     error($sformatf("%0d windows started more than one window late", frame_check.windows_late_one));
+
+  // Per-lane status from the headers
+  for (int s = 0; s < NUM_TYPES; s++) begin
+    failed[s] = 0;
+    discarded[s] = 0;
+    for (int p = 0; p < NUM_PATCHES; p++)
+      foreach (frame_check.status_log[p][s][k]) begin
+        if (frame_check.status_log[p][s][k] == STATUS_FAILED) failed[s]++;
+        if (frame_check.status_log[p][s][k] == STATUS_DISCARDED) discarded[s]++;
+      end
+    foreach (engine_windows[s][w])
+    if (engine_windows[s][w].count > largest_count[s]) largest_count[s] = engine_windows[s][w].count;
+    $display("FIGURE lane %s: %0d failed (overrun) windows, %0d discarded windows", lane_name[s],
+             failed[s], discarded[s]);
+    $display("FIGURE lane %s: %0d engine windows, largest count %0d, least margin to the limit %0d",
+             lane_name[s], engine_windows[s].size(), largest_count[s], least_margin[s]);
+    if (failed[s] != 0 || discarded[s] != 0)
+      error($sformatf("lane %s: %0d failed and %0d discarded windows on a quiet chip", lane_name[s],
+                      failed[s], discarded[s]));
+  end
   if (selfcheck) return;
+
+  // Statistics registers
+  foreach (counter_addr[k]) begin
+    read_reg(counter_addr[k], counter);
+    $display("FIGURE register %s %0d", counter_name[k], counter);
+    if (counter != 0) error($sformatf("%s counter %0d on a quiet chip", counter_name[k], counter));
+  end
+
+  // Engine enable duty
   read_reg(REG_CNT_ENGINE_CYCLES_X, engine[0]);
   read_reg(REG_CNT_ENGINE_CYCLES_Z, engine[1]);
   read_reg(REG_CNT_TOTAL_CYCLES, total);
-  for (int s = 0; s < NUM_TYPES; s++)
+  for (int s = 0; s < NUM_TYPES; s++) begin
+    $display("FIGURE engine enable duty lane %s %0.2f%% (%0d of %0d cycles)", lane_name[s],
+             100.0 * engine[s] / total, engine[s], total);
     if (100.0 * engine[s] > 25.0 * total)
-      error($sformatf(
-            "engine enable duty %0.1f%% on type %0d, target 25%%", 100.0 * engine[s] / total, s));
+      error($sformatf("engine enable duty %0.1f%% on lane %s, target 25%%",
+                      100.0 * engine[s] / total, lane_name[s]));
+  end
 endtask
 
 // DISPATCH
