@@ -55,9 +55,13 @@ residual: top-four_patch_d15
 long: $(LONG_TESTS:%=top-%)
 
 # Stratified logical failure rate of use case 3, also kept out of CI. An entry is
-# d:first k:last k:experiments, and every stratum k runs as its own simulation.
-THRESHOLD_STRATA ?= 5:1:2:2000 5:3:4:10000 5:5:10:4000 7:1:3:1000 7:4:9:5000 7:10:16:4000 \
-                    9:1:4:500 9:5:10:3000 9:11:22:4000
+# d:first k:last k:experiments, and every stratum k runs as its own simulation. The d = 7 strata
+# below 11 faults have seen no failure, so they set the upper bound and get experiments in
+# proportion to the square root of their weight. At d = 5 the failures come from 3 to 5 faults.
+THRESHOLD_STRATA ?= 7:1:1:3660 7:2:2:4496 7:3:3:4512 7:4:4:3920 7:5:5:3044 7:6:6:2160 \
+                    7:7:7:1416 7:8:8:868 7:9:9:504 7:10:16:280 \
+                    5:1:1:400 5:2:2:800 5:3:5:3000 5:6:6:1000 5:7:7:600 5:8:10:400 \
+                    9:1:12:200 9:13:22:100
 THRESHOLD_P ?= 0.001
 
 threshold: build-tb_top

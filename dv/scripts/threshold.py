@@ -38,26 +38,42 @@ def read_logs(paths):
     return strata, problems
 
 
-# Stratum 0 has no fault and never fails. The interval samples each stratum's failure fraction from
-# the beta laws behind the Clopper-Pearson bounds (Beta(x, N-x+1) low, Beta(x+1, N-x) high) and takes
-# the 2.5th and 97.5th percentiles of the weighted sums. Strata not run count as always failing.
-def combine(entry, p, samples, rng):
+# Stratum 0 has no fault and never fails. Every stratum's failure fraction is drawn from its Jeffreys
+# posterior Beta(x + 1/2, N - x + 1/2), taken as 0 for the lower bound of a stratum with no failure,
+# and the interval is the 2.5th and 97.5th percentiles of the weighted sums. We dropped the
+# Clopper-Pearson laws used before (Beta(1, N) for the upper bound of a stratum with no failure)
+# because the rate's upper bound is set by those strata, and their worst-case draws put it about 1.5
+# times higher than needed for 95% coverage. Strata not run count as always failing in the upper bound.
+def draws(entry, p, samples, rng, scale=1.0):
     n = entry["locations"]
     ks = sorted(k for k in entry["k"] if k > 0)
     weights = np.array([binomial(n, k, p) for k in ks])
-    runs = np.array([entry["k"][k][0] for k in ks], dtype=float)
-    fails = np.array([entry["k"][k][1] for k in ks], dtype=float)
+    runs = np.array([entry["k"][k][0] for k in ks], dtype=float) * scale
+    fails = np.array([entry["k"][k][1] for k in ks], dtype=float) * scale
     point = float(np.sum(weights * fails / runs))
-    shape = (len(ks), samples)
-    lower = np.where(fails[:, None] > 0, rng.beta(np.maximum(fails, 1)[:, None],
-                                                   (runs - fails + 1)[:, None], shape), 0.0)
-    upper = rng.beta((fails + 1)[:, None], np.maximum(runs - fails, 1)[:, None], shape)
-    low = np.percentile(weights @ lower, 2.5)
-    high = np.percentile(weights @ upper, 97.5)
+    fraction = rng.beta((fails + 0.5)[:, None], (runs - fails + 0.5)[:, None], (len(ks), samples))
+    lower = np.where(fails[:, None] > 0, fraction, 0.0)
     missing = [k for k in range(1, ks[-1]) if k not in entry["k"]]
     tail = 1.0 - sum(binomial(n, k, p) for k in range(ks[-1] + 1))
     tail += sum(binomial(n, k, p) for k in missing)
-    return point, float(low), float(high) + max(tail, 0.0), missing
+    return point, weights @ lower, weights @ fraction + max(tail, 0.0), missing
+
+
+def combine(entry, p, samples, rng, scale=1.0):
+    point, lower, upper, missing = draws(entry, p, samples, rng, scale)
+    return point, float(np.percentile(lower, 2.5)), float(np.percentile(upper, 97.5)), missing
+
+
+# Experiments that would separate two distances, if every stratum of both ran `scale` times as often
+# and kept its failure fraction. Returns the smallest power-of-two-halves scale that separates them.
+def separating_scale(low_entry, high_entry, p, samples, rng):
+    for step in range(0, 41):
+        scale = 2.0 ** (step / 2)
+        _, low, _, _ = combine(low_entry, p, samples, rng, scale)
+        _, _, high, _ = combine(high_entry, p, samples, rng, scale)
+        if low / low_entry["rounds"] > high / high_entry["rounds"]:
+            return scale
+    return None
 
 
 def main():
@@ -91,6 +107,21 @@ def main():
     separated = all(results[a][1] > results[b][2] for a, b in zip(distances, distances[1:]))
     print("point estimates fall with distance: " + ("yes" if falling else "no"))
     print("intervals separate the distances: " + ("yes" if separated else "no"))
+    for a, b in zip(distances, distances[1:]):
+        _, _, sums_a, _ = draws(strata[a], args.p, args.samples, rng)
+        _, _, sums_b, _ = draws(strata[b], args.p, args.samples, rng)
+        order = float(np.mean(sums_a / strata[a]["rounds"] > sums_b / strata[b]["rounds"]))
+        print(f"d = {a} above d = {b} with posterior probability {order:.4f}")
+        if results[a][1] > results[b][2]:
+            continue
+        scale = separating_scale(strata[a], strata[b], args.p, args.samples // 10, rng)
+        runs = {d: sum(r for r, _, _ in strata[d]["k"].values()) for d in (a, b)}
+        if scale is None:
+            print(f"d = {a} and {b}: not separated by 10^6 times the experiments, or no failure seen")
+        else:
+            print(f"d = {a} and {b}: separated at about {scale:.1f} times the experiments, "
+                  f"{scale * runs[a]:.0f} at d = {a} and {scale * runs[b]:.0f} at d = {b}, "
+                  "if the failure fractions hold")
     for problem in problems:
         print("ERROR " + problem)
     if not falling:
