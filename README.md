@@ -57,10 +57,11 @@ The long run and the top-level figures were measured with the predecoder on, as 
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| 99.9th-percentile latency, four d = 15 patches, p = 0.1%, 2,000 rounds | <= 1,440 cycles | 665 cycles (mean 272, max 714, 1,064 windows) | `make long` (`four_patch_d15_long`) |
+| 99.9th-percentile latency, four d = 15 patches, p = 0.1%, 2,000 rounds | <= 1,440 cycles | 665 cycles (mean 272, max 714, 1,064 windows), seed 104: 708 (mean 269, max 776) | `make long` (`four_patch_d15_long`) |
+| Failed windows, overruns, ring overflows, dropped packets, lost rounds, same runs | none | none in either lane, largest engine count 235 (X) and 227 (Z), least margin to the limit 316 cycles (seed 104: 350, 205) | `make long` |
 | Windows started more than one window late, same run | none | none | `make long` |
-| Growth-engine enable duty, same run | <= 25% | 8.6% (X), 8.4% (Z) | `make long` |
-| Latency of three quiet d = 15 patches beside a burst on a fourth | <= 1,440 cycles | 888 cycles at most | `make top-burst_beside_quiet_d15` |
+| Growth-engine enable duty, same run | <= 25% | 8.6% (X), 8.4% (Z), seed 104: 8.4%, 8.5% | `make long` |
+| Latency of three quiet d = 15 patches beside a burst on a fourth | <= 1,440 cycles | 1,153 cycles at most | `make top-burst_beside_quiet_d15` |
 | Committed windows matching the model bit for bit | all | all, in every top-level test | `make test` |
 | Residual syndrome after corrections (NumPy) | zero | 72 checks, 0 mismatches, 0 logical flips | `make residual` |
 | d = 5 single-round, every X and Z error of weight <= 2 | corrected | corrected, with and without the predecoder | `make top-single_round_d5_exhaustive`, `make top-single_round_d5_exhaustive_predecoder` |
@@ -68,7 +69,7 @@ The long run and the top-level figures were measured with the predecoder on, as 
 | Up to 6 erased data qubits at d = 7 | corrected | corrected | `make top-erasure_d7` |
 | Predecoder adds no logical failure, d = 7, same errors on and off | none added | 1 failure in 6 streams both ways | `make top-predecoder_d7` |
 | Predecoder throughput, heavy d = 15 windows (p = 0.3%) | <= 2 cycles per defect | 1.62 (X), 1.62 (Z) | `make run-tb_predecoder` |
-| Logical failures per round at p = 0.1%, d = 5, 7, 9 | falling with d, RTL equal to the model | 2.1e-6, 3.1e-8, 8.5e-10 (95% intervals up to 5.7e-5, 7.2e-5, 5.3e-5, which overlap), RTL equal to the model in every stratum, predecoder off | `make threshold` |
+| Logical failures per round at p = 0.1%, d = 5, 7, 9 | falling with d, RTL equal to the model | 1.6e-6, 1.2e-8, 0 (95% intervals 7.2e-7 to 1.7e-4, 3.1e-9 to 1.5e-5, 0 to 3.9e-4, which overlap), RTL equal to the model in every stratum, predecoder off | `make threshold` |
 | Lane window time at d = 15, p = 0.1%, mean | <= 150 cycles | 181 (X), 183 (Z) | `make run-tb_lane_targets` |
 | Lane window time, 99.9th percentile | <= 340 cycles | 427 (X), 460 (Z) | `make run-tb_lane_targets` |
 | Planted faults killed | all, at most 2 waived | 33 of 34 killed, 1 waived as equivalent (lane, row 22) | `make mutants` |
@@ -113,18 +114,29 @@ Failing tests that stay in the suite are listed in `dv/known_issues.txt`. The re
   other unit was laid out this time, and `report_power` still has no VCD from a gate-level test.
 - Hold before clock-tree synthesis misses by 2.3 ps at macro write-enable pins, which the layout flow's
   hold repair would fix.
-- With the budget taken from the windows queued behind it, a correctable but slow window can fail when
-  several windows wait (seen in `predecoder_switch` with egress stalls, a lone d = 7 defect matched
-  across three space edges). This is the price of keeping quiet patches within 1,440 cycles beside a
-  burst.
+- The lane budget now gives every window behind the engine its own deadline, from a stamp taken when
+  it is queued (interface specification, Budget). Under the earlier rule, which charged every queued
+  window a full budget against the engine window's own deadline, a quiet-chip window with three others
+  queued was held to the 340-cycle register. Seed 104 of the long run failed a window that way (its
+  largest engine count is 350) and then resynchronised patch 0, and so did one window of the d = 7,
+  k = 14 threshold stratum. Both pass with the new rule, as do the other long-run seeds we tried (6
+  and 101 to 108). The new rule lets the folded window after a burst in the first window of a stream
+  commit late (1,603 cycles) instead of failing again, so `burst_refail_first_window_d15` fails (see
+  `dv/known_issues.txt`).
+- Under backpressure a correctable window can still fail by overrun, but only as stated under
+  Failures under backpressure in the interface specification. `predecoder_switch` checks every
+  failed window against that bound.
 - The predecoder rule can add a logical failure with more than (d-1)/2 faults. At d = 7 on seeds 104
   and 107 of `predecoder_d7`, a DR-1-like pattern whose two defects are 4 hops apart (R = 3) is
   resolved to opposite boundaries, where the engine alone corrects it. The RTL matches the model
   there. The CI seed passes.
 - The threshold run cannot separate d = 5, 7 and 9 at p = 0.1%. RTL and model counts are equal in
-  every stratum, and the point estimates fall with d, but the confidence intervals overlap because
-  the strata with no failure leave wide upper bounds. About 10^6 experiments per low stratum at d = 7
-  and 9 would be needed.
+  every stratum and the point estimates fall with d, but d = 9 saw no failure at all and the upper
+  bounds come from the strata with none. The run behind the figures has 26,540 experiments at d = 7
+  (all strata), 10,000 at d = 5 and 1,720 at d = 9, fewer than the strata in the Makefile at d = 5 and
+  9. It used the testbench built before the budget change, except the d = 7, k = 14 stratum, which was
+  run again after it. Separating d = 5 from d = 7 needs about 16 times as many, 160,000 experiments at
+  d = 5 and 425,000 at d = 7, if the failure fractions hold.
 - Coverage and the gate-level run from X in Icarus have not been run, and the formal proofs are not in
   CI yet. `make formal` passes, with proofs bounded at depths of 11 to 17 cycles.
 - A STATS_CLEAR that meets a counted event, and a FRAME_CLEAR in the exact cycle a window commits, are
