@@ -851,6 +851,7 @@ task automatic test_burst_refail();
   bit [31:0] value;
   int base;
   int burst_start = 33;
+  int deadline;
   int burst_rounds[3];
   int failed_total = 0;
   int discarded_total = 0;
@@ -872,6 +873,10 @@ task automatic test_burst_refail();
   burst = errors_for_syndrome(15, target);
   if (syndrome(0, 15, burst) != target) error("burst errors do not give the target syndrome");
   void'($value$plusargs("BURST_START=%d", burst_start));
+
+  // A burst in the first window needs a tighter deadline to fail its folded successor as well,
+  // because a window alone in the engine keeps the time left to its deadline
+  if ($value$plusargs("DEADLINE=%d", deadline)) write_reg(REG_DEADLINE, deadline);
   base = plants[0].round;
   foreach (burst_rounds[k]) begin
     burst_rounds[k] = burst_start + 4 * k;
