@@ -8,6 +8,8 @@ MACROS := dv/macros/fakeregfile_128x64.sv dv/macros/fakeram7_256x32.sv
 SEED ?= 1
 CORES := $(shell nproc)
 JOBS ?= 2
+# The top testbench is most of the C++ of make test and starts first, so it gets every core
+TOP_JOBS ?= $(CORES)
 TEST_JOBS ?= $(shell echo $$(( $(CORES) > 3 ? $(CORES) / 2 : 1 )))
 
 VFLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
@@ -134,8 +136,8 @@ predecoder-compare: $(if $(filter 1,$(COMPARE_MODEL)),build-compare-model,build-
 
 define build_cmd
 	@mkdir -p $(BUILD)/$(1) $(BUILD)/results $(COVERAGE_DIR)
-	@$(VERILATOR) $(VFLAGS) --top-module $(1) -Mdir $(BUILD)/$(1) -o sim -Idv/common \
-	  -f $(RTL_F) $(MACROS) $$(shell cat $(2)/$(1).f 2>/dev/null) $(COVER_BIND) $(2)/$(1).sv \
+	@$(VERILATOR) $(VFLAGS) $(if $(filter tb_top,$(1)),-j $(TOP_JOBS)) --top-module $(1) \
+	  -Mdir $(BUILD)/$(1) -o sim -Idv/common -f $(RTL_F) $(MACROS) $$(shell cat $(2)/$(1).f 2>/dev/null) $(COVER_BIND) $(2)/$(1).sv \
 	  > $(BUILD)/$(1)/build.log 2>&1 \
 	  || { echo "$(1): BUILD FAILED (see $(BUILD)/$(1)/build.log)"; echo FAIL > $(BUILD)/results/$(3); exit 1; }
 endef
