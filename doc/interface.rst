@@ -283,15 +283,20 @@ Predecoder
     the engine grows around the pair or single. Every other defect counts, whether it is resolved or
     escalated.
 
-    The defects are taken in load order. A defect a and a defect b joined by one edge are resolved as
-    a pair when no other defect lies within R hops of either, no erasure falls in rounds t-1 to t+1 of
-    either, and the pair is in reach of no other defect. A defect that has no other defect within R
-    hops, no erasure in rounds t-1 to t+1 and is in reach of no other defect is resolved as a single
-    to its first boundary edge in direction order. The open top and the open bottom count as boundary
-    edges. Every other defect is escalated to the engine in load order.
+    The predecoder's horizon is max(R, (d-1)/2) rounds, because b(c) + 1 is at most (d-1)/2 + 1. An
+    erasure is near a defect of round t when it falls in rounds t - horizon - 1 to t + horizon + 1.
+    An erased edge is fused at load, so a cluster crosses it at no cost and the reach argument above
+    does not hold near it. A cluster that starts on an erasure more than horizon + 1 rounds away
+    touches its own boundary before it can reach the defect.
 
-    The predecoder's horizon is max(R, (d-1)/2) rounds, because b(c) + 1 is at most (d-1)/2 + 1.
-    When it takes a defect of round t it holds that defect and every earlier defect of rounds
+    The defects are taken in load order. A defect a and a defect b joined by one edge are resolved as
+    a pair when no other defect lies within R hops of either, no erasure is near either, and the pair
+    is in reach of no other defect. A defect that has no other defect within R hops, no erasure near
+    it and is in reach of no other defect is resolved as a single to its first boundary edge in
+    direction order. The open top and the open bottom count as boundary edges. Every other defect is
+    escalated to the engine in load order.
+
+    When the predecoder takes a defect of round t it holds that defect and every earlier defect of rounds
     t - horizon - 1 to t in 32 entries. A window in which these number more than 32 at any defect has every defect
     escalated.
 

@@ -326,7 +326,7 @@ package rk_ref_model_pkg;
       int t = node >> 7;
       foreach (window.erasures[k]) begin
         int et = window.erasures[k] >> 8;
-        if (et >= t - 1 && et <= t + 1) return 1;
+        if (et >= t - horizon - 1 && et <= t + horizon + 1) return 1;
       end
       return 0;
     endfunction

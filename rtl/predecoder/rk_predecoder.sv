@@ -110,7 +110,7 @@ module rk_predecoder
   job_t job_r;
   radius_t radius_r;
   radius_t horizon_r;  // max(R, (d-1)/2)
-  logic [(1<<T_W)-1:0] erased_rounds_r;  // bit t set by erasures in rounds t-1 to t+1
+  logic [(1<<T_W)-1:0] erased_rounds_r;  // bit t set by an erasure near round t
   logic bypass_r;
   logic overflow_r;
   logic escalated_r;
@@ -178,15 +178,29 @@ module rk_predecoder
   radius_t job_radius;
   radius_t job_half;
 
-  assign job_half   = radius_t'(i_job.distance >> 1);
-  assign job_radius = (i_job.radius != '0) ? i_job.radius : job_half;
+  radius_t job_horizon;
+  logic [(1<<T_W)-1:0] erasure_near;
+
+  assign job_half    = radius_t'(i_job.distance >> 1);
+  assign job_radius  = (i_job.radius != '0) ? i_job.radius : job_half;
+  assign job_horizon = (job_radius > job_half) ? job_radius : job_half;
+
+  // Rounds within the horizon plus one of an erasure
+  always_comb begin
+    erasure_near = erasure_pad;
+    for (int k = 1; k <= (1 << RADIUS_W); k++) begin
+      if (k <= int'(job_horizon) + 1) begin
+        erasure_near = erasure_near | (erasure_pad << k) | (erasure_pad >> k);
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (job_take) begin
       job_r <= i_job;
       radius_r <= job_radius;
-      horizon_r <= (job_radius > job_half) ? job_radius : job_half;
-      erased_rounds_r <= {erasure_pad[(1<<T_W)-2:0], 1'b0} | erasure_pad | (erasure_pad >> 1);
+      horizon_r <= job_horizon;
+      erased_rounds_r <= erasure_near;
     end
   end
 

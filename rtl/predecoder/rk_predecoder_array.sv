@@ -17,7 +17,7 @@ module rk_predecoder_array
     input logic i_single_round,
     input radius_t i_radius,
     input radius_t i_horizon,  // max(R, (d-1)/2)
-    input logic [(1<<T_W)-1:0] i_erased_rounds,  // bit t set by erasures in rounds t-1 to t+1
+    input logic [(1<<T_W)-1:0] i_erased_rounds,  // bit t set by an erasure near round t
     input logic i_overflow,  // every leaving entry escalates
     // Incoming defects
     input logic i_defect_valid,

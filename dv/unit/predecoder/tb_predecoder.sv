@@ -326,14 +326,14 @@ module tb_predecoder;
       void'(add_errors($sformatf("space_pair_round_%0d", t), w, e));
     end
 
-    // Erasures one and two rounds from a pair
-    for (int gap = -2; gap <= 2; gap++) begin
+    // Erasures up to five rounds from a pair, horizon 3 at d = 7
+    for (int gap = -5; gap <= 5; gap++) begin
       w = make_window(s, 7, 0);
       e = new();
       e.space = '{qubit_at(5, 3, 3)};
       e.erasures = '{qubit_at(5 + gap, 6, 0)};
       c = add_errors($sformatf("erasure_at_%0d", gap), w, e);
-      check_model(c.engine == (gap >= -1 && gap <= 1), "erasure rounds t-1 to t+1");
+      check_model(c.engine == (gap >= -4 && gap <= 4), "erasure rounds t-4 to t+4");
     end
 
     // Isolation at exactly R hops and one more, every radius register value
