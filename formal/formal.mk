@@ -10,15 +10,16 @@ VERILATOR ?= verilator
 FORMAL_TASKS_window_order := one_patch two_patches cover
 FORMAL_TASKS_uf_merge := three_rounds one_round cover
 FORMAL_TASKS_ingress := prove cover
-FORMAL_TASKS_predecoder :=
+FORMAL_TASKS_predecoder := four_slots full_array cover
 FORMAL_PROOFS := window_order uf_merge ingress predecoder
-FORMAL_SIMS := window_order uf_merge ingress
+FORMAL_SIMS := window_order uf_merge ingress predecoder
 
 FORMAL_TASKS := $(foreach proof,$(FORMAL_PROOFS),$(FORMAL_TASKS_$(proof):%=$(proof).%))
 FORMAL_RESULTS := $(FORMAL_TASKS) $(FORMAL_SIMS:%=%.sim)
 
 # The longest tasks start first, so that the last free slot does not wait on one of them
-FORMAL_LONG := window_order.one_patch uf_merge.three_rounds window_order.cover ingress.prove
+FORMAL_LONG := window_order.one_patch predecoder.full_array predecoder.four_slots uf_merge.three_rounds \
+               window_order.cover ingress.prove
 FORMAL_ORDER := $(addprefix formal-,$(FORMAL_LONG) $(filter-out $(FORMAL_LONG),$(FORMAL_RESULTS)))
 
 .PHONY: formal formal-sim $(FORMAL_TASKS:%=formal-%) $(FORMAL_SIMS:%=formal-%.sim) \
@@ -65,6 +66,8 @@ FORMAL_SIM_FILES_window_order := rtl/pkg/rk_pkg.sv rtl/common/rk_fifo.sv rtl/lib
     rtl/window/rk_window_loader.sv rtl/window/rk_window_commit.sv rtl/window/rk_window_intake.sv \
     rtl/window/rk_window_manager.sv
 FORMAL_SIM_FILES_uf_merge := rtl/pkg/rk_pkg.sv rtl/pkg/rk_lattice_pkg.sv rtl/lane/rk_uf_tracker.sv
+FORMAL_SIM_FILES_predecoder := rtl/pkg/rk_pkg.sv rtl/pkg/rk_lattice_pkg.sv \
+    rtl/predecoder/rk_predecoder_array.sv
 FORMAL_SIM_FILES_ingress := rtl/pkg/rk_pkg.sv rtl/pkg/rk_lattice_pkg.sv rtl/common/rk_fifo.sv \
     rtl/lib/rk_sram_1r1w.sv dv/macros/fakeregfile_128x64.sv rtl/ingress/rk_ingress.sv
 
