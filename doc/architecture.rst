@@ -28,8 +28,8 @@ Units
      - per-patch stream and window state, defect rings per patch and type, erasure rings, an 8-entry
        job list shared by both types, one loader per lane, the cut bitmaps
    * - Decode lane (x2)
-     - ``rk_decode_lane``, ``rk_cluster_engine``, ``rk_engine_grow``, ``rk_engine_fusion``,
-       ``rk_uf_tracker``, ``rk_peeler``
+     - ``rk_decode_lane``, ``rk_lane_backend``, ``rk_cluster_engine``, ``rk_engine_grow``,
+       ``rk_engine_fusion``, ``rk_uf_tracker``, ``rk_peeler``
      - node RAM, six edge banks, touched list, frontier and fusion lists, peel stack
    * - Pauli frame
      - ``rk_pauli_frame``, ``rk_frame_lane``

@@ -21,6 +21,7 @@ rtl/lane/rk_peeler.sv
 rtl/predecoder/rk_predecoder_array.sv
 rtl/predecoder/rk_predecoder.sv
 rtl/lane/rk_lane_merge.sv
+rtl/lane/rk_lane_backend.sv
 rtl/lane/rk_decode_lane.sv
 rtl/frame/rk_frame_lane.sv
 rtl/frame/rk_pauli_frame.sv
