@@ -28,8 +28,10 @@ Units
      - per-patch stream and window state, defect rings per patch and type, erasure rings, an 8-entry
        job list shared by both types, one loader per lane, the cut bitmaps
    * - Decode lane (x2)
-     - ``rk_decode_lane``, ``rk_lane_backend``, ``rk_cluster_engine``, ``rk_engine_grow``,
-       ``rk_engine_fusion``, ``rk_uf_tracker``, ``rk_peeler``
+     - ``rk_decode_lane``, ``rk_lane_backend``, ``rk_cluster_engine``, ``rk_engine_load``,
+       ``rk_engine_front``, ``rk_engine_grow``, ``rk_engine_fusion``, ``rk_engine_ports``,
+       ``rk_uf_tracker``, ``rk_peeler``, ``rk_peel_arrival``, ``rk_peel_output``, package
+       ``rk_peel_pkg``
      - node RAM, six edge banks, touched list, frontier and fusion lists, peel stack
    * - Pauli frame
      - ``rk_pauli_frame``, ``rk_frame_lane``

@@ -16,7 +16,13 @@ rtl/window/rk_window_manager.sv
 rtl/lane/rk_uf_tracker.sv
 rtl/lane/rk_engine_grow.sv
 rtl/lane/rk_engine_fusion.sv
+rtl/lane/rk_engine_load.sv
+rtl/lane/rk_engine_front.sv
+rtl/lane/rk_engine_ports.sv
 rtl/lane/rk_cluster_engine.sv
+rtl/lane/rk_peel_pkg.sv
+rtl/lane/rk_peel_arrival.sv
+rtl/lane/rk_peel_output.sv
 rtl/lane/rk_peeler.sv
 rtl/predecoder/rk_predecoder_array.sv
 rtl/predecoder/rk_predecoder.sv

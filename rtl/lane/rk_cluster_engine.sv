@@ -63,15 +63,8 @@ module rk_cluster_engine
   localparam int FRONT_DEPTH = 1024;
   localparam int FRONT_ADDR_W = $clog2(FRONT_DEPTH);
   localparam int FRONT_COUNT_W = FRONT_ADDR_W + 1;
-  localparam int FRONT_ENTRY_W = 2 * NODE_W;  // {node, root hint}
   localparam int FUSION_DEPTH = 512;
-  localparam int ENTRY_BITS = $bits(node_entry_t);
-  localparam int SLOT_BITS = $bits(edge_slot_t);
   localparam int SCRUB_W = NODE_WORD_W;
-  localparam int EDGE_WORDS = 1 << EDGE_WORD_W;
-  localparam logic [WEIGHT_W-1:0] ERASED_GROWTH = '1;  // full against any table weight
-  localparam int LOAD_DEPTH = 2;
-  localparam int LOAD_COUNT_W = $clog2(LOAD_DEPTH + 1);
 
   typedef enum logic [3:0] {
     S_SCRUB,
@@ -89,39 +82,15 @@ module rk_cluster_engine
   job_t job_r;
   logic overrun_r;
 
-  // LISTS
+  // FRONTIER LISTS
   logic sel_r;  // frontier list that holds F(k)
   logic step_sel;  // list of the pass that would start now
   logic step_ready;
   status_e step_status;
-  logic [1:0][FRONT_COUNT_W-1:0] front_count_r;
-  logic [COUNT_W-1:0] touched_count_r;
-  logic append_sel;
-
-  logic [1:0] front_rd_en;
-  logic [1:0][FRONT_ADDR_W-1:0] front_rd_addr;
-  logic [1:0][FRONT_ENTRY_W-1:0] front_rd_data;
-  logic [1:0] front_wr_en;
-  logic [FRONT_ADDR_W-1:0] front_wr_addr;
-  logic [FRONT_ENTRY_W-1:0] front_wr_data;
-
-
-  for (genvar k = 0; k < 2; k++) begin : g_front
-    rk_sram_1r1w #(
-        .DEPTH(FRONT_DEPTH),
-        .WIDTH(FRONT_ENTRY_W)
-    ) u_front (
-        .i_clk    (i_clk),
-        .i_rst_n  (i_rst_n),
-        .i_rd_en  (front_rd_en[k]),
-        .i_rd_addr(front_rd_addr[k]),
-        .o_rd_data(front_rd_data[k]),
-        .i_wr_en  (front_wr_en[k]),
-        .i_wr_addr(front_wr_addr),
-        .i_wr_data(front_wr_data),
-        .i_wr_mask('1)
-    );
-  end
+  logic [FRONT_COUNT_W-1:0] step_count;
+  logic [2*NODE_W-1:0] front_rd_data;
+  logic [COUNT_W-1:0] touched_count;
+  logic front_overflow;
 
   // TRACKER
   logic tracker_init;
@@ -213,7 +182,7 @@ module rk_cluster_engine
       .i_rst_n        (i_rst_n),
       .i_clear        (o_job_start),
       .i_start        (grow_start),
-      .i_count        (front_count_r[step_sel]),
+      .i_count        (step_count),
       .i_stop         (overrun_r),
       .o_done         (grow_done),
       .i_union_valid  (union_valid),
@@ -227,7 +196,7 @@ module rk_cluster_engine
       .i_bottom_open  (job_r.bottom_open),
       .o_front_rd_en  (grow_front_rd_en),
       .o_front_rd_addr(grow_front_rd_addr),
-      .i_front_rd_data(front_rd_data[sel_r]),
+      .i_front_rd_data(front_rd_data),
       .o_next_valid   (next_valid),
       .o_next_node    (next_node),
       .o_next_root    (next_root),
@@ -249,79 +218,41 @@ module rk_cluster_engine
       .o_edge_wr_mask (grow_edge_wr_mask)
   );
 
-  always_comb begin
-    for (int k = 0; k < 2; k++) begin
-      front_rd_en[k]   = grow_front_rd_en && ((grow_start ? step_sel : sel_r) == 1'(k));
-      front_rd_addr[k] = grow_front_rd_addr;
-    end
-  end
-
-  // LOAD QUEUE
-  // The port ready is made of the queue count and a flag that is open from the first load cycle
-  // until LOAD_END is taken, so that it comes from flops.
-  logic load_open_r;
-  logic load_push_ready;
-  logic load_in_valid;
-  logic load_in_ready;
-  load_t load_in;
-  logic [LOAD_COUNT_W-1:0] load_count;
-
-  assign o_load_ready = load_open_r && load_push_ready;
-
-  rk_fifo #(
-      .WIDTH($bits(load_t)),
-      .DEPTH(LOAD_DEPTH)
-  ) u_load_queue (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_push_valid(i_load_valid && load_open_r),
-      .o_push_ready(load_push_ready),
-      .i_push_data (i_load),
-      .o_pop_valid (load_in_valid),
-      .i_pop_ready (load_in_ready),
-      .o_pop_data  (load_in),
-      .o_count     (load_count)
-  );
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      load_open_r <= 1'b0;
-    end else if (state_r == S_START) begin
-      load_open_r <= 1'b1;
-    end else if (i_load_valid && o_load_ready && (i_load.kind == LOAD_END)) begin
-      load_open_r <= 1'b0;
-    end
-  end
-
   // LOAD
-  logic loading;
-  logic load_drop;
-  logic load_take;
-  logic load_defect;
-  logic load_erasure;
-  logic load_end;
+  logic  loading;
+  logic  load_drop;
+  logic  load_in_valid;
+  logic  load_in_ready;
+  logic  load_take;
+  logic  load_defect;
+  logic  load_erasure;
+  logic  load_end;
+  load_t load_in;
   node_t load_node;
-  qubit_edge_t load_qubit;
   node_t load_end_a;
   node_t load_end_b;
-  logic unused_load_dirs;
+
+  rk_engine_load #(
+      .TYPE(TYPE)
+  ) u_load (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_start     (state_r == S_START),
+      .i_distance  (job_r.distance),
+      .i_load_valid(i_load_valid),
+      .o_load_ready(o_load_ready),
+      .i_load      (i_load),
+      .o_valid     (load_in_valid),
+      .i_ready     (load_in_ready),
+      .o_load      (load_in),
+      .o_node      (load_node),
+      .o_end_a     (load_end_a),
+      .o_end_b     (load_end_b)
+  );
 
   assign load_drop = job_r.discard || overrun_r;
-  assign load_node = {load_in.t, load_in.a, load_in.b[JJ_W-1:0]};
-  assign load_qubit = qubit_edge(TYPE, load_in.a, load_in.b);
-  assign unused_load_dirs = ^{load_qubit.a_dir, load_qubit.b_dir};
-  assign load_end_a = plaq_exists(
-      TYPE, job_r.distance, load_qubit.ai, load_qubit.aj
-  ) ? {load_in.t, stab_of(
-      load_qubit.ai, load_qubit.aj
-  )} : BOUNDARY_NODE;
-  assign load_end_b = plaq_exists(
-      TYPE, job_r.distance, load_qubit.bi, load_qubit.bj
-  ) ? {load_in.t, stab_of(
-      load_qubit.bi, load_qubit.bj
-  )} : BOUNDARY_NODE;
 
-  assign loading = (state_r == S_LOAD);
+  assign loading   = (state_r == S_LOAD);
 
   always_comb begin
     load_in_ready = 1'b0;
@@ -393,64 +324,45 @@ module rk_cluster_engine
   status_e status_r;
   logic overrun_set;
   logic overflow;
-  logic front_full;
   logic fuse_idle;
-  logic [COUNT_W-1:0] clear_idx_r;
-  logic clear_data_valid_r;
-  logic clear_node_valid_r;
-  node_t clear_node_r;
   logic clear_done;
 
-  assign append_sel = loading ? sel_r : !sel_r;
-  assign front_full = front_count_r[append_sel] == FRONT_COUNT_W'(FRONT_DEPTH);
   assign fuse_idle = !req_valid_r && tracker_idle && (overrun_r || fusion_empty);
-  assign clear_done = (clear_idx_r == touched_count_r) && !clear_data_valid_r &&
-      !clear_node_valid_r;
 
   // Frontier and touched appends
-  logic  touch;
-  node_t touch_node;
-  logic  front_push;
-  node_t front_push_node;
-  node_t front_push_root;
+  rk_engine_front #(
+      .FRONT_DEPTH (FRONT_DEPTH),
+      .FRONT_ADDR_W(FRONT_ADDR_W)
+  ) u_front (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_start          (o_job_start),
+      .i_loading        (loading),
+      .i_sel            (sel_r),
+      .i_step_sel       (step_sel),
+      .i_grow_start     (grow_start),
+      .i_load_defect    (load_defect),
+      .i_load_node      (load_node),
+      .i_fresh_valid    (fresh_valid),
+      .i_fresh_node     (fresh_node),
+      .i_fresh_root     (fresh_root),
+      .i_next_valid     (next_valid),
+      .i_next_node      (next_node),
+      .i_next_root      (next_root),
+      .o_overflow       (front_overflow),
+      .i_rd_en          (grow_front_rd_en),
+      .i_rd_addr        (grow_front_rd_addr),
+      .o_rd_data        (front_rd_data),
+      .o_step_count     (step_count),
+      .o_touched_wr_en  (o_touched_wr_en),
+      .o_touched_wr_addr(o_touched_wr_addr),
+      .o_touched_wr_data(o_touched_wr_data),
+      .o_touched_count  (touched_count)
+  );
 
-  always_comb begin
-    touch = 1'b0;
-    touch_node = fresh_node;
-    front_push = 1'b0;
-    front_push_node = fresh_node;
-    front_push_root = fresh_root;
-    if (load_defect) begin
-      touch = 1'b1;
-      touch_node = load_node;
-      front_push = 1'b1;
-      front_push_node = load_node;
-      front_push_root = load_node;
-    end else if (fresh_valid) begin
-      touch = 1'b1;
-      front_push = 1'b1;
-    end else if (next_valid) begin
-      front_push = 1'b1;
-      front_push_node = next_node;
-      front_push_root = next_root;
-    end
-  end
-
-  assign overflow = (front_push && front_full) || (fusion_valid && fusion_full);
+  assign o_touched_count = touched_count;
+  assign overflow = front_overflow || (fusion_valid && fusion_full);
   assign overrun_set = o_budget_run && !job_r.discard && !overrun_r && (i_overrun || overflow);
-
-  always_comb begin
-    for (int k = 0; k < 2; k++) begin
-      front_wr_en[k] = front_push && !front_full && (append_sel == 1'(k));
-    end
-  end
-  assign front_wr_addr = front_count_r[append_sel][FRONT_ADDR_W-1:0];
-  assign front_wr_data = {front_push_node, front_push_root};
-
-  assign o_touched_wr_en = touch;
-  assign o_touched_wr_addr = touched_count_r[TOUCHED_W-1:0];
-  assign o_touched_wr_data = touch_node;
-  assign o_touched_count = touched_count_r;
 
   // State machine
   // A job is taken in S_IDLE and started in S_START one cycle later, so that the start pulse and
@@ -466,7 +378,7 @@ module rk_cluster_engine
   assign step_ready = (state_r == S_STEP) || (loading && load_end) ||
       ((state_r == S_FUSE) && fuse_idle);
   assign grow_start = step_ready && !overrun_r && !overrun_set && !job_r.discard &&
-      (active_count != '0) && (front_count_r[step_sel] != '0);
+      (active_count != '0) && (step_count != '0);
 
   always_comb begin
     if (job_r.discard) begin
@@ -485,25 +397,13 @@ module rk_cluster_engine
       ready_r <= 1'b0;
       overrun_r <= 1'b0;
       sel_r <= 1'b0;
-      front_count_r <= '0;
-      touched_count_r <= '0;
       peel_start_r <= 1'b0;
       status_r <= STATUS_OK;
-      clear_idx_r <= '0;
     end else begin
       peel_start_r <= 1'b0;
 
       if (overrun_set) begin
         overrun_r <= 1'b1;
-      end
-      if (front_wr_en[0]) begin
-        front_count_r[0] <= front_count_r[0] + 1'b1;
-      end
-      if (front_wr_en[1]) begin
-        front_count_r[1] <= front_count_r[1] + 1'b1;
-      end
-      if (touch) begin
-        touched_count_r <= touched_count_r + 1'b1;
       end
 
       case (state_r)
@@ -524,14 +424,11 @@ module rk_cluster_engine
         S_START: begin
           overrun_r <= 1'b0;
           sel_r <= 1'b0;
-          front_count_r <= '0;
-          touched_count_r <= '0;
           state_r <= S_LOAD;
         end
 
         S_LOAD: begin
           if (grow_start) begin
-            front_count_r[!sel_r] <= '0;
             state_r <= S_GROW;
           end else if (load_end) begin
             state_r <= S_STEP;
@@ -540,7 +437,6 @@ module rk_cluster_engine
 
         S_STEP: begin
           if (grow_start) begin
-            front_count_r[!sel_r] <= '0;
             state_r <= S_GROW;
           end else begin
             status_r <= step_status;
@@ -557,8 +453,7 @@ module rk_cluster_engine
 
         S_FUSE: begin
           if (grow_start) begin
-            sel_r <= !sel_r;
-            front_count_r[sel_r] <= '0;
+            sel_r   <= !sel_r;
             state_r <= S_GROW;
           end else if (fuse_idle) begin
             status_r <= step_status;
@@ -569,15 +464,11 @@ module rk_cluster_engine
 
         S_COMMIT: begin
           if (i_peel_done) begin
-            clear_idx_r <= '0;
             state_r <= CLEAR_BY_LANE ? S_IDLE : S_CLEAR;
           end
         end
 
         S_CLEAR: begin
-          if (o_touched_rd_en) begin
-            clear_idx_r <= clear_idx_r + 1'b1;
-          end
           if (clear_done) begin
             state_r <= S_IDLE;
           end
@@ -621,134 +512,56 @@ module rk_cluster_engine
     end
   end
 
-  // CLEAR
-  assign o_touched_rd_en   = (state_r == S_CLEAR) && (clear_idx_r != touched_count_r);
-  assign o_touched_rd_addr = clear_idx_r[TOUCHED_W-1:0];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      clear_data_valid_r <= 1'b0;
-      clear_node_valid_r <= 1'b0;
-    end else begin
-      clear_data_valid_r <= o_touched_rd_en;
-      clear_node_valid_r <= clear_data_valid_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (clear_data_valid_r) begin
-      clear_node_r <= i_touched_rd_data;
-    end
-  end
-
-  // NODE RAM PORTS
-  always_comb begin
-    o_node_rd_en   = 1'b0;
-    o_node_rd_addr = uf_rd_addr;
-    o_node_wr_en   = uf_wr_en;
-    o_node_wr_addr = uf_wr_addr;
-    o_node_wr_data = uf_wr_data;
-    o_node_wr_mask = uf_wr_mask;
-    if (state_r == S_GROW) begin
-      o_node_rd_en   = grow_node_rd_en;
-      o_node_rd_addr = grow_node_rd_addr;
-    end else if (state_r != S_COMMIT) begin
-      o_node_rd_en = uf_rd_en;
-    end
-    if (state_r == S_SCRUB) begin
-      o_node_wr_en   = 1'b1;
-      o_node_wr_addr = scrub_idx_r[SCRUB_W-1:0];
-      o_node_wr_data = '0;
-      o_node_wr_mask = '1;
-    end else if (state_r == S_CLEAR) begin
-      o_node_wr_en = clear_node_valid_r;
-      o_node_wr_addr = node_word(clear_node_r);
-      o_node_wr_data = '0;
-      o_node_wr_mask = clear_node_r[0] ? {ENTRY_BITS'('1), ENTRY_BITS'(0)} :
-          {ENTRY_BITS'(0), ENTRY_BITS'('1)};
-    end else if (state_r == S_COMMIT) begin
-      o_node_wr_en = 1'b0;
-    end
-  end
-
-  // EDGE BANK PORTS
-  // An erased edge is written in the cycle after its request is taken, because the tracker may mark
-  // a tree edge in the cycle that takes it.
-  logic erasure_growth;
-  edge_loc_t erasure_loc_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      erasure_growth <= 1'b0;
-    end else begin
-      erasure_growth <= req_take && req_erasure_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (req_take) begin
-      erasure_loc_r <= req_edge_r;
-    end
-  end
-
-  always_comb begin
-    edge_loc_t loc;
-    loc = '0;
-    o_edge_rd_en = '0;
-    o_edge_rd_addr = grow_edge_rd_addr;
-    o_edge_wr_en = '0;
-    o_edge_wr_addr = grow_edge_wr_addr;
-    o_edge_wr_data = grow_edge_wr_data;
-    o_edge_wr_mask = grow_edge_wr_mask;
-    case (state_r)
-      S_SCRUB: begin
-        for (int b = 0; b < NUM_EDGE_BANKS; b++) begin
-          o_edge_wr_en[b]   = (scrub_idx_r < (SCRUB_W + 1)'(EDGE_WORDS));
-          o_edge_wr_addr[b] = scrub_idx_r[EDGE_WORD_W-1:0];
-          o_edge_wr_data[b] = '0;
-          o_edge_wr_mask[b] = '1;
-        end
-      end
-
-      S_GROW: begin
-        o_edge_rd_en = grow_edge_rd_en;
-        o_edge_wr_en = grow_edge_wr_en;
-      end
-
-      S_CLEAR: begin
-        for (int d = 0; d < NUM_DIRS; d++) begin
-          loc = node_edge_loc(TYPE, clear_node_r, dir_e'(d));
-          o_edge_wr_en[loc.bank] = clear_node_valid_r;
-          o_edge_wr_addr[loc.bank] = edge_word(loc.addr);
-          o_edge_wr_data[loc.bank] = '0;
-          o_edge_wr_mask[loc.bank] = RAM_DATA_W'({SLOT_BITS{1'b1}}) <<
-              (SLOT_BITS * edge_slot(loc.addr));
-        end
-      end
-
-      S_LOAD, S_FUSE: begin
-        if (tree_valid) begin
-          loc = tree_edge;
-          o_edge_wr_en[loc.bank] = 1'b1;
-          o_edge_wr_addr[loc.bank] = edge_word(loc.addr);
-          o_edge_wr_data[loc.bank] = RAM_DATA_W'(1 << WEIGHT_W) <<
-              (SLOT_BITS * edge_slot(loc.addr));
-          o_edge_wr_mask[loc.bank] = RAM_DATA_W'(1 << WEIGHT_W) <<
-              (SLOT_BITS * edge_slot(loc.addr));
-        end else if (erasure_growth) begin
-          loc = erasure_loc_r;
-          o_edge_wr_en[loc.bank] = 1'b1;
-          o_edge_wr_addr[loc.bank] = edge_word(loc.addr);
-          o_edge_wr_data[loc.bank] = RAM_DATA_W'(ERASED_GROWTH) <<
-              (SLOT_BITS * edge_slot(loc.addr));
-          o_edge_wr_mask[loc.bank] = RAM_DATA_W'({WEIGHT_W{1'b1}}) <<
-              (SLOT_BITS * edge_slot(loc.addr));
-        end
-      end
-
-      default: ;
-    endcase
-  end
+  // MEMORY PORTS
+  rk_engine_ports #(
+      .TYPE(TYPE)
+  ) u_ports (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_scrub            (state_r == S_SCRUB),
+      .i_grow             (state_r == S_GROW),
+      .i_tree_write       ((state_r == S_LOAD) || (state_r == S_FUSE)),
+      .i_commit           (state_r == S_COMMIT),
+      .i_clear            (state_r == S_CLEAR),
+      .i_clear_start      ((state_r == S_COMMIT) && i_peel_done),
+      .i_scrub_index      (scrub_idx_r),
+      .i_touched_count    (touched_count),
+      .o_clear_done       (clear_done),
+      .i_uf_rd_en         (uf_rd_en),
+      .i_uf_rd_addr       (uf_rd_addr),
+      .i_uf_wr_en         (uf_wr_en),
+      .i_uf_wr_addr       (uf_wr_addr),
+      .i_uf_wr_data       (uf_wr_data),
+      .i_uf_wr_mask       (uf_wr_mask),
+      .i_grow_node_rd_en  (grow_node_rd_en),
+      .i_grow_node_rd_addr(grow_node_rd_addr),
+      .i_grow_edge_rd_en  (grow_edge_rd_en),
+      .i_grow_edge_rd_addr(grow_edge_rd_addr),
+      .i_grow_edge_wr_en  (grow_edge_wr_en),
+      .i_grow_edge_wr_addr(grow_edge_wr_addr),
+      .i_grow_edge_wr_data(grow_edge_wr_data),
+      .i_grow_edge_wr_mask(grow_edge_wr_mask),
+      .i_tree_valid       (tree_valid),
+      .i_tree_edge        (tree_edge),
+      .i_req_take         (req_take),
+      .i_req_erasure      (req_erasure_r),
+      .i_req_edge         (req_edge_r),
+      .o_node_rd_en       (o_node_rd_en),
+      .o_node_rd_addr     (o_node_rd_addr),
+      .o_node_wr_en       (o_node_wr_en),
+      .o_node_wr_addr     (o_node_wr_addr),
+      .o_node_wr_data     (o_node_wr_data),
+      .o_node_wr_mask     (o_node_wr_mask),
+      .o_edge_rd_en       (o_edge_rd_en),
+      .o_edge_rd_addr     (o_edge_rd_addr),
+      .o_edge_wr_en       (o_edge_wr_en),
+      .o_edge_wr_addr     (o_edge_wr_addr),
+      .o_edge_wr_data     (o_edge_wr_data),
+      .o_edge_wr_mask     (o_edge_wr_mask),
+      .o_touched_rd_en    (o_touched_rd_en),
+      .o_touched_rd_addr  (o_touched_rd_addr),
+      .i_touched_rd_data  (i_touched_rd_data)
+  );
 
   // OUTPUTS
   assign o_peel_start = peel_start_r;
@@ -785,11 +598,6 @@ module rk_cluster_engine
       i_job_valid && !o_job_ready |=> i_job_valid && $stable(
       i_job
   ));
-  a_load_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_load_valid && !o_load_ready |=> i_load_valid && $stable(
-      i_load
-  ));
   a_defects_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       load_take && (load_in.kind == LOAD_DEFECT) |-> !seen_erasure_r);
@@ -803,9 +611,6 @@ module rk_cluster_engine
   ) && (32'(load_in.t) < 32'(job_r.length)));
   a_load_in_job :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) load_in_valid |-> state_r == S_LOAD);
-  a_load_closed_at_start :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_job_start |-> !load_open_r && (load_count == '0));
   a_peel_done_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_peel_done |-> state_r == S_COMMIT);
   a_overflow_noticed :
@@ -815,16 +620,12 @@ module rk_cluster_engine
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       {load_defect, fresh_valid, next_valid}
   ));
-  a_tree_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(tree_valid && erasure_growth));
   a_erasure_in_load :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) erasure_growth |-> state_r == S_LOAD);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) req_take && req_erasure_r |=> state_r == S_LOAD);
   a_frontier_not_stuck :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       step_ready && !overrun_r && !job_r.discard && active_count != '0 |->
-      front_count_r[step_sel] != '0);
-  a_touched_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) touched_count_r <= COUNT_W'(NUM_NODES));
+      step_count != '0);
   a_ready_stays :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ready |=> o_ready);
   a_one_overrun_pulse :

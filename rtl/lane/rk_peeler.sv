@@ -2,6 +2,7 @@
 module rk_peeler
   import rk_pkg::*;
   import rk_lattice_pkg::*;
+  import rk_peel_pkg::*;
 #(
     parameter stype_e TYPE = TYPE_X
 ) (
@@ -48,10 +49,7 @@ module rk_peeler
   localparam int STACK_ADDR_W = $clog2(STACK_WORDS);
   localparam int FRAME_INDEX_W = $clog2(STACK_DEPTH);
   localparam int SP_W = FRAME_INDEX_W + 1;
-  localparam int OUT_DEPTH = 4;
-  localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam int ENTRY_W = 32;
-  localparam logic [2:0] NO_DIR = 3'd7;  // root of a tree without a boundary edge
 
   // A stack frame does not hold its node. The node is recomputed from the child above it.
   typedef struct packed {
@@ -69,26 +67,6 @@ module rk_peeler
     logic [NUM_DIRS-1:0][BANK_W-1:0]            bank;
     logic [NUM_DIRS-1:0][EDGE_SLOT_W-1:0]       slot;
   } fetch_plan_t;
-
-  // Window shape as seen by the edge checks
-  typedef struct packed {
-    dist_t          distance;
-    logic [T_W-1:0] length;
-    logic           top_open;
-    logic           bottom_open;
-    logic           single_round;
-  } shape_t;
-
-  typedef struct packed {
-    commit_kind_e kind;
-    wround_t      t;
-    qubit_t       qubit;
-  } commit_entry_t;
-
-  typedef struct packed {
-    cut_kind_e kind;
-    stab_t     stab;
-  } cut_entry_t;
 
   typedef enum logic [2:0] {
     ST_IDLE,
@@ -109,40 +87,6 @@ module rk_peeler
       plan.word[loc.bank] = edge_word(loc.addr);
     end
     return plan;
-  endfunction
-
-  function automatic dir_mask_t edge_exists(input node_t n, input shape_t shape);
-    dir_mask_t mask;
-    logic [T_W-1:0] t;
-    logic [I_W-1:0] i;
-    logic [JJ_W-1:0] jj;
-    logic [T_W:0] above;
-    {t, i, jj} = n;
-    above = (T_W + 1)'(t) + 1'b1;
-    mask[DIR_UP] = !shape.single_round &&
-        ((above < (T_W + 1)'(shape.length)) || (above == (T_W + 1)'(shape.length) && shape.top_open));
-    mask[DIR_DOWN] = !shape.single_round && ((t != '0) || shape.bottom_open);
-    for (int d = int'(DIR_PP); d <= int'(DIR_MM); d++) begin
-      mask[d] =
-          diag_has_qubit(shape.distance, coord_t'(i), coord_t'(stab_j(TYPE, i, jj)), dir_e'(d));
-    end
-    return mask;
-  endfunction
-
-  function automatic dir_mask_t edge_boundary(input node_t n, input shape_t shape);
-    dir_mask_t mask;
-    logic [T_W-1:0] t;
-    logic [I_W-1:0] i;
-    logic [JJ_W-1:0] jj;
-    {t, i, jj} = n;
-    mask[DIR_UP] = !shape.single_round && shape.top_open &&
-        ((T_W + 1)'(t) + 1'b1 == (T_W + 1)'(shape.length));
-    mask[DIR_DOWN] = !shape.single_round && shape.bottom_open && (t == '0);
-    for (int d = int'(DIR_PP); d <= int'(DIR_MM); d++) begin
-      mask[d] = diag_is_boundary(TYPE, shape.distance, coord_t'(i), coord_t'(stab_j(TYPE, i, jj)),
-                                 dir_e'(d));
-    end
-    return mask;
   endfunction
 
   function automatic node_t neighbour(input node_t n, input logic [2:0] dir, input dist_t d);
@@ -222,20 +166,6 @@ module rk_peeler
   logic [FRAME_INDEX_W-1:0] replay_index_r;
   logic tree_parity_r;
 
-  // OUTPUT QUEUES
-  logic commit_push;
-  commit_entry_t commit_push_data;
-  logic commit_push_ready;
-  logic commit_pop_valid;
-  commit_entry_t commit_pop_data;
-  logic [OUT_COUNT_W-1:0] commit_count;
-  logic cut_push;
-  cut_entry_t cut_push_data;
-  logic cut_push_ready;
-  logic cut_pop_valid;
-  cut_entry_t cut_pop_data;
-  logic [OUT_COUNT_W-1:0] cut_count;
-
   // STACK RAM
   logic stack_rd_en;
   logic [FRAME_INDEX_W-1:0] stack_rd_index;
@@ -252,8 +182,6 @@ module rk_peeler
   node_entry_t arrival_entry;  // only the walk flags are read
   /* verilator lint_on UNUSEDSIGNAL */
   dir_mask_t arrival_tree;
-  dir_mask_t arrival_exists;
-  dir_mask_t arrival_boundary;
   dir_mask_t arrival_children;
   dir_mask_t arrival_exits;  // tree edges to the boundary node
 
@@ -265,23 +193,26 @@ module rk_peeler
           single_round: job_r.single_round
       };
 
-  always_comb begin
-    arrival_entry = fetch_node_r[0] ? i_node_rd_data[2*ENTRY_W-1:ENTRY_W] :
-        i_node_rd_data[ENTRY_W-1:0];
-    for (int d = 0; d < NUM_DIRS; d++) begin
-      arrival_tree[d] =
-          i_edge_rd_data[fetch_bank_r[d]][fetch_slot_r[d]*$bits(edge_slot_t)+$bits(edge_slot_t)-1];
-    end
-    arrival_exists = edge_exists(fetch_node_r, shape);
-    arrival_boundary = edge_boundary(fetch_node_r, shape);
-    arrival_children = arrival_tree & arrival_exists & ~arrival_boundary;
-    arrival_exits = arrival_tree & arrival_exists & arrival_boundary;
-  end
+  rk_peel_arrival #(
+      .TYPE(TYPE)
+  ) u_arrival (
+      .i_shape       (shape),
+      .i_node        (fetch_node_r),
+      .i_bank        (fetch_bank_r),
+      .i_slot        (fetch_slot_r),
+      .i_node_rd_data(i_node_rd_data),
+      .i_edge_rd_data(i_edge_rd_data),
+      .o_entry       (arrival_entry),
+      .o_tree        (arrival_tree),
+      .o_children    (arrival_children),
+      .o_exits       (arrival_exits)
+  );
 
   // WALK STEP
   logic tree_start;
   logic fresh;
   logic out_room;
+  logic out_empty;
   logic walk_go;
   dir_mask_t step_mask;
   logic step_parity;
@@ -307,7 +238,6 @@ module rk_peeler
 
   // The cycle that starts a tree is also the first step of its walk, on the data the scan fetched.
   assign fresh = (fetch_valid_r && fetch_walk_r) || tree_start;
-  assign out_room = commit_push_ready && cut_push_ready;
   assign walk_go = (walk_r && !replay_r && out_room) || tree_start;
   assign step_mask = fresh ? (arrival_children & ~dir_bit(top_pdir_r)) : top_mask_r;
   assign step_parity = fresh ? arrival_entry.defect : top_parity_r;
@@ -366,37 +296,8 @@ module rk_peeler
 
   // REGION FILTER
   logic edge_parity;
-  logic emit_commit;
-  logic emit_cut;
-  commit_entry_t toggle_entry;
-  cut_entry_t cut_toggle_entry;
 
   assign edge_parity = replay_r ? (replay_step && top_parity_r) : (do_pop && step_parity && !on_path);
-
-  // Only the low bits of the data-qubit coordinates form the qubit number.
-  /* verilator lint_off UNUSEDSIGNAL */
-  always_comb begin
-    logic [T_W-1:0] t;
-    logic [I_W-1:0] i;
-    logic [JJ_W-1:0] jj;
-    logic [T_W-1:0] time_edge;
-    coord_t r;
-    coord_t c;
-    logic is_space;
-    logic is_time;
-    {t, i, jj} = top_node_r;
-    r = diag_r(coord_t'(i), dir_e'(top_pdir_r));
-    c = diag_c(coord_t'(stab_j(TYPE, i, jj)), dir_e'(top_pdir_r));
-    time_edge = (top_pdir_r == DIR_UP) ? t : t - 1'b1;
-    is_time = (top_pdir_r == DIR_UP) || (top_pdir_r == DIR_DOWN);
-    is_space = (top_pdir_r != NO_DIR) && !is_time;
-    toggle_entry = '{kind: COMMIT_TOGGLE, t: t, qubit: {r[RC_W-1:0], c[RC_W-1:0]}};
-    cut_toggle_entry = '{kind: CUT_TOGGLE, stab: {i, jj}};
-    emit_commit = edge_parity && is_space && (t < job_r.commit_len);
-    emit_cut = edge_parity && is_time && (job_r.commit_len != '0) &&
-        (time_edge == job_r.commit_len - 1'b1);
-  end
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // SCAN
   logic scanning;
@@ -672,64 +573,30 @@ module rk_peeler
   end
 
   // OUTPUT QUEUES
-  always_comb begin
-    commit_push = header_push || finish_push || emit_commit;
-    commit_push_data = toggle_entry;
-    if (header_push) commit_push_data = '{kind: COMMIT_HEADER, t: '0, qubit: '0};
-    else if (finish_push) commit_push_data = '{kind: COMMIT_END, t: '0, qubit: '0};
-    cut_push = finish_push || emit_cut;
-    cut_push_data = finish_push ? '{kind: CUT_DONE, stab: '0} : cut_toggle_entry;
-  end
-
-  rk_fifo #(
-      .WIDTH($bits(commit_entry_t)),
-      .DEPTH(OUT_DEPTH)
-  ) u_commit_queue (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_push_valid(commit_push),
-      .o_push_ready(commit_push_ready),
-      .i_push_data (commit_push_data),
-      .o_pop_valid (commit_pop_valid),
-      .i_pop_ready (i_commit_ready),
-      .o_pop_data  (commit_pop_data),
-      .o_count     (commit_count)
-  );
-
-  rk_fifo #(
-      .WIDTH($bits(cut_entry_t)),
-      .DEPTH(OUT_DEPTH)
-  ) u_cut_queue (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_push_valid(cut_push),
-      .o_push_ready(cut_push_ready),
-      .i_push_data (cut_push_data),
-      .o_pop_valid (cut_pop_valid),
-      .i_pop_ready (i_cut_ready),
-      .o_pop_data  (cut_pop_data),
-      .o_count     (cut_count)
+  rk_peel_output #(
+      .TYPE(TYPE)
+  ) u_output (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_job         (job_r),
+      .i_status      (status_r),
+      .i_header_push (header_push),
+      .i_finish_push (finish_push),
+      .i_edge_parity (edge_parity),
+      .i_top_node    (top_node_r),
+      .i_top_pdir    (top_pdir_r),
+      .o_room        (out_room),
+      .o_empty       (out_empty),
+      .o_commit_valid(o_commit_valid),
+      .i_commit_ready(i_commit_ready),
+      .o_commit      (o_commit),
+      .o_cut_valid   (o_cut_valid),
+      .i_cut_ready   (i_cut_ready),
+      .o_cut         (o_cut)
   );
 
   // OUTPUTS
-  always_comb begin
-    o_commit = '0;
-    o_commit.kind = commit_pop_data.kind;
-    o_commit.patch = job_r.patch;
-    o_commit.seq = job_r.seq;
-    o_commit.first_round = job_r.first_round;
-    o_commit.commit_len = job_r.commit_len;
-    o_commit.status = status_r;
-    o_commit.flush = job_r.flush;
-    o_commit.close_time = job_r.close_time;
-    o_commit.t = commit_pop_data.t;
-    o_commit.qubit = commit_pop_data.qubit;
-  end
-
-  assign o_commit_valid = commit_pop_valid;
-  assign o_cut_valid = cut_pop_valid;
-  assign o_cut = '{kind: cut_pop_data.kind, stab: cut_pop_data.stab, status: status_r};
-  assign o_done = (state_r == ST_DRAIN) && (commit_count == '0) && (cut_count == '0);
+  assign o_done = (state_r == ST_DRAIN) && out_empty;
   assign o_busy = (state_r != ST_IDLE);
 
   // ASSERTIONS
@@ -738,21 +605,6 @@ module rk_peeler
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> (state_r == ST_IDLE));
   a_done_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |=> !o_done);
-  a_commit_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_commit_valid && !i_commit_ready |=> o_commit_valid && $stable(
-      o_commit
-  ));
-  a_cut_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_cut_valid && !i_cut_ready |=> o_cut_valid && $stable(
-      o_cut
-  ));
-  a_header_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) header_push |-> commit_push_ready);
-  a_emit_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (emit_commit |-> commit_push_ready) and (emit_cut |-> cut_push_ready));
 
   // Acyclic forest: a walk reaches every node once, through the edge it came by.
   a_walk_unvisited :
