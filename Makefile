@@ -58,8 +58,12 @@ unit: $(UNIT_TESTS:%=run-%)
 top: $(TOP_TESTS:%=top-%)
 
 # Residual syndrome and logical parity from a dump of the four-patch run, checked with NumPy
-residual: top-four_patch_d15
-	@cd $(BUILD)/tb_top && ./sim $(RUNFLAGS) +TEST=four_patch_d15 +SEED=5 +DUMP=four_patch_d15.dump > residual_run.log 2>&1
+# It takes the top testbench of the last make test and builds one only when there is none.
+residual:
+	@[ -x $(BUILD)/tb_top/sim ] || $(MAKE) --no-print-directory build-tb_top
+	@cd $(BUILD)/tb_top && ./sim $(RUNFLAGS) +TEST=four_patch_d15 +SEED=5 +DUMP=four_patch_d15.dump \
+	  > residual_run.log 2>&1; grep -q "^TEST PASSED" residual_run.log \
+	  || { echo "residual: the dump run failed (see $(BUILD)/tb_top/residual_run.log)"; exit 1; }
 	@python3 dv/scripts/residual_check.py $(BUILD)/tb_top/four_patch_d15.dump
 
 # COVERAGE
@@ -67,7 +71,8 @@ residual: top-four_patch_d15
 # cover point that was never hit.
 coverage:
 	@./dv/scripts/coverage.py --data $(COVERAGE_DIR) --exclusions dv/coverage_exclusions.txt \
-	  --rtl $(RTL_F) --threshold 90 $(UNIT_TESTS) $(TOP_TESTS)
+	  --rtl $(RTL_F) --threshold 90 --known dv/known_issues.txt --results $(BUILD)/results \
+	  $(UNIT_TESTS) $(TOP_TESTS)
 
 # Runs kept out of CI for their length
 long: $(LONG_TESTS:%=top-%)

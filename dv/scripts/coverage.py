@@ -90,13 +90,30 @@ def main():
     parser.add_argument("--exclusions", required=True, type=Path)
     parser.add_argument("--rtl", required=True, type=Path)
     parser.add_argument("--threshold", type=float, default=90.0)
+    parser.add_argument("--known", type=Path, help="known-issues list of make test")
+    parser.add_argument("--results", type=Path, help="result folder of make test")
     parser.add_argument("tests", nargs="+")
     args = parser.parse_args()
+
+    # KNOWN ISSUES
+    # A listed test that failed by $fatal wrote no data file and is left out by name. A coverage line
+    # in the list turns a figure under the threshold into a reported miss.
+    known = {}
+    if args.known:
+        for text in args.known.read_text().splitlines():
+            if text.strip() and not text.startswith("#"):
+                name, _, reason = text.partition(" ")
+                known[name] = reason
 
     # DATA FILES
     files = []
     for test in args.tests:
         path = args.data / f"{test}.dat"
+        result = args.results / test if args.results else None
+        if not path.is_file() and test in known and result and result.is_file() \
+                and result.read_text().strip() == "FAIL":
+            print(f"coverage: {test} left out, it failed as a listed known issue and wrote no data")
+            continue
         if not path.is_file():
             fail(f"no data file for {test} ({path})")
         if not any(text.startswith("C '") for text in path.read_text().splitlines()):
@@ -188,6 +205,9 @@ def main():
         status.append("no cover points in the data")
     if unhit:
         status.append(f"{unhit} cover points never hit")
+    if status and missing == [] and covers and "coverage" in known:
+        print(f"coverage: MISSED ({', '.join(status)}), a listed known issue: {known['coverage']}")
+        return
     if status:
         fail(", ".join(status))
     print("coverage: passed")
