@@ -96,7 +96,7 @@ pass over the fusion list until no cluster is odd without boundary contact.
   and emits the corrections that pass the region filter. Edges between a tree's start and its boundary
   edge are held back until the tree's parity is known, so the result equals a walk rooted at the
   boundary.
-- The lane wrapper clears every touched node and its six edges behind the peeler's scan, so the clear
+- The lane backend (``rk_lane_backend``) clears every touched node and its six edges behind the peeler's scan, so the clear
   mostly overlaps the peel.
 - The commit merge takes the predecoder's order records in job order. For an engine job it passes the
   peeler's packet, adds the predecoder's toggles before the END and its cut toggles before the
@@ -115,16 +115,23 @@ toggles for the commit merge, and only the escalated defects reach the engine. T
 ``rk_predecoder``, with the array in ``rk_predecoder_array``.
 
 - Every entry holds a defect, the number of other defects within R hops (0, 1 or more), the slot of the
-  first of them and whether that one is adjacent. An incoming defect is compared with all 32 entries in
-  one cycle, which updates both sides of each count.
-- Entries leave in load order once a defect above their round + R + 1 arrives, or when the defects end.
-  By then the entry and its partner have seen every defect within R hops. A pair is decided by its
-  first defect, which marks the second one taken.
-- Entries that are due lie more than R + 1 rounds below every later defect, so defects keep entering
+  first of them and whether that one is adjacent. It also holds its own boundary distance plus one
+  and a reach count (0, 1 or more) of other defects that it reaches or that reach it. An incoming
+  defect is compared with all 32 entries in one cycle, in both directions, which updates both sides of
+  each count. The boundary distance of the incoming defect is worked out on entry.
+- Entries leave in load order once a defect above their round + H + 1 arrives, or when the defects end,
+  with H = max(R, (d-1)/2) the horizon. By then the entry and its partner have seen every defect within
+  R hops and every defect that can reach them. A pair is decided by its first defect, which marks the
+  second one taken.
+- A time pair's upper defect can still be reached by a defect exactly H + 1 rounds above it after the
+  lower one has left. The array then raises an unpair, and the predecoder holds the array for one
+  cycle and rewrites the lower defect's store entry as escalated. A time pair's cut record is therefore
+  written when its upper defect leaves.
+- Entries that are due lie more than H + 1 rounds below every later defect, so defects keep entering
   while they leave, one of each a cycle. A full array with no entry due holds 32 defects in range, and
   the next defect is the overflow.
 - The first boundary edge and the erasure test are worked out as a defect enters, to keep the retire
-  step short.
+  step short. The job's erasure rounds are widened to H + 1 rounds either side when the job is taken.
 
 .. list-table::
    :header-rows: 1
@@ -134,7 +141,8 @@ toggles for the commit merge, and only the escalated defects reach the engine. T
      - Holds
    * - Isolation array
      - 32 entries in flops
-     - defect, near count, partner slot, direction to a later partner, first boundary edge
+     - defect, near count, partner slot, direction to a later partner, first boundary edge, boundary
+       distance, reach count
    * - Defect store
      - two regions of 320 x 13 bits, four to a word, two macros
      - every retired defect of a job with its escalate bit, one region filling while the other streams

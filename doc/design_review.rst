@@ -5,7 +5,9 @@ The plan was read by reviewers who had no part in it. They worked concrete cases
 reported faults they could show. Each row below is one such case, the change it caused, and the test or
 run that covers it now. A second reading of the plan, done later on the same terms, added the rows from
 R2-1 on, and a third reading of the predecoder, the split lane enables, the registered RAM writes and
-the frame read path added the rows from R3-1 on.
+the frame read path added the rows from R3-1 on. A fourth reading of the predecoder's reach rule and
+of the per-window deadlines in the lane budget added the rows from R4-1 on. Rows R4-2 to R4-4 are
+open and stand in the README's known issues.
 
 .. list-table::
    :header-rows: 1
@@ -90,8 +92,9 @@ the frame read path added the rows from R3-1 on.
      - With a budget of 1,440 one slow window pushes the last of four queued windows to about 1,930
        cycles.
      - medium
-     - Budget register with reset value 340. See R2-3 and R3-1 for how a window's budget is now set.
-     - ``tb_power_ctrl`` (budget formula), top ``burst_beside_quiet_d15`` (quiet patches at most 888
+     - Budget register with reset value 340. See R2-3, R3-1 and R4-2 to R4-4 for how a window's budget
+       is now set.
+     - ``tb_power_ctrl`` (budget formula), top ``burst_beside_quiet_d15`` (quiet patches at most 1,153
        cycles)
    * - DR-13
      - Weight tables in flops cost about 37,000 cells with two read sets per lane.
@@ -198,3 +201,38 @@ the frame read path added the rows from R3-1 on.
      - low
      - None in the design. The exhaustive weight-2 acceptance run uses the reset weight of 2.
      - ``single_round_d5_exhaustive``
+   * - R4-1
+     - At d = 7 with all weights 2, Z on data (3,0) in round 4, measurement errors of X plaquette (2,2)
+       in rounds 4 and 5, and data (2,2), (3,3) and (4,4) erased with a Z each in round 6 leave defects
+       (4,2,2), (4,3,1) and (6,5,5). The pair passes the reach rule, because the third defect is 5 and
+       6 hops away and the erasures are two rounds above it. The engine alone joins the third defect to
+       the pair through the erased chain and corrects the error, and with the pair resolved the result
+       differs by a logical Z.
+     - high
+     - An erasure now blocks every resolution within the predecoder's horizon plus one round. A
+       cluster that starts on an erasure further away touches its own boundary before it can reach the
+       defect.
+     - ``tb_predecoder`` (erasures up to five rounds from a pair at d = 7). The window of this row is
+       not yet a directed test.
+   * - R4-2
+     - The budget drops the oldest stamp when a window starts its commit, but windows can start commit
+       out of close order. A flush window of patch 0 blocked behind a heavy window of the same patch
+       loses its stamp when a later window of patch 1 commits without the engine, and is left 48
+       cycles of engine time where 340 were meant.
+     - medium
+     - Open. The fix is to tie each stamp to its own window and drop that one.
+     - none yet
+   * - R4-3
+     - A stamp is taken when the window is first counted as queued, less 12 cycles, which can be long
+       after its closing TLAST when packets wait in the round buffer. Behind 15 buffered packets a
+       window is left 232 cycles instead of 340.
+     - medium
+     - Open. The fix is to stamp each window with its close time, which the controller already has.
+     - none yet
+   * - R4-4
+     - The per-window deadlines do not count the clear and commit that follow the count. A heavy window
+       with 300 touched nodes leaves a quiet window behind it 300 cycles instead of 340.
+     - low
+     - Open. Either charge the touched-list length against the count or state the reserve for clear
+       and commit beside the 80 cycles.
+     - none yet
