@@ -96,8 +96,8 @@ pass over the fusion list until no cluster is odd without boundary contact.
   and emits the corrections that pass the region filter. Edges between a tree's start and its boundary
   edge are held back until the tree's parity is known, so the result equals a walk rooted at the
   boundary.
-- The lane backend (``rk_lane_backend``) clears every touched node and its six edges behind the peeler's scan, so the clear
-  mostly overlaps the peel.
+- The lane backend (``rk_lane_backend``) clears every touched node and its six edges behind the
+  peeler's scan, so the clear mostly overlaps the peel.
 - The commit merge takes the predecoder's order records in job order. For an engine job it passes the
   peeler's packet, adds the predecoder's toggles before the END and its cut toggles before the
   CUT_DONE, and drops them when the window failed. For a window without the engine it makes the whole
