@@ -336,6 +336,17 @@ module tb_predecoder;
       check_model(c.engine == (gap >= -4 && gap <= 4), "erasure rounds t-4 to t+4");
     end
 
+    // Erased chain two rounds above a pair, which carries a third defect to it at no cost
+    if (s == 0) begin
+      w = make_window(s, 7, 0);
+      e = new();
+      e.space = '{qubit_at(4, 3, 0), qubit_at(6, 2, 2), qubit_at(6, 3, 3), qubit_at(6, 4, 4)};
+      e.time_edges = '{node_at(4, 2, 2), node_at(5, 2, 2)};
+      e.erasures = '{qubit_at(6, 2, 2), qubit_at(6, 3, 3), qubit_at(6, 4, 4)};
+      c = add_errors("erased_chain_above_pair", w, e);
+      check_model(w.defects.size() == 3 && c.escalated.size() == 3, "erased chain above a pair");
+    end
+
     // Isolation at exactly R hops and one more, every radius register value
     for (int radius = 0; radius <= 15; radius++) begin
       int hops = (radius == 0) ? 7 : radius;
