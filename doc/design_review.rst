@@ -212,8 +212,8 @@ open and stand in the README's known issues.
      - An erasure now blocks every resolution within the predecoder's horizon plus one round. A
        cluster that starts on an erasure further away touches its own boundary before it can reach the
        defect.
-     - ``tb_predecoder`` (erasures up to five rounds from a pair at d = 7). The window of this row is
-       not yet a directed test.
+     - ``tb_predecoder`` (this window as ``erased_chain_above_pair``, and erasures up to five rounds
+       from a pair at d = 7)
    * - R4-2
      - The budget drops the oldest stamp when a window starts its commit, but windows can start commit
        out of close order. A flush window of patch 0 blocked behind a heavy window of the same patch
