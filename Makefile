@@ -8,7 +8,7 @@ MACROS := dv/macros/fakeregfile_128x64.sv dv/macros/fakeram7_256x32.sv
 SEED ?= 1
 CORES := $(shell nproc)
 JOBS ?= 2
-# The top testbench is most of the C++ of make test and starts first, so it gets every core
+# The top testbench is most of the C++ of make test, so its build gets every core
 TOP_JOBS ?= $(CORES)
 TEST_JOBS ?= $(shell echo $$(( $(CORES) > 3 ? $(CORES) / 2 : 1 )))
 
@@ -48,9 +48,12 @@ elab:
 	@./syn/elab.sh $(BUILD)/elab
 
 # TESTS
+# The top testbench is built first with a job server of its own, because inside the test run's job
+# server its C++ would get one or two of the slots. The top tests then take that build.
 test:
 	@rm -rf $(BUILD)/results $(COVERAGE_DIR)
-	@$(MAKE) --no-print-directory -k -j $(TEST_JOBS) top unit || true
+	@$(MAKE) --no-print-directory -j $(TOP_JOBS) build-tb_top || true
+	@$(MAKE) --no-print-directory -k -j $(TEST_JOBS) TOP_BUILT=1 top unit || true
 	@./dv/summarize.sh $(BUILD)/results dv/known_issues.txt $(UNIT_TESTS) $(TOP_TESTS)
 
 unit: $(UNIT_TESTS:%=run-%)
@@ -171,7 +174,7 @@ endef
 $(eval $(call top_build_rule))
 
 define top_rule
-top-$(1): build-tb_top
+top-$(1): $(if $(TOP_BUILT),,build-tb_top)
 $(call run_cmd,tb_top,dv/top,$(1),$(shell sed -n 's/^\(# \)\?$(1) \(.*\)/\2/p' dv/top/tests.list))
 endef
 

@@ -571,6 +571,21 @@ task automatic test_four_patch_long();
     if (counter != 0) error($sformatf("%s counter %0d on a quiet chip", counter_name[k], counter));
   end
 
+  // Share of defects that reach the engine. A defect is loaded by the two windows that hold it, so
+  // the ratio runs from 0 to 2.
+  begin
+    bit [31:0] defects[NUM_TYPES];
+    bit [31:0] escalations[NUM_TYPES];
+    read_reg(REG_CNT_DEFECTS_X, defects[0]);
+    read_reg(REG_CNT_DEFECTS_Z, defects[1]);
+    read_reg(REG_CNT_ESCALATIONS_X, escalations[0]);
+    read_reg(REG_CNT_ESCALATIONS_Z, escalations[1]);
+    for (int s = 0; s < NUM_TYPES; s++)
+    $display("FIGURE escalations lane %s %0d for %0d detection events, %0.3f per event",
+             lane_name[s], escalations[s], defects[s],
+             real'(escalations[s]) / ((defects[s] == 0) ? 1 : defects[s]));
+  end
+
   // Engine enable duty
   read_reg(REG_CNT_ENGINE_CYCLES_X, engine[0]);
   read_reg(REG_CNT_ENGINE_CYCLES_Z, engine[1]);
