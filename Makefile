@@ -144,7 +144,7 @@ predecoder-compare: $(if $(filter 1,$(COMPARE_MODEL)),build-compare-model,build-
 
 define build_cmd
 	@mkdir -p $(BUILD)/$(1) $(BUILD)/results $(COVERAGE_DIR)
-	@$(VERILATOR) $(VFLAGS) $(if $(filter tb_top,$(1)),-j $(TOP_JOBS)) --top-module $(1) \
+	@$(VERILATOR) $(VFLAGS) $(if $(filter tb_top,$(1)),-j $(TOP_JOBS) --output-groups $(TOP_JOBS)) --top-module $(1) \
 	  -Mdir $(BUILD)/$(1) -o sim -Idv/common -f $(RTL_F) $(MACROS) $$(shell cat $(2)/$(1).f 2>/dev/null) $(COVER_BIND) $(2)/$(1).sv \
 	  > $(BUILD)/$(1)/build.log 2>&1 \
 	  || { echo "$(1): BUILD FAILED (see $(BUILD)/$(1)/build.log)"; echo FAIL > $(BUILD)/results/$(3); exit 1; }
