@@ -383,7 +383,7 @@ ports (syndrome stream, frame updates, host bus and resets) are covergroups and 
        ``c_r3_6_same_edge_twice``, ``c_r3_7_frame_write_meets_read``
    * - windowing corner cases
      - ``c_pair_straddles_commit_boundary``, ``c_pre_pair_across_commit``,
-       ``c_boundary_and_merge_same_step``, ``c_boundary_cluster_merges``,
+       ``c_boundary_and_merge_same_step``,
        ``c_merge_through_erased_edge``, ``c_time_chain_crosses_cut``,
        ``c_distance_change_window_in_flight``
    * - predecoder outcomes

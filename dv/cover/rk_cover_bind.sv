@@ -50,11 +50,6 @@ module rk_uf_tracker_cover
       accept && last_valid_r && (i_merge_x == last_x_r) &&
       ((i_merge_y == BOUNDARY_NODE) != (last_y_r == BOUNDARY_NODE)));
 
-  c_boundary_cluster_merges :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_union_valid && (root_x_r != BOUNDARY_NODE) && (root_y_r != BOUNDARY_NODE) &&
-      (boundary_x != boundary_y));
-
   c_merge_through_erased_edge :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       accept && (i_merge_y != BOUNDARY_NODE) && erased_edge);

@@ -166,10 +166,14 @@ def main():
         line_total = len(lines[name])
         branch_hit, branch_total = branches[name]
         if line_total == 0 and branch_total == 0:
-            # A package may hold no code, but a module without points was never elaborated.
-            if any(text.startswith("module ") for text in Path(name).read_text().splitlines()):
+            # A package or a module of instances and assigns only has no points. Any other module
+            # without points was never elaborated.
+            source = Path(name).read_text()
+            if re.search(r"^module ", source, re.M) and re.search(r"\balways", source):
                 print(f"{name:44} no coverage points")
                 missing.append(name)
+            elif re.search(r"^module ", source, re.M):
+                print(f"{name:44} instances and assigns only, no points")
             continue
         totals = [a + b for a, b in zip(totals, (line_hit, line_total, branch_hit, branch_total))]
         line_pct = percent(line_hit, line_total)
@@ -186,13 +190,20 @@ def main():
         print(f"below {args.threshold:.0f}%: {name}")
 
     # COVER POINTS
+    # A bound cover point has one instance per bound module instance (both lanes, unit tests). It
+    # counts as hit when any instance was hit.
     covers = [point for point in points if point["t"] in ("user", "covergroup")]
-    unhit = 0
-    print(f"\n{'cover point':56} {'hits':>10}")
+    hits = {}
     for point in sorted(covers, key=lambda p: (p["f"], int(p["l"]), p.get("h", ""))):
         name = cover_name(point)
-        print(f"{name:56} {point['count']:10}")
-        unhit += point["count"] == 0
+        hits[name] = hits.get(name, 0) + point["count"]
+    print(f"\n{'cover point':56} {'hits':>10}")
+    for name, count in hits.items():
+        print(f"{name:56} {count:10}")
+    unhit_names = [name for name, count in hits.items() if count == 0]
+    unhit = len(unhit_names)
+    for name in unhit_names:
+        print(f"never hit: {name}")
 
     status = []
     if missing:

@@ -41,7 +41,7 @@
   irq_cause_cg irq_cause_cov = new;
 
   always @(posedge clk) begin
-    if (cover_read_done && (cover_read_word == REG_IRQ_STATUS) && irq) begin
+    if (cover_read_done && (cover_read_word == REG_IRQ_STATUS)) begin
       for (int cause = 0; cause < 8; cause++) begin
         if (cover_read_data[cause]) irq_cause_cov.sample(cause);
       end

@@ -25,7 +25,8 @@ unit has its own clock gate, and nothing sweeps the lattice per round.
 - Sparse defect lists, per-patch and per-type defect rings, windowed and single-round modes, flush
   windows, cut bitmaps carried between windows.
 - Two decode lanes (X and Z graphs). A local predecoder resolves isolated pairs and boundary singles at
-  the patch's isolation radius and runs ahead on the next window. The rest goes to weighted growth from
+  the patch's isolation radius, escalates every defect that another defect's cluster could reach
+  before its own boundary, and runs ahead on the next window. The rest goes to weighted growth from
   3-bit edge weights, union-find with path compression and union by size, and peeling of the spanning
   forest. A window that the predecoder resolves whole never wakes the engine or the peeler.
 - 32-bit AXI4-Stream frame updates with netted toggles per window, a host read path into the frame
@@ -38,13 +39,16 @@ unit has its own clock gate, and nothing sweeps the lattice per round.
 
 | Command | What it does |
 | --- | --- |
-| `make test` | unit and top-level tests (the CI test command) |
+| `make test` | unit and top-level tests, built once with coverage on (the CI test command) |
+| `make coverage` | line, branch and cover-point figures from the data of the last `make test` |
 | `make lint` | Verilator -Wall and slang on the shipped builds |
 | `make elab` | Yosys elaboration: no latch, loop, undriven or multiply driven net |
-| `make mutants` | planted one-line faults of the units whose tests pass, each against its test |
-| `make long` | the 2,000-round four-patch run of use case 1, outside CI |
+| `make formal` | SymbiYosys proofs and the simulations of their harnesses |
+| `make mutants` | planted one-line faults, each against its test |
+| `make long` | the 2,000-round four-patch runs of use case 1, outside CI |
 | `make threshold` | the stratified threshold run of use case 3, outside CI |
-| `make formal`, `make synth`, `make pnr` | proofs, synthesis with timing and the per-unit table, unit layouts, outside CI |
+| `make predecoder-compare` | the same streams with the predecoder on and off, outside CI |
+| `make synth`, `make pnr` | synthesis with timing and the per-unit table, unit layouts, outside CI |
 | `make gls-reset` | reset of the synthesized netlist from X in Icarus, outside CI |
 | `make gls-top`, `make power`, `make power-quiet` | a top-level test on the netlist in Verilator and `report_power` on its activity, outside CI |
 | `.ci/run` | everything CI runs, from a clean clone |
