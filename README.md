@@ -63,29 +63,52 @@ The long run and the top-level figures were measured with the predecoder on, as 
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| 99.9th-percentile latency, four d = 15 patches, p = 0.1%, 2,000 rounds | <= 1,440 cycles | 665 cycles (mean 272, max 714, 1,064 windows), seed 104: 708 (mean 269, max 776) | `make long` (`four_patch_d15_long`) |
-| Failed windows, overruns, ring overflows, dropped packets, lost rounds, same runs | none | none in either lane, largest engine count 235 (X) and 227 (Z), least margin to the limit 316 cycles (seed 104: 350, 205) | `make long` |
+| 99.9th-percentile latency, four d = 15 patches, p = 0.1%, 2,000 rounds | <= 1,440 cycles | 678 cycles (mean 276, max 714, 1,064 windows), seed 104: 708 (mean 273, max 776) | `make long` (`four_patch_d15_long`, `four_patch_d15_long_seed104`) |
+| Failed windows, overruns, ring overflows, dropped packets, lost rounds, same runs | none | none in either lane, largest engine count 235 (X) and 227 (Z), least margin to the limit 316 cycles (seed 104: 350 and 205) | `make long` |
 | Windows started more than one window late, same run | none | none | `make long` |
-| Growth-engine enable duty, same run | <= 25% | 8.6% (X), 8.4% (Z), seed 104: 8.4%, 8.5% | `make long` |
-| Latency of three quiet d = 15 patches beside a burst on a fourth | <= 1,440 cycles | 1,153 cycles at most | `make top-burst_beside_quiet_d15` |
+| Growth-engine enable duty, same run | <= 25% | 8.7% (X), 8.6% (Z), seed 104: 8.5%, 8.6% (8.6% and 8.4% on seed 6 before the reach rule) | `make long` |
+| Defects passed to the engine per detection event, same run (a defect lies in two windows, so at most 2) | | 1.53 (X), 1.49 (Z), seed 104: 1.47, 1.48 (not measured before the reach rule) | `make long` |
+| Latency of three quiet d = 15 patches beside a burst on a fourth | <= 1,440 cycles | 966, 1,042 and 1,153 cycles at most | `make top-burst_beside_quiet_d15` |
 | Committed windows matching the model bit for bit | all | all, in every top-level test | `make test` |
 | Residual syndrome after corrections (NumPy) | zero | 72 checks, 0 mismatches, 0 logical flips | `make residual` |
 | d = 5 single-round, every X and Z error of weight <= 2 | corrected | corrected, with and without the predecoder | `make top-single_round_d5_exhaustive`, `make top-single_round_d5_exhaustive_predecoder` |
 | Random weight-7 errors at d = 15 | corrected | corrected, with and without the predecoder | `make top-weight7_d15`, `make top-weight7_d15_predecoder` |
 | Up to 6 erased data qubits at d = 7 | corrected | corrected | `make top-erasure_d7` |
-| Predecoder adds no logical failure, d = 7, same errors on and off | none added | 1 failure in 6 streams both ways | `make top-predecoder_d7` |
-| Predecoder throughput, heavy d = 15 windows (p = 0.3%) | <= 2 cycles per defect | 1.62 (X), 1.62 (Z) | `make run-tb_predecoder` |
+| Predecoder adds no logical failure, same errors on and off | none added | d = 7 and 9 at p = 0.5% and 0.1%, 960 streams: COMPARE_FIGURE | `make predecoder-compare` |
+| Same, on the reference model alone, also counting windows that decode differently | none added | 960 streams, 0 added, 0 removed, no window decoded differently | `make predecoder-compare COMPARE_MODEL=1` |
+| Predecoder throughput, heavy d = 15 windows (p = 0.3%) | <= 2 cycles per defect | 1.66 (X), 1.64 (Z) | `make run-tb_predecoder` |
 | Logical failures per round at p = 0.1%, d = 5, 7, 9 | falling with d, RTL equal to the model | 1.6e-6, 1.2e-8, 0 (95% intervals 7.2e-7 to 1.7e-4, 3.1e-9 to 1.5e-5, 0 to 3.9e-4, which overlap), RTL equal to the model in every stratum, predecoder off | `make threshold` |
 | Lane window time at d = 15, p = 0.1%, mean | <= 150 cycles | 181 (X), 183 (Z) | `make run-tb_lane_targets` |
 | Lane window time, 99.9th percentile | <= 340 cycles | 427 (X), 460 (Z) | `make run-tb_lane_targets` |
-| Planted faults killed | all, at most 2 waived | 33 of 34 killed, 1 waived as equivalent (lane, row 22) | `make mutants` |
-| Window manager commits in order, union-find keeps one root and every merge | proved | bounded proofs pass, the tracker's idle checked without the extra cycle | `make formal` |
+| Line and branch coverage of the shipped RTL | >= 90% each | 98.5% of lines (3,022 of 3,069), 93.5% of branches (4,614 of 4,934) | `make coverage` |
+| Cover points of the test plan hit | all | COVER_FIGURE | `make coverage` |
+| Planted faults killed | all, at most 2 waived | MUTANT_FIGURE | `make mutants` |
+| Window order, union-find roots and merges, ingress order and drop counts, predecoder leave order and pairs | proved | FORMAL_FIGURE | `make formal` |
 | Cells and area of the full design, ASAP7 | | 222,101 cells, 68,199 µm² of which macros 38,802 µm², 141 macros, 32,334 flops | `make synth` |
 | Setup slack at 384 MHz, slow corner, before placement | >= 0 | +177 ps (to `o_syn_tready`), +1,018 ps between registers | `make synth` |
 | Hold slack, fast corner, before clock-tree synthesis | >= 0 | -2.3 ps at macro write-enable pins | `make synth` |
-| Control outputs of the netlist known after reset from X (Icarus) | every cycle after reset | all but `o_frm_tlast` (X for 2,410 cycles, until the first frame word, see known issues), STATUS.ready at cycle 2,056, 6 windows committed, 3.5 min and 0.8 GB | `make gls-reset` |
+| Control outputs of the netlist known after reset from X (Icarus) | every cycle after reset | all but `o_frm_tlast` on the netlist before its register got a reset (see known issues), STATUS.ready at cycle 2,056, 6 windows committed, 3.5 min and 0.8 GB | `make gls-reset` |
 | Top-level test on the netlist (Verilator), power at the slow corner, quiet-chip power | | not run (see known issues) | `make gls-top`, `make power`, `make power-quiet` |
-| Lane layout (`rk_decode_lane`) | routed, no DRC, slack >= 0 | not routed (see known issues) | `make pnr` |
+| Unit layouts | routed, no DRC, slack >= 0 | the predecoder routed clean (table below), the other units not finished or not run | `make pnr` |
+
+The full design is over 40,000 cells, so `make pnr` lays it out unit by unit from one config and
+SDC (`syn/flow/config.mk`, `syn/constraints.sdc`), and the top is timed whole by `make synth` only.
+The units are the ingress, the defect compressor, the window manager, the local predecoder
+(`rk_predecoder` with its array and stores), the lane backend (`rk_lane_backend`: growth engine,
+union-find tracker, peeler, commit merge and the lane memories), the Pauli frame, the weight table
+and configuration, the host registers and the power controller, each at full size. The SDC creates
+the clock on every clock port of a unit, because the lane units take the top's gated clocks as
+separate ports. Layout figures at 384 MHz, slow corner for setup and fast corner for hold:
+
+| Unit | Cells | Area (µm²) | Utilization | Setup WNS | Setup TNS | Hold WNS | Router DRC | Routed |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| Local predecoder (`rk_predecoder`), 5 µm macro halo | 19,717 | 3,725 (macros 1,101) | 24% | +629.5 ps | 0 | +39.8 ps | 0 | yes |
+| Lane backend (`rk_lane_backend`), 5 µm macro halo, 20% | | | | | | | | not finished |
+| Other units | | | | | | | | not run |
+
+The predecoder layout took 3 hours on a machine shared with other builds, and it was made from the
+code before the reach rule and the wider erasure block. Those add compares to the array, so it has to
+be laid out again.
 
 Cells and area per unit from `make synth` (units mapped again with their hierarchy kept):
 
@@ -102,62 +125,54 @@ Cells and area per unit from `make synth` (units mapped again with their hierarc
 
 ## Known issues
 
-Failing tests that stay in the suite are listed in `dv/known_issues.txt`. The rest of the list is here.
+Failing tests that stay in the suite, and cover points never hit, are listed in `dv/known_issues.txt`.
+The rest of the list is here.
 
 - The lane misses its window-time targets (figures above) after two rounds of work on its schedule.
   Results are bit-exact, so only the schedule is affected, and the block-level latency target is met
   with room. What is left: the peeler's scan still spends a cycle on every visited entry, the next
   frontier is not prefetched during the fuse, and a union takes 3 cycles on the one node-RAM read port.
-- `make pnr` does not pass. The lane (`rk_decode_lane`, 58 `fakeregfile_128x64` macros, about 30,000
-  cells) was laid out three times and never finished detailed routing. Every macro has its 212 pins
-  on one 33.6 µm edge in M4. With a 2 µm halo at 40% utilization, global routing needed 10 extra
-  iterations to clear its overflow at those edges, and the detailed router was stopped in its first
-  pass to free memory. A 10 µm halo does not fit the macros (MPL-0065). A 5 µm halo at 20%
-  utilization placed, built the clock tree and routed globally with no overflow, but the detailed
-  router ran out of memory (10.5 GB at 10% of its first pass) on this shared machine. We take macro
-  pin access as the cause. The next step is fewer, wider macros in the lane, so that the pin edges
-  face channels. The same runs show a clock tree of about 630 ps to the flops and 830 ps to the macro
-  clock pins, and setup at -428 ps after clock-tree synthesis. The SDC now credits the neighbouring
-  block with 500 ps of latency on input min delays, after 100 ps left 4,036 hold violations. No
-  other unit was laid out this time.
-- `make gls-reset` fails on one output. `o_frm_tlast` comes from a data register of the frame output
-  stage (`out_last_r` in `rk_pauli_frame`) that has no reset, so it is X from reset until the first
-  update word leaves the block (the first 2,410 cycles after reset in the run). `o_frm_tvalid` is
-  low meanwhile, and every other control output is known from the first cycle after reset. Resetting
-  that register is a one-line RTL change that we have not made.
-- The top-level test on the netlist (`gap_late_short`) and both power figures have not been measured.
-  The targets are in place, but the Verilator build of the 222,000-cell netlist was never started,
-  because the shared machine had under 2 GB free from the time the netlist was ready. `read_vcd` on
-  a Verilator VCD, `report_power` and the per-instance sums were tried on a small netlist only, and
-  the split into clock-gated and free-running logic has not run. The quiet-chip power of use case 1
-  is therefore still open.
-- Hold before clock-tree synthesis misses by 2.3 ps at macro write-enable pins, which the layout flow's
-  hold repair would fix.
-- The lane budget now gives every window behind the engine its own deadline, from a stamp taken when
-  it is queued (interface specification, Budget). Under the earlier rule, which charged every queued
-  window a full budget against the engine window's own deadline, a quiet-chip window with three others
-  queued was held to the 340-cycle register. Seed 104 of the long run failed a window that way (its
-  largest engine count is 350) and then resynchronised patch 0, and so did one window of the d = 7,
-  k = 14 threshold stratum. Both pass with the new rule, as do the other long-run seeds we tried (6
-  and 101 to 108). The new rule lets the folded window after a burst in the first window of a stream
-  commit late (1,603 cycles) instead of failing again, so `burst_refail_first_window_d15` fails (see
-  `dv/known_issues.txt`).
+- `make pnr` does not pass. The predecoder routed with no DRC and positive slack, but from the code
+  before the reach rule. The lane backend layout (5 µm halo, 20% utilization, 3 router threads) was
+  still running when these figures were taken, and the other units have not been laid out with the
+  current code. Earlier, the whole lane (58 `fakeregfile_128x64` macros with all 212 pins on one
+  33.6 µm edge) never finished detailed routing in three runs: the router ran out of memory at 10%
+  of its first pass on a shared machine, and the clock tree then reached the flops after about 630 ps
+  with setup at -428 ps. Fewer, wider macros in the backend are the next step if pin access still
+  fails. No unit has had `report_power`.
+- The gate-level top test on the netlist (`make gls-top`) and both power figures (`make power`,
+  `make power-quiet`) have not run, because the machine had no memory to spare for the Verilator build
+  of the 222,000-cell netlist. The quiet-chip power of use case 1 is therefore still open.
+  `make gls-reset` ran on the netlist before the frame stream's TLAST register got its reset and
+  found that output X until the first frame word. The register is reset now, and the run has not
+  been repeated.
+- Hold before clock-tree synthesis misses by 2.3 ps at macro write-enable pins in `make synth`. The
+  predecoder layout repaired it (+39.8 ps at the fast corner).
+- The lane budget gives every window behind the engine its own deadline (interface specification,
+  Budget). The earlier rule failed a quiet-chip window on seed 104 of the long run and then
+  resynchronised the patch. Three review findings against the new rule are open (R4-2 to R4-4 in the
+  design review): stamps leave oldest first while windows can start commit out of close order, a
+  stamp can trail its closing TLAST, and the clear and commit after the count are not charged. Each
+  can leave a window behind a heavy one fewer than 340 engine cycles. No test covers them yet.
 - Under backpressure a correctable window can still fail by overrun, but only as stated under
-  Failures under backpressure in the interface specification. `predecoder_switch` checks every
+  Failures under backpressure in the interface specification, and `predecoder_switch` checks every
   failed window against that bound.
-- The predecoder rule can add a logical failure with more than (d-1)/2 faults. At d = 7 on seeds 104
-  and 107 of `predecoder_d7`, a DR-1-like pattern whose two defects are 4 hops apart (R = 3) is
-  resolved to opposite boundaries, where the engine alone corrects it. The RTL matches the model
-  there. The CI seed passes.
+- `burst_refail_first_window_d15` now writes a deadline of 900 cycles, because under the new budget
+  the folded window after a first-window burst no longer fails at the default deadline and the
+  resynchronisation it checks would not happen.
+- With the reach rule every defect of `predecoder_entries_d15` escalates, so that test no longer
+  reaches the predecoder's 32-entry limit at the top level. The limit is checked in `tb_predecoder`.
 - The threshold run cannot separate d = 5, 7 and 9 at p = 0.1%. RTL and model counts are equal in
   every stratum and the point estimates fall with d, but d = 9 saw no failure at all and the upper
   bounds come from the strata with none. The run behind the figures has 26,540 experiments at d = 7
   (all strata), 10,000 at d = 5 and 1,720 at d = 9, fewer than the strata in the Makefile at d = 5 and
-  9. It used the testbench built before the budget change, except the d = 7, k = 14 stratum, which was
-  run again after it. Separating d = 5 from d = 7 needs about 16 times as many, 160,000 experiments at
-  d = 5 and 425,000 at d = 7, if the failure fractions hold.
-- Coverage and the gate-level run from X in Icarus have not been run, and the formal proofs are not in
-  CI yet. `make formal` passes, with proofs bounded at depths of 11 to 17 cycles.
-- A STATS_CLEAR that meets a counted event, and a FRAME_CLEAR in the exact cycle a window commits, are
-  not tested at the top level. The lane's held-job count that feeds the budget is checked by RTL
-  assertions only.
+  9, with the predecoder off. Separating d = 5 from d = 7 needs about 160,000 experiments at d = 5 and
+  425,000 at d = 7, if the failure fractions hold.
+- Five RTL files are under 90% of their branches (`make coverage`): `rk_engine_ports`,
+  `rk_cluster_engine`, `rk_peeler`, `rk_predecoder_array` and `rk_predecoder`. The totals are above
+  90%.
+- The specification gives the cycle in which a host write takes effect only for PATCH_CFG and
+  WEIGHT_CMD. The tests of STATS_CLEAR, FRAME_CLEAR and LOGICAL_REQ against a commit or a counted
+  event therefore sweep the write over a range of cycles. The commit start shows at no port, so the
+  lane's held-window count is checked against the model from below only, and whether a discard waiting
+  in the job list counts as queued is not stated.
