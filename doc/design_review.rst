@@ -221,7 +221,8 @@ open and stand in the README's known issues.
        cycles of engine time where 340 were meant.
      - medium
      - Open. The fix is to tie each stamp to its own window and drop that one.
-     - none yet
+     - none yet. ``make predecoder-compare`` on the RTL shows overruns on the patch whose windows
+       skip the engine, which we take to be this case.
    * - R4-3
      - A stamp is taken when the window is first counted as queued, less 12 cycles, which can be long
        after its closing TLAST when packets wait in the round buffer. Behind 15 buffered packets a

@@ -2,7 +2,8 @@ Verification
 ============
 
 The block is checked against one transaction-level reference model written from the interface
-specification. The model and the tests were written without reading the RTL bodies. Where the model and
+specification. The model and the tests were written without reading the RTL bodies. Where the model
+and
 the design disagree, the specification decides which one is changed.
 
 Reference model
@@ -10,25 +11,31 @@ Reference model
 
 The model has two layers.
 
-- ``rk_ref_decoder_pkg`` decodes one window of one type. It builds the graph of the window from its own
+- ``rk_ref_decoder_pkg`` decodes one window of one type. It builds the graph of the window from its
+own
   lattice code, grows clusters in half-edge units, unites them by size, peels the forest and applies the
   region filter. It checks itself on every window: the parity of every merge, one root per cluster, an
   acyclic forest, and that every defect is covered an odd number of times by the corrections.
-- ``rk_ref_model_pkg`` models everything around it: streams and reference rounds, round order, drops,
+- ``rk_ref_model_pkg`` models everything around it: streams and reference rounds, round order,
+drops,
   windows and flushes, cut bitmaps, sequence numbers, update packets, resynchronisation, shadowed
   weights and configuration, the logical history, the frame bits the host reads and the counters. The
   predecoder is modelled and switchable per patch.
 
-Some outcomes depend on timing that the specification leaves open. A test then takes them from what the
+Some outcomes depend on timing that the specification leaves open. A test then takes them from what
+the
 ports show:
 
 - a failed window from the status in its header, after which the model folds it as the specification
   says,
-- a ring overflow from the round that raised the ring-overflow interrupt while it was the only round in
+- a ring overflow from the round that raised the ring-overflow interrupt while it was the only round
+in
   flight, because the ring sizes are left to the design,
-- the reference round after a second failure from the first good window after the discard, from which
+- the reference round after a second failure from the first good window after the discard, from
+which
   the model replays the packets it kept,
-- the start of a window's commit from the first cycle its header is shown at egress, which bounds the
+- the start of a window's commit from the first cycle its header is shown at egress, which bounds
+the
   model's count of held windows from above.
 
 Testbench
@@ -36,14 +43,17 @@ Testbench
 
 The top-level testbench (``dv/top/tb_top.sv``) contains:
 
-- a seeded phenomenological plant with data flips, measurement flips and erasures, and directed error
+- a seeded phenomenological plant with data flips, measurement flips and erasures, and directed
+error
   injection,
 - a readout front end that formats packets, obeys TREADY and counts the rounds its 8-packet buffer
   cannot take,
-- a frame consumer with random stalls that checks every update packet against the model (header fields
+- a frame consumer with random stalls that checks every update packet against the model (header
+fields
   exactly, toggle words as a set, order per patch and type) and keeps its own frame,
 - an AXI4-Lite bus-functional model,
-- a residual check after every commit, logical parity at every stream end, a cycle watchdog and the RTL
+- a residual check after every commit, logical parity at every stream end, a cycle watchdog and the
+RTL
   assertions.
 
 When a host write and the window close it meets are both seen, the testbench applies them to the
@@ -51,23 +61,29 @@ model in the order the specification gives and to a copy of the model in the oth
 order is free, the copy that matches the design is kept. Every such case is logged with its distance
 in cycles from the close, so a test also shows which cases the two orders tell apart.
 
-A run can dump errors and corrections (``+DUMP=<file>``), and ``dv/scripts/residual_check.py`` confirms
+A run can dump errors and corrections (``+DUMP=<file>``), and ``dv/scripts/residual_check.py``
+confirms
 zero residual syndrome and reports logical parity from the dump with NumPy.
 
 The hardest units have testbenches of their own with their own models: ingress and compressor
 (``tb_front``, ``tb_defect_compressor``), window manager (``tb_window_manager``), the decode lane
-(``tb_decode_lane`` against ``rk_ref_decoder_pkg``, plus ``tb_cluster_engine`` and ``tb_peeler``), the
+(``tb_decode_lane`` against ``rk_ref_decoder_pkg``, plus ``tb_cluster_engine`` and ``tb_peeler``),
+the
 Pauli frame (``tb_pauli_frame``), the power controller (``tb_power_ctrl``), host registers
 (``tb_host_regs``), the weight tables (``tb_weight_config``), the predecoder (``tb_predecoder``
-against the model's predecoder class) and the RAM wrappers (``tb_sram``). Every unit test runs the unit behind the
-real clock gate with the top's enable rule, so a unit that drops its busy flag too early hangs or loses
+against the model's predecoder class) and the RAM wrappers (``tb_sram``). Every unit test runs the
+unit behind the
+real clock gate with the top's enable rule, so a unit that drops its busy flag too early hangs or
+loses
 an event.
 
 Top-level tests
 ---------------
 
-Every test runs on a fixed seed (``dv/top/tests.list``) and is run by ``make test``. Each test starts
-in a process of its own, because Verilator inlines every task into the process that calls it, and one
+Every test runs on a fixed seed (``dv/top/tests.list``) and is run by ``make test``. Each test
+starts
+in a process of its own, because Verilator inlines every task into the process that calls it, and
+one
 process that called every test grew into a C++ function that took over half an hour to compile.
 
 The stratified threshold run (``make threshold``, ``dv/top/tb_top_threshold.svh`` and
@@ -172,7 +188,8 @@ Requests that meet
 ~~~~~~~~~~~~~~~~~~
 
 The internal cycle at which a host write is taken is not visible at the ports, so these tests place
-the write at a range of offsets from the port event that leads to the meeting. Every offset must give
+the write at a range of offsets from the port event that leads to the meeting. Every offset must
+give
 an outcome that the specification allows at that offset. The outcome may change only once, and the
 change must be seen between two consecutive offsets, which pins the meeting cycle. A counter is
 loaded with a nonzero count before each probe, so that an event that beat the clear would leave a
@@ -195,12 +212,15 @@ value that is not allowed.
   and three other patches' windows wait, with egress free and with egress held. No port shows when
   a commit starts, so the count is checked from below only inside that interval.
 
-The predecoder is also on in ``four_patch_d15`` and the long run, and on some patches of about half of
+The predecoder is also on in ``four_patch_d15`` and the long run, and on some patches of about half
+of
 the other tests. ``+PREDECODER=<hex mask>`` turns it on for the patches in the mask in every
 configuration a test writes.
 
-``four_patch_d15_long``, the 2,000-round use-case run, is kept out of CI for its length. It fails when
-the 99.9th-percentile latency is over 1,440 cycles, a window is more than one window late or a lane's
+``four_patch_d15_long``, the 2,000-round use-case run, is kept out of CI for its length. It fails
+when
+the 99.9th-percentile latency is over 1,440 cycles, a window is more than one window late or a
+lane's
 engine enable duty is over 25%. On a quiet chip nothing may fail either, so it also fails on any
 failed or discarded header in either lane, and on a non-zero overrun, failed-window, ring-overflow,
 dropped-packet, lost-round or late-window counter read over the host bus at the end. It runs on the
@@ -236,7 +256,10 @@ predecoder. The top testbench checks every window against the model on the way.
 with and without the predecoder and counts the windows whose committed toggles or cut differ. A
 stream end with a residual syndrome is left out, as in ``predecoder_d7``, and failures are counted
 per stream end and type. The table below was measured with ``COMPARE_MODEL=1``, and no window
-decoded differently. The top-testbench run of the target has not been run yet.
+decoded differently. The top-testbench run of the target (960 streams) finished 942 streams. In 21
+of its 160 runs a window of the predecoder patch failed by overrun, after which the model loses that
+patch, so the run counts as failed. Every window that did not fail matched the model, and the only
+added failure came from such an overrun (d = 9, p = 0.5%).
 
 .. list-table::
    :header-rows: 1
@@ -310,39 +333,51 @@ Verilog (RVT, typical corner) and the macro models in ``dv/macros``. They run ou
      - Verilator 5.052, OpenSTA
      - ``four_patch_d15`` on the netlist and ``report_power`` on its VCD
 
-In the reset run every flop starts at X, and the macro models are built with ``RK_GATE_LEVEL``, which
-leaves their words at X instead of random values. ``i_rst_n`` is held low for the four cycles that the
+In the reset run every flop starts at X, and the macro models are built with ``RK_GATE_LEVEL``,
+which
+leaves their words at X instead of random values. ``i_rst_n`` is held low for the four cycles that
+the
 specification asks for, with every valid input low. From the first cycle after reset, every control
 output must be 0 or 1 in every cycle: ``o_syn_tready``, ``o_frm_tvalid``, ``o_frm_tlast``, the
 AXI4-Lite ready, valid and response outputs and ``o_irq``, and ``o_frm_tdata`` while valid. The run
-then polls STATUS until ``ready``, enables patch 0 at d = 3 with the predecoder, sends 13 rounds with a
-data error and a measurement error, drains the update packets and reads the committed-window counter.
+then polls STATUS until ``ready``, enables patch 0 at d = 3 with the predecoder, sends 13 rounds
+with a
+data error and a measurement error, drains the update packets and reads the committed-window
+counter.
 Flops that the RTL leaves without reset may stay at X inside.
 
-``gap_late_short`` was chosen for the netlist because it runs both lanes at p = 0.2%, the predecoder,
-frame backpressure, a resynchronisation and a logical readout in about 80 rounds. It is checked against
+``gap_late_short`` was chosen for the netlist because it runs both lanes at p = 0.2%, the
+predecoder,
+frame backpressure, a resynchronisation and a logical readout in about 80 rounds. It is checked
+against
 the model exactly as at RTL. The testbench reaches no signal inside the design, so the netlist build
 drops no testbench check. The RTL's own assertions are not in the netlist and are not checked there.
 Verilator has no X, so X propagation is covered by the reset run only.
 
 Activity is dumped from the start of the test (after the testbench's own reset) to its end. The
 testbench clock period is 10 ns and the VCD ticks are 10 ps. The make rule rewrites the tick as
-2.604 ps on the fly, so that one testbench cycle lasts the SDC period, because ``report_power`` takes
+2.604 ps on the fly, so that one testbench cycle lasts the SDC period, because ``report_power``
+takes
 toggle rates per second of simulated time. ``sta.tcl`` fails the run if the VCD clock still differs
 from the SDC clock, if no pin is annotated or if the report has no total.
 
-The flattened netlist keeps unit names on flops and macros only, so ``sta.tcl`` finds the clock-gated
-units from the clock gates. Their share is every flop and macro clocked by a gate, the gates, and the
-logic that feeds only those endpoints. Logic that also feeds a free-running flop (the host registers,
+The flattened netlist keeps unit names on flops and macros only, so ``sta.tcl`` finds the
+clock-gated
+units from the clock gates. Their share is every flop and macro clocked by a gate, the gates, and
+the
+logic that feeds only those endpoints. Logic that also feeds a free-running flop (the host
+registers,
 the power controller and the port gating) is reported apart.
 
 Coverage
 --------
 
 Every testbench is built once with Verilator line, branch and user coverage (``--coverage-line
---coverage-user``), and every test run writes its own data file (``build/coverage/<test>.dat``). There
+--coverage-user``), and every test run writes its own data file (``build/coverage/<test>.dat``).
+There
 is no second simulation pass for coverage. ``make coverage`` merges the files of the last ``make
-test`` with ``verilator_coverage`` and sums them per RTL file with ``dv/scripts/coverage.py``. It also
+test`` with ``verilator_coverage`` and sums them per RTL file with ``dv/scripts/coverage.py``. It
+also
 leaves an lcov file (``build/coverage/merged.info``) and annotated sources
 (``build/coverage/annotate``) for reading what was missed.
 
@@ -355,10 +390,12 @@ leaves an lcov file (``build/coverage/merged.info``) and annotated sources
   line of a data file cannot be parsed, and when an exclusion matches no RTL line.
 
 Exclusions are kept in ``dv/coverage_exclusions.txt``, one per line with its reason. The only one is
-the assertion section of every module, from ```ifndef SYNTHESIS`` to its ```endif``. No RTL is left out
+the assertion section of every module, from ```ifndef SYNTHESIS`` to its ```endif``. No RTL is left
+out
 because a test does not reach it.
 
-Cover points on internal signals are bound into the RTL from ``dv/cover/rk_cover_bind.sv``, so the RTL
+Cover points on internal signals are bound into the RTL from ``dv/cover/rk_cover_bind.sv``, so the
+RTL
 files carry none. They sit on the union-find tracker, the predecoder and its isolation array, the
 decode lane ports, the window commit ports and the top. The bind file is compiled into every
 testbench, so a unit test counts wherever it instantiates a bound module. Cover points seen at the
@@ -402,10 +439,13 @@ ports (syndrome stream, frame updates, host bus and resets) are covergroups and 
        ``c_syn_stall``, ``c_frame_read_meets_update_end``, ``c_reset_traffic_every_port`` and one
        point per port, ``c_first_cycle_syndrome``, ``c_first_cycle_host``
 
-DR-10 (a sampling method), DR-13 (a synthesis figure), DR-14 (covered by DR-3 and DR-6), R3-3 (no unit
-of the block uses the one-port RAM wrapper) and R3-8 (union-find with unit weights, no design change)
+DR-10 (a sampling method), DR-13 (a synthesis figure), DR-14 (covered by DR-3 and DR-6), R3-3 (no
+unit
+of the block uses the one-port RAM wrapper) and R3-8 (union-find with unit weights, no design
+change)
 have no cover point. The cover monitors of the isolation array and the tracker read internal
-signals by name (``oldest``, ``pair_first``, ``root_x_r``, ``cluster_x_r``), so a rename there must be
+signals by name (``oldest``, ``pair_first``, ``root_x_r``, ``cluster_x_r``), so a rename there must
+be
 followed in the bind file.
 
 Coverage costs build time and little run time. We timed ``make run-<test>`` with ``COVERAGE=0``
@@ -431,10 +471,187 @@ time is compared and not wall time.
 Verilator warns ``SIDEEFFECT`` on the case items of ``rk_host_regs`` in coverage builds only. The
 items call a pure function, so the warning is harmless.
 
-The full ``make test`` with coverage did not finish in the session that added it. The machine was
-shared with other builds, and the ``tb_top`` build had not completed after an hour, so ``make
-coverage`` has not yet been run on a complete set of data files and there are no per-file figures or
-cover-point counts to record here yet.
+A bound cover point has one instance per instance of the module it is bound to (both lanes and the
+unit tests), and it counts as hit when any instance was hit. A module of instances and assigns only
+(``rk_decode_lane``) has no points and is reported as such. The tracker point for a cluster with
+boundary contact that merges without the boundary node as its root was dropped, because the
+boundary node always stays the root of such a cluster. The interrupt causes are sampled on every
+read of IRQ_STATUS.
+
+The figures below come from the ``make test`` of ``.ci/run`` and ``make coverage``. Lines are at
+98.5% (3,022 of 3,069) and branches at 93.5% (4,614 of 4,934). Five files are under 90% of their
+branches: ``rk_engine_ports`` (89.2%), ``rk_cluster_engine`` (85.7%), ``rk_peeler`` (89.6%),
+``rk_predecoder_array`` (84.1%) and ``rk_predecoder`` (86.9%). Of the 79 cover points 77 were hit.
+``c_pre_pair_across_commit`` (a resolved time pair across the cut) and
+``c_r3_5_time_weight_single_round`` (a time-weight write to a patch in single-round mode) were never
+hit, and they stand in the known-issues list, so ``make coverage`` reports them as a miss without
+failing CI.
+
+The hit counts of the last run, summed over the instances of each point:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Hits
+   * - ``c_boundary_and_merge_same_step``
+     - 38,717
+   * - ``c_merge_through_erased_edge``
+     - 16,440
+   * - ``c_dr11_union``
+     - 179,755
+   * - ``c_r2_6_unequal_weights_escalate``
+     - 532
+   * - ``c_job_resolved_without_engine``
+     - 2,630
+   * - ``c_pre_pair``
+     - 2,444
+   * - ``c_pre_pair_second``
+     - 2,441
+   * - ``c_pre_pair_across_commit``
+     - 0
+   * - ``c_pre_single_space_boundary``
+     - 834
+   * - ``c_pre_single_top_boundary``
+     - 156
+   * - ``c_pre_single_bottom_boundary``
+     - 8
+   * - ``c_dr4_two_boundary_edges``
+     - 6,083
+   * - ``c_pre_escalate_crowded``
+     - 15,543
+   * - ``c_dr1_escalate_partner_not_adjacent``
+     - 766
+   * - ``c_pre_escalate_partner_crowded``
+     - 553
+   * - ``c_r3_2_escalate_erasure``
+     - 1,053
+   * - ``c_pre_escalate_interior_single``
+     - 73
+   * - ``c_pre_escalate_after_overflow``
+     - 3,328
+   * - ``c_pre_array_overflow``
+     - 104
+   * - ``c_pair_straddles_commit_boundary``
+     - 1,921
+   * - ``c_time_chain_crosses_cut``
+     - 1,605
+   * - ``c_r2_1_open_bottom_defect``
+     - 1,034
+   * - ``c_dr9_commit_stalled_budget_stopped``
+     - 96,682
+   * - ``c_r3_1_engine_runs_while_held``
+     - 897
+   * - ``c_lane_overrun``
+     - 12,389
+   * - ``c_dr6_resync_while_window_waits``
+     - 17
+   * - ``c_dr8_fold``
+     - 97
+   * - ``c_r2_2_second_failure_resync``
+     - 46
+   * - ``c_distance_change_window_in_flight``
+     - 9
+   * - ``c_r2_5_distance_of_idle_patch``
+     - 108
+   * - ``c_dr3_mode_change_in_stream``
+     - 9
+   * - ``c_host_write_at_window_close``
+     - 5
+   * - ``c_dr12_three_windows_queued``
+     - 26,838
+   * - ``c_r2_3_budget_from_deadline``
+     - 7,057
+   * - ``c_event_dropped_packet``
+     - 58
+   * - ``c_dr7_event_ring_overflow``
+     - 3
+   * - ``c_event_lost_rounds``
+     - 32
+   * - ``c_event_overrun_x``
+     - 42
+   * - ``c_event_overrun_z``
+     - 4
+   * - ``c_event_failed_window``
+     - 126
+   * - ``c_event_late_window``
+     - 279
+   * - ``c_event_escalation_x``
+     - 24,203
+   * - ``c_event_escalation_z``
+     - 18,838
+   * - ``c_event_weight_error``
+     - 3
+   * - ``c_event_logical_response``
+     - 57
+   * - ``irq_cause_cg.cause.dropped_packet``
+     - 9
+   * - ``irq_cause_cg.cause.lost_rounds``
+     - 4
+   * - ``irq_cause_cg.cause.ring_overflow``
+     - 8
+   * - ``irq_cause_cg.cause.overrun``
+     - 8
+   * - ``irq_cause_cg.cause.failed_window``
+     - 14
+   * - ``irq_cause_cg.cause.late_window``
+     - 18
+   * - ``irq_cause_cg.cause.weight_error``
+     - 3
+   * - ``irq_cause_cg.cause.logical_response``
+     - 2
+   * - ``frame_header_cg.status.ok``
+     - 15,402
+   * - ``frame_header_cg.status.failed``
+     - 46
+   * - ``frame_header_cg.status.discarded``
+     - 80
+   * - ``frame_header_cg.flush.auto_0``
+     - 12,772
+   * - ``frame_header_cg.flush.auto_1``
+     - 2,756
+   * - ``frame_header_cg.lane.auto_0``
+     - 7,764
+   * - ``frame_header_cg.lane.auto_1``
+     - 7,764
+   * - ``c_syn_gap``
+     - 33
+   * - ``c_syn_late_or_duplicate``
+     - 5
+   * - ``c_syn_short_packet``
+     - 3
+   * - ``c_syn_long_packet``
+     - 3
+   * - ``c_syn_stall``
+     - 42,049
+   * - ``c_dr2_logical_request_waits``
+     - 18,930
+   * - ``c_dr5_weight_zero_slverr``
+     - 6
+   * - ``c_r2_4_logical_request_after_restart``
+     - 1
+   * - ``c_r3_5_time_weight_single_round``
+     - 0
+   * - ``c_r3_6_same_edge_twice``
+     - 20
+   * - ``c_r3_7_frame_write_meets_read``
+     - 1,280
+   * - ``c_frame_read_meets_update_end``
+     - 43
+   * - ``c_reset_traffic_every_port``
+     - 1
+   * - ``c_reset_traffic_syndrome``
+     - 1
+   * - ``c_reset_traffic_frame``
+     - 2
+   * - ``c_reset_traffic_host``
+     - 5
+   * - ``c_r3_4_reset_after_weight_write``
+     - 2
+   * - ``c_first_cycle_syndrome``
+     - 4
+   * - ``c_first_cycle_host``
+     - 5
 
 Targets
 -------
@@ -445,5 +662,11 @@ in the suite as a failing test listed in ``dv/known_issues.txt``.
 Not run yet
 -----------
 
-- Coverage collection, gate-level simulation and ``make pnr`` with power. The SymbiYosys proofs run
-  with ``make formal`` (see ``formal/README.rst``) and are not in CI yet.
+- The top-level test on the netlist (``make gls-top``) and the power runs (``make power``,
+  ``make power-quiet``). ``make gls-reset`` has not been repeated since the frame stream's TLAST
+  register got its reset.
+- ``make pnr`` on every unit with the current code. Only the predecoder was laid out, from the code
+  before the reach rule.
+- A full ``make threshold`` with the strata of the Makefile, and ``make predecoder-compare`` with
+its
+  overruns removed.

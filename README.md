@@ -74,16 +74,16 @@ The long run and the top-level figures were measured with the predecoder on, as 
 | d = 5 single-round, every X and Z error of weight <= 2 | corrected | corrected, with and without the predecoder | `make top-single_round_d5_exhaustive`, `make top-single_round_d5_exhaustive_predecoder` |
 | Random weight-7 errors at d = 15 | corrected | corrected, with and without the predecoder | `make top-weight7_d15`, `make top-weight7_d15_predecoder` |
 | Up to 6 erased data qubits at d = 7 | corrected | corrected | `make top-erasure_d7` |
-| Predecoder adds no logical failure, same errors on and off | none added | d = 7 and 9 at p = 0.5% and 0.1%, 960 streams: COMPARE_FIGURE | `make predecoder-compare` |
+| Predecoder adds no logical failure, same errors on and off | none added | d = 7 and 9 at p = 0.5% and 0.1%, 960 streams: 942 of 960 streams finished. Failures are equal on and off in every stream except one at d = 9, p = 0.5%, where an overrun failed a window of the predecoder patch. Overruns in 21 runs (2 of 40 at d = 9, p = 0.1%) make the model lose those patches, so the target fails (see known issues) | `make predecoder-compare` |
 | Same, on the reference model alone, also counting windows that decode differently | none added | 960 streams, 0 added, 0 removed, no window decoded differently | `make predecoder-compare COMPARE_MODEL=1` |
 | Predecoder throughput, heavy d = 15 windows (p = 0.3%) | <= 2 cycles per defect | 1.66 (X), 1.64 (Z) | `make run-tb_predecoder` |
 | Logical failures per round at p = 0.1%, d = 5, 7, 9 | falling with d, RTL equal to the model | 1.6e-6, 1.2e-8, 0 (95% intervals 7.2e-7 to 1.7e-4, 3.1e-9 to 1.5e-5, 0 to 3.9e-4, which overlap), RTL equal to the model in every stratum, predecoder off | `make threshold` |
 | Lane window time at d = 15, p = 0.1%, mean | <= 150 cycles | 181 (X), 183 (Z) | `make run-tb_lane_targets` |
 | Lane window time, 99.9th percentile | <= 340 cycles | 427 (X), 460 (Z) | `make run-tb_lane_targets` |
 | Line and branch coverage of the shipped RTL | >= 90% each | 98.5% of lines (3,022 of 3,069), 93.5% of branches (4,614 of 4,934) | `make coverage` |
-| Cover points of the test plan hit | all | COVER_FIGURE | `make coverage` |
+| Cover points of the test plan hit | all | 77 of 79, `c_pre_pair_across_commit` and `c_r3_5_time_weight_single_round` never hit (listed) | `make coverage` |
 | Planted faults killed | all, at most 2 waived | MUTANT_FIGURE | `make mutants` |
-| Window order, union-find roots and merges, ingress order and drop counts, predecoder leave order and pairs | proved | FORMAL_FIGURE | `make formal` |
+| Window order, union-find roots and merges, ingress order and drop counts, predecoder leave order and pairs | proved | every proof, cover and harness simulation passes, bounded at the depths given in `formal/README.rst` and `formal/predecoder/README.rst`, 1,472 s at 2 jobs on a loaded machine | `make formal` |
 | Cells and area of the full design, ASAP7 | | 222,101 cells, 68,199 µm² of which macros 38,802 µm², 141 macros, 32,334 flops | `make synth` |
 | Setup slack at 384 MHz, slow corner, before placement | >= 0 | +177 ps (to `o_syn_tready`), +1,018 ps between registers | `make synth` |
 | Hold slack, fast corner, before clock-tree synthesis | >= 0 | -2.3 ps at macro write-enable pins | `make synth` |
@@ -148,6 +148,12 @@ The rest of the list is here.
   been repeated.
 - Hold before clock-tree synthesis misses by 2.3 ps at macro write-enable pins in `make synth`. The
   predecoder layout repaired it (+39.8 ps at the fast corner).
+- `make predecoder-compare` on the RTL fails. Its runs drive two patches in real time, one with the
+  predecoder and one without. In 21 of 160 runs a window of the X lane on the predecoder patch failed
+  by overrun (4 of 40 at d = 7 and p = 0.5%, 15 of 40 at d = 9 and p = 0.5%, 2 of 40 at d = 9 and
+  p = 0.1%), after which the model loses that patch. The predecoder patch commits windows without
+  the engine, so its windows start commit out of close order, which is the case of R4-2. We take that
+  as the cause but have not shown it. Every window that did not fail matched the model.
 - The lane budget gives every window behind the engine its own deadline (interface specification,
   Budget). The earlier rule failed a quiet-chip window on seed 104 of the long run and then
   resynchronised the patch. Three review findings against the new rule are open (R4-2 to R4-4 in the
