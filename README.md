@@ -82,7 +82,7 @@ The long run and the top-level figures were measured with the predecoder on, as 
 | Lane window time, 99.9th percentile | <= 340 cycles | 427 (X), 460 (Z) | `make run-tb_lane_targets` |
 | Line and branch coverage of the shipped RTL | >= 90% each | 98.5% of lines (3,022 of 3,069), 93.5% of branches (4,614 of 4,934) | `make coverage` |
 | Cover points of the test plan hit | all | 77 of 79, `c_pre_pair_across_commit` and `c_r3_5_time_weight_single_round` never hit (listed) | `make coverage` |
-| Planted faults killed | all, at most 2 waived | MUTANT_FIGURE | `make mutants` |
+| Planted faults killed | all, at most 2 waived | 33 of 34 killed, 1 waived as equivalent (lane, row 22) | `make mutants` |
 | Window order, union-find roots and merges, ingress order and drop counts, predecoder leave order and pairs | proved | every proof, cover and harness simulation passes, bounded at the depths given in `formal/README.rst` and `formal/predecoder/README.rst`, 1,472 s at 2 jobs on a loaded machine | `make formal` |
 | Cells and area of the full design, ASAP7 | | 222,101 cells, 68,199 µm² of which macros 38,802 µm², 141 macros, 32,334 flops | `make synth` |
 | Setup slack at 384 MHz, slow corner, before placement | >= 0 | +177 ps (to `o_syn_tready`), +1,018 ps between registers | `make synth` |
