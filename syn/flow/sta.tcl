@@ -106,6 +106,10 @@ if {!$power_only} {
   }
   puts [expr {$met ? "timing: MET" : "timing: VIOLATED"}]
 
+  # Total negative slack over both corners
+  report_tns -max
+  report_tns -min
+
   # Port budgets assume an ideal clock outside the unit. Register paths are reported alone.
   foreach corner {slow fast} {
     foreach check {max min} {
