@@ -39,6 +39,7 @@ module tb_predecoder;
     int load_gap_pct = 0;
     int job_gap = 0;
     int engine_hold = 0;  // engine sinks low for this long after the job's engine LOAD_END
+    int order_hold = 0;  // order sink low for this long after the job is taken
     bit run_ahead = 0;
     bit measure = 0;
 
@@ -464,6 +465,28 @@ module tb_predecoder;
     e.space = '{qubit_at(4, 3, 3), qubit_at(4, 5, 1)};
     c = add_errors("after_ahead", w, e);
     c.job.patch = 2;
+
+    // Order FIFO full: three windows without defects while the order sink holds
+    nodes.delete();
+    for (int k = 0; k < 3; k++) begin
+      w = make_window(s, 3, 0);
+      c = add_defect_list($sformatf("order_full_%0d", k), w, nodes);
+      if (k == 0) c.order_hold = 200;
+      check_model(!c.engine, "a window without defects needs no engine");
+    end
+
+    // Handoff held: the engine holds the first job, the second waits at the engine port, the third
+    // fills the handoff and the fourth bypasses the array while that handoff still waits. Two
+    // defects 4 rounds apart escalate under radius 15.
+    existing_stabs(s, 7, stabs);
+    nodes = '{2 * 128 + stabs[0], 6 * 128 + stabs[stabs.size()-1]};
+    for (int k = 0; k < 4; k++) begin
+      w = make_window(s, 7, 0);
+      w.defects = nodes;
+      c = add(new_case($sformatf("handoff_%0d", k), w, 15, k != 3));
+      if (k == 0) c.engine_hold = RUN_AHEAD_HOLD;
+      check_model(c.engine, "two defects under radius 15 need the engine");
+    end
   endfunction
 
   // RANDOM WINDOWS
@@ -596,6 +619,7 @@ module tb_predecoder;
 
     // Job driver
     int job_wait = 0;
+    longint order_hold_until = 0;
 
     always @(posedge clk) begin
       if (!rst_n) begin
@@ -606,6 +630,7 @@ module tb_predecoder;
           pre_case c;
           c = to_offer.pop_front();
           c.accept_cycle = cycle;
+          if (c.order_hold > 0) order_hold_until = cycle + c.order_hold;
           loading.push_back(c);
           to_apply.push_back(c);
           to_order.push_back(c);
@@ -853,7 +878,7 @@ module tb_predecoder;
           end
           last_progress = cycle;
         end
-        order_ready <= $urandom_range(99) < sink_pct(to_order);
+        order_ready <= cycle + 1 >= order_hold_until && $urandom_range(99) < sink_pct(to_order);
       end
     end
 
