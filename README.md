@@ -76,7 +76,7 @@ The long run and the top-level figures were measured with the predecoder on, as 
 | Up to 6 erased data qubits at d = 7 | corrected | corrected | `make top-erasure_d7` |
 | Predecoder adds no logical failure, same errors on and off | none added | d = 7 and 9 at p = 0.5% and 0.1%, 960 streams: 942 of 960 streams finished. Failures are equal on and off in every stream except one at d = 9, p = 0.5%, where an overrun failed a window of the predecoder patch. Overruns in 21 runs (2 of 40 at d = 9, p = 0.1%) make the model lose those patches, so the target fails (see known issues) | `make predecoder-compare` |
 | Same, on the reference model alone, also counting windows that decode differently | none added | 960 streams, 0 added, 0 removed, no window decoded differently | `make predecoder-compare COMPARE_MODEL=1` |
-| Predecoder throughput, heavy d = 15 windows (p = 0.3%) | <= 2 cycles per defect | 1.66 (X), 1.64 (Z) | `make run-tb_predecoder` |
+| Predecoder throughput, heavy d = 15 windows (p = 0.3%) | <= 2 cycles per defect | 1.63 (X), 1.61 (Z) | `make run-tb_predecoder` |
 | Logical failures per round at p = 0.1%, d = 5, 7, 9 | falling with d, RTL equal to the model | 1.6e-6, 1.2e-8, 0 (95% intervals 7.2e-7 to 1.7e-4, 3.1e-9 to 1.5e-5, 0 to 3.9e-4, which overlap), RTL equal to the model in every stratum, predecoder off | `make threshold` |
 | Lane window time at d = 15, p = 0.1%, mean | <= 150 cycles | 181 (X), 183 (Z) | `make run-tb_lane_targets` |
 | Lane window time, 99.9th percentile | <= 340 cycles | 427 (X), 460 (Z) | `make run-tb_lane_targets` |
