@@ -362,7 +362,9 @@ module lane_agent
       if (load_fire) begin
         if (!applied && current != null && !current.job.discard)
           fail("load entry taken before the weights were applied");
-        if (!budget_run) fail("load entry taken while o_budget_run is low");
+        // With the predecoder on, the array takes the load before the engine starts the window.
+        if (!budget_run && !(current != null && current.job.predecoder_en))
+          fail("load entry taken while o_budget_run is low");
         void'(entries.pop_front());
         if (entries.size() == 0) loading = 0;
         last_progress <= cycle;

@@ -329,6 +329,20 @@ module `LANE_TB_NAME;
     return errors_case($sformatf("%0d erasures", count), w, e);
   endfunction
 
+`ifndef LANE_TARGETS
+  int predecoder_cases[NUM_TYPES];
+
+  function automatic void escalate_all(lane_case lc, int radius);
+    rk_ref_model_pkg::rk_predecoder model = new();
+    model.run(lc.window, radius);
+    if (lc.job.discard || lc.window.defects.size() == 0) return;
+    if (model.escalated.size() != lc.window.defects.size()) return;
+    lc.job.predecoder_en = 1'b1;
+    lc.job.radius = radius_t'(radius);
+    predecoder_cases[lc.window.stype]++;
+  endfunction
+`endif
+
   // RUN CONTROL
   task automatic push_cases(lane_case cases_x[$], lane_case cases_z[$]);
     foreach (cases_x[k]) u_agent_x.pending.push_back(cases_x[k]);
@@ -705,6 +719,29 @@ module `LANE_TB_NAME;
       cases_z.push_back(lz);
     end
     run_phase("d=15 heavier timing", cases_x, cases_z);
+
+`ifndef LANE_TARGETS
+    // PREDECODER IN FRONT
+    // The predecoder is turned on only where the model escalates every defect, so the engine sees
+    // the same window and the expected corrections stay those of the engine alone.
+    cases_x.delete();
+    cases_z.delete();
+    for (int k = 0; k < 300; k++) begin
+      int d = 3 + 2 * $urandom_range(6);
+      int ppm = 1000 * $urandom_range(40, 5);
+      int erasure_ppm = (k % 4 == 0) ? 20000 : 0;
+      int radius = (k % 3 == 0) ? $urandom_range(15, 1) : 0;
+      lane_case lx = random_case(0, d, ppm, erasure_ppm, k % 5 == 0, k % 2);
+      lane_case lz = random_case(1, d, ppm, erasure_ppm, k % 5 == 0, k % 2);
+      escalate_all(lx, radius);
+      escalate_all(lz, radius);
+      cases_x.push_back(lx);
+      cases_z.push_back(lz);
+    end
+    $display("predecoder on in %0d X and %0d Z of 300 windows each", predecoder_cases[0],
+             predecoder_cases[1]);
+    run_phase("random with the predecoder", cases_x, cases_z);
+`endif
 
     // FIGURES
     misses += report_figures(
