@@ -182,7 +182,7 @@ open and stand in the README's known issues.
      - Single-round windows have no time edges, but the equal-weight flag counts time weights.
      - low
      - The specification states that time weights count in every mode, as the flag and the model do.
-     - ``tb_weight_config``
+     - ``tb_weight_config``, ``time_weight_single_round_d5``
    * - R3-6
      - Two updates of one edge in one window, back to back, could read a stale old weight, and the
        equal-weight counts would drift.

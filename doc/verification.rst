@@ -152,6 +152,14 @@ binomial probability at p = 0.1%. A short d = 5 set (``threshold_d5``) runs in `
    * - ``predecoder_entries_d15``
      - 32 defects held at once are resolved and a 33rd escalates the window, also when the 33 are
        spread over rounds t-R-1 to t, and not when they are further apart
+   * - ``time_weight_single_round_d5``
+     - a time weight written to a single-round patch makes its X table unequal, so the predecoder
+       escalates every X defect until the weight is written back. A weight outside the lattice and
+       one of the Z table change nothing for X
+   * - ``predecoder_cut_pairs_d5``
+     - measurement errors that leave a time pair across the cut, in a first window and in later
+       ones, for both types. Every pair goes into the cut bitmap, nothing escalates and both frames
+       stay empty
    * - ``predecoder_switch``
      - predecoder enable and radius changed mid-stream on one patch while three others stream, the
        change taking effect from the patch's next window close. Every failed window must have run past
@@ -484,8 +492,7 @@ branches: ``rk_engine_ports`` (89.2%), ``rk_cluster_engine`` (85.7%), ``rk_peele
 ``rk_predecoder_array`` (84.1%) and ``rk_predecoder`` (86.9%). Of the 79 cover points 77 were hit.
 ``c_pre_pair_across_commit`` (a resolved time pair across the cut) and
 ``c_r3_5_time_weight_single_round`` (a time-weight write to a patch in single-round mode) were never
-hit, and they stand in the known-issues list, so ``make coverage`` reports them as a miss without
-failing CI.
+hit in that run. Closing them is described under Coverage closure below.
 
 The hit counts of the last run, summed over the instances of each point:
 

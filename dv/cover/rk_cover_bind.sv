@@ -141,8 +141,10 @@ module rk_predecoder_array_cover
   c_pre_pair_second :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) leave && pair_second);
 
+  // The array records a time pair's edge when the upper end leaves, so the cut toggle of a pair
+  // comes with pair_second and never with pair_first.
   c_pre_pair_across_commit :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) leave && pair_first && edge_cut);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) leave && pair_second && edge_cut);
 
   c_pre_single_space_boundary :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -227,6 +227,66 @@ task automatic test_predecoder_weights_d3();
   expect_counter(REG_CNT_ESCALATIONS_Z, 0, model.cnt_escalations[1], "escalations Z");
 endtask
 
+// Single-round patch 0 at d = 5 takes Z on data (0,0) in window rounds 1, 3, 6, 8, 11 and 13, each
+// a lone X defect at (1,1) next to the boundary. A time weight of 3 on that plaquette, written after
+// round 4, makes the X table unequal although single-round windows have no time edges, so the
+// defects of rounds 6 and 8 escalate. Writing 2 back after round 9 makes it equal again. The time
+// weight of X plaquette (6,6), outside the lattice at d = 5, and a Z time weight written with it
+// leave the X lane resolving.
+task automatic test_time_weight_single_round_d5();
+  int rounds[6] = '{1, 3, 6, 8, 11, 13};
+  configure(0, 1, 1, 5, 1, 0);
+  wait_ready();
+  frame_check.require_corrected = 1;
+  plants[0].set_distance(5);
+  foreach (rounds[k]) plants[0].inject_z[stream_round(0, rounds[k])] = 256'(1) << qubit(0, 0);
+
+  run_patch(0, 6, 0);
+  write_reg(REG_WEIGHT_CMD, weight_word(0, 0, 1, stab(1, 1), 3));
+  run_patch(0, 5, 0, 0, 0);
+  write_reg(REG_WEIGHT_CMD, weight_word(0, 0, 1, stab(1, 1), 2));
+  write_reg(REG_WEIGHT_CMD, weight_word(0, 0, 1, stab(6, 6), 5));
+  write_reg(REG_WEIGHT_CMD, weight_word(0, 1, 1, stab(2, 1), 4));
+  run_patch(0, 5, 1, 0, 0);
+  drain();
+
+  expect_counter(REG_CNT_DEFECTS_X, 6, model.cnt_defects[0], "defects X");
+  expect_counter(REG_CNT_DEFECTS_Z, 0, model.cnt_defects[1], "defects Z");
+  expect_counter(REG_CNT_ESCALATIONS_X, 2, model.cnt_escalations[0], "escalations X");
+  expect_counter(REG_CNT_ESCALATIONS_Z, 0, model.cnt_escalations[1], "escalations Z");
+endtask
+
+// TIME PAIRS AT THE CUT
+
+// Measurement errors at d = 5 on X plaquette (2,2) in window rounds 4 and 14 and on Z plaquette
+// (2,1) in window round 9 each leave a time pair across the cut of window 0, 2 or 1 (commit regions
+// 0 to 4, 10 to 14 and 5 to 9). The first has an open bottom and the others a closed one. Every
+// pair is resolved by the predecoder into the cut bitmap, and the next window sees no defect, so
+// nothing escalates and both frames stay empty.
+task automatic test_predecoder_cut_pairs_d5();
+  configure(0, 1, 0, 5, 1, 0);
+  wait_ready();
+  frame_check.require_corrected = 1;
+  plants[0].set_distance(5);
+  plants[0].inject_meas[0][stream_round(0, 4)] = 128'(1) << stab(2, 2);
+  plants[0].inject_meas[0][stream_round(0, 14)] = 128'(1) << stab(2, 2);
+  plants[0].inject_meas[1][stream_round(0, 9)] = 128'(1) << stab(2, 1);
+  run_patch(0, 26);
+  drain();
+
+  for (int s = 0; s < NUM_TYPES; s++)
+  if (frame_check.frame[0][s] != '0)
+    error($sformatf(
+          "frame of type %0d holds %s, expected nothing",
+          s,
+          frame_check.qubit_list(frame_check.frame[0][s])
+          ));
+  expect_counter(REG_CNT_DEFECTS_X, 4, model.cnt_defects[0], "defects X");
+  expect_counter(REG_CNT_DEFECTS_Z, 2, model.cnt_defects[1], "defects Z");
+  expect_counter(REG_CNT_ESCALATIONS_X, 0, model.cnt_escalations[0], "escalations X");
+  expect_counter(REG_CNT_ESCALATIONS_Z, 0, model.cnt_escalations[1], "escalations Z");
+endtask
+
 // ENTRY LIMIT
 
 // Radius written as 1 at d = 15. Z errors on data (r,c) with r and c in 3, 6, 9 and 12 leave 16
@@ -607,3 +667,5 @@ endtask
 `RK_TEST("predecoder_switch", test_predecoder_switch())
 `RK_TEST("predecoder_weights_d3", test_predecoder_weights_d3())
 `RK_TEST("predecoder_entries_d15", test_predecoder_entries_d15())
+`RK_TEST("time_weight_single_round_d5", test_time_weight_single_round_d5())
+`RK_TEST("predecoder_cut_pairs_d5", test_predecoder_cut_pairs_d5())
