@@ -397,10 +397,20 @@ leaves an lcov file (``build/coverage/merged.info``) and annotated sources
   never hit, when a test has no data file or wrote no points, when a module file has no points, when a
   line of a data file cannot be parsed, and when an exclusion matches no RTL line.
 
-Exclusions are kept in ``dv/coverage_exclusions.txt``, one per line with its reason. The only one is
-the assertion section of every module, from ```ifndef SYNTHESIS`` to its ```endif``. No RTL is left
-out
-because a test does not reach it.
+Exclusions are kept in ``dv/coverage_exclusions.txt``, one per line with its reason. Besides the
+assertion section of every module, from ```ifndef SYNTHESIS`` to its ```endif``, they hold:
+
+- case items and if branches that end in ``return`` inside a function (the neighbour, opposite and
+  lowest-direction functions of ``rk_peeler`` and the neighbour function of ``rk_cluster_engine``).
+  Verilator 5.052 places a branch counter after the branch's statements, and the return jumps past
+  it, so these points never count although the lines run on every call. We saw this in the C++ that
+  Verilator writes for ``tb_peeler``, where the counters of these items are never incremented.
+- choices fixed by a parameter, where every instance takes one side (``TYPE`` in the isolation
+  array, ``CLEAR_BY_LANE`` in the engine sequencer).
+- the default items of reset state registers and the distance-class guard of the predecoder, which
+  no legal job reaches.
+
+No RTL is left out because a test does not reach it.
 
 Cover points on internal signals are bound into the RTL from ``dv/cover/rk_cover_bind.sv``, so the
 RTL
@@ -659,6 +669,87 @@ The hit counts of the last run, summed over the instances of each point:
      - 4
    * - ``c_first_cycle_host``
      - 5
+
+Coverage closure
+~~~~~~~~~~~~~~~~
+
+After the run above we closed the five files under 90% and the two cover points without a full
+``make test``. We built and ran ``make run-tb_cluster_engine``, ``make run-tb_peeler``,
+``make run-tb_predecoder`` and ``make run-tb_decode_lane`` with ``COVERAGE=1``, built the top
+testbench once and ran every test of ``make top``. All of them passed. The other unit tests and
+``make coverage`` were not run, so the totals above are still those of the last full run.
+
+The figures below are branches as ``dv/scripts/coverage.py`` counts them, summed over every instance
+in the data of these tests. Before means the unit tests and top tests as they were, with the old
+exclusions. These figures equal those of the full run. After means the tests and exclusions as they
+are now.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Before
+     - After
+     - What changed
+   * - ``rk_engine_ports``
+     - 107 of 120 (89.2%)
+     - 107 of 120 (89.2%)
+     - nothing, see below
+   * - ``rk_cluster_engine``
+     - 288 of 336 (85.7%)
+     - 258 of 276 (93.5%)
+     - exclusions only
+   * - ``rk_peeler``
+     - 613 of 684 (89.6%)
+     - 607 of 612 (99.2%)
+     - exclusions only
+   * - ``rk_predecoder_array``
+     - 222 of 264 (84.1%)
+     - 249 of 252 (98.8%)
+     - tests (96.6% with the old exclusions), one exclusion
+   * - ``rk_predecoder``
+     - 537 of 618 (86.9%)
+     - 568 of 594 (95.6%)
+     - tests (92.9% with the old exclusions), three exclusions
+
+The tests that were added:
+
+- ``tb_predecoder`` has a case in which the order sink holds while three windows without defects
+  pass, so the third finds the order FIFO full, and a case in which a held engine makes a handoff
+  wait while a bypassed job arrives.
+- ``tb_decode_lane`` has a phase of 300 random windows per type with the predecoder on wherever the
+  model escalates every defect (238 X and 241 Z windows). The engine then sees the same window, so
+  the expected corrections stay those of the engine alone. The lane agent's check that no load entry
+  is taken while ``o_budget_run`` is low holds only without the predecoder, because the array takes
+  the load before the engine starts, so the check now skips those windows.
+- ``time_weight_single_round_d5`` and ``predecoder_cut_pairs_d5`` are top-level tests (see the
+  test table).
+
+``c_pre_pair_across_commit`` required ``pair_first`` and ``edge_cut`` together, which the isolation
+array never produces. The array records the cut toggle of a time pair when the upper end leaves, with
+``pair_second``, so the point now watches ``pair_second``. It counted 44 hits over 14 tests, 3 of
+them in ``predecoder_cut_pairs_d5``. ``c_r3_5_time_weight_single_round`` counted 4 hits in
+``time_weight_single_round_d5``, and that test's escalation counts match the ones worked out from
+the specification. Both lines left the known-issues list.
+
+Branches that stay missed:
+
+- Every missed point of ``rk_engine_ports`` belongs to the engine's own clear (the touched-list
+  read, the capture of a cleared node and the node mask of a clear). Both lanes instantiate the
+  engine with ``CLEAR_BY_LANE`` set, so the engine never enters ``S_CLEAR`` there and only
+  ``tb_cluster_engine`` reaches these lines. The capture is counted in three of the four lane
+  instances only because the random state before the first reset takes it. We left these points in
+  the figures rather than exclude lines that the unit test hits.
+- In ``rk_cluster_engine`` the ``S_CLEAR`` item is missed in the lanes for the same reason. The
+  growth pass that starts from ``S_STEP`` is missed everywhere. The sequencer enters ``S_STEP`` only
+  when no pass could start at LOAD_END, and LOAD_END is taken only with the tracker idle, so nothing
+  that the pass depends on changes in the step cycle. We believe it cannot be reached but have no
+  proof.
+- The wait of ``rk_peeler`` in ``ST_FINISH`` for room in its output queue is hit in one of the two
+  lanes of ``tb_peeler`` only. It is reachable and was not chased further.
+- The predecoder's resolved paths (``S_CONSUME``, cut records, unpaired lower ends) are missed in
+  the decode-lane instances, because that test turns the predecoder on only where it resolves
+  nothing. They are hit in ``tb_predecoder`` and at the top level.
 
 Targets
 -------

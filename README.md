@@ -81,7 +81,7 @@ The long run and the top-level figures were measured with the predecoder on, as 
 | Lane window time at d = 15, p = 0.1%, mean | <= 150 cycles | 181 (X), 183 (Z) | `make run-tb_lane_targets` |
 | Lane window time, 99.9th percentile | <= 340 cycles | 427 (X), 460 (Z) | `make run-tb_lane_targets` |
 | Line and branch coverage of the shipped RTL | >= 90% each | 98.5% of lines (3,022 of 3,069), 93.5% of branches (4,614 of 4,934) | `make coverage` |
-| Cover points of the test plan hit | all | 77 of 79, `c_pre_pair_across_commit` and `c_r3_5_time_weight_single_round` never hit (listed) | `make coverage` |
+| Cover points of the test plan hit | all | 77 of 79 in the last full run. The other two were hit afterwards (`c_pre_pair_across_commit` 44 times over 14 tests, `c_r3_5_time_weight_single_round` 4 times in `time_weight_single_round_d5`), with no full run since | `make coverage`, `make top`, `make run-tb_predecoder` |
 | Planted faults killed | all, at most 2 waived | 33 of 34 killed, 1 waived as equivalent (lane, row 22) | `make mutants` |
 | Window order, union-find roots and merges, ingress order and drop counts, predecoder leave order and pairs | proved | every proof, cover and harness simulation passes, bounded at the depths given in `formal/README.rst` and `formal/predecoder/README.rst`, 1,472 s at 2 jobs on a loaded machine | `make formal` |
 | Cells and area of the full design, ASAP7 | | 222,101 cells, 68,199 µm² of which macros 38,802 µm², 141 macros, 32,334 flops | `make synth` |
@@ -174,9 +174,9 @@ The rest of the list is here.
   (all strata), 10,000 at d = 5 and 1,720 at d = 9, fewer than the strata in the Makefile at d = 5 and
   9, with the predecoder off. Separating d = 5 from d = 7 needs about 160,000 experiments at d = 5 and
   425,000 at d = 7, if the failure fractions hold.
-- Five RTL files are under 90% of their branches (`make coverage`): `rk_engine_ports`,
-  `rk_cluster_engine`, `rk_peeler`, `rk_predecoder_array` and `rk_predecoder`. The totals are above
-  90%.
+- `rk_engine_ports` stays at 89.2% of its branches over the unit and top tests that reach it. The
+  points it misses belong to the engine's own clear, which the lane never runs because it sets
+  `CLEAR_BY_LANE` (see Coverage closure in Verification).
 - The specification gives the cycle in which a host write takes effect only for PATCH_CFG and
   WEIGHT_CMD. The tests of STATS_CLEAR, FRAME_CLEAR and LOGICAL_REQ against a commit or a counted
   event therefore sweep the write over a range of cycles. The commit start shows at no port, so the
