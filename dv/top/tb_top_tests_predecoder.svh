@@ -268,9 +268,9 @@ task automatic test_predecoder_cut_pairs_d5();
   wait_ready();
   frame_check.require_corrected = 1;
   plants[0].set_distance(5);
-  plants[0].inject_meas[0][stream_round(0, 4)] = 128'(1) << stab(2, 2);
+  plants[0].inject_meas[0][stream_round(0, 4)]  = 128'(1) << stab(2, 2);
   plants[0].inject_meas[0][stream_round(0, 14)] = 128'(1) << stab(2, 2);
-  plants[0].inject_meas[1][stream_round(0, 9)] = 128'(1) << stab(2, 1);
+  plants[0].inject_meas[1][stream_round(0, 9)]  = 128'(1) << stab(2, 1);
   run_patch(0, 26);
   drain();
 
