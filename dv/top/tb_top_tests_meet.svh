@@ -590,6 +590,10 @@ initial begin : held_monitor
     if (frm_tvalid && frm_tready) inside_packet = !frm_tlast;
 
     held_cycles.push_back(cycle);
+`ifdef RK_GATE_LEVEL
+    error("the held-window count is read inside the design, which the netlist does not keep");
+    held_watch = 0;
+`else
     for (int s = 0; s < NUM_TYPES; s++) begin
       int queued;
       int bound;
@@ -612,6 +616,7 @@ initial begin : held_monitor
               bound
               ));
     end
+`endif
   end
 end
 

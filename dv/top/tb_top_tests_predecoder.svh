@@ -318,6 +318,9 @@ typedef struct {
 engine_window_t engine_windows[NUM_TYPES][$];
 
 task automatic watch_engine_windows();
+`ifdef RK_GATE_LEVEL
+  error("engine windows are read inside the design, which the netlist does not keep");
+`else
   forever begin
     @(posedge clk);
     sample_point();
@@ -332,6 +335,7 @@ task automatic watch_engine_windows();
       end
     end
   end
+`endif
 endtask
 
 // Least limit the ports allow over the window's time, with the lane's other windows that had closed
@@ -493,6 +497,9 @@ endtask
 int least_margin[NUM_TYPES] = '{65535, 65535};  // limit less count, least seen
 
 task automatic watch_limit_margin();
+`ifdef RK_GATE_LEVEL
+  error("the budget margin is read inside the design, which the netlist does not keep");
+`else
   forever begin
     @(posedge clk);
     sample_point();
@@ -501,6 +508,7 @@ task automatic watch_limit_margin();
         int'(dut.u_power.limit_r[s]) - int'(dut.u_power.count_r[s]) < least_margin[s])
       least_margin[s] = int'(dut.u_power.limit_r[s]) - int'(dut.u_power.count_r[s]);
   end
+`endif
 endtask
 
 // The use-case run, checked against the targets of the requirements. On a quiet chip every error
