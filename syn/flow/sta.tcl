@@ -179,14 +179,18 @@ proc clock_domains {} {
     }
   }
   set gated_cone [dict create]
-  foreach cell [all_fanin -to $gated_endpoints -only_cells -flat] {
+  foreach cell [get_fanin -to $gated_endpoints -only_cells -flat] {
     dict set gated_cone [get_full_name $cell] $cell
   }
   set free_cone [dict create]
-  foreach cell [all_fanin -to $free_endpoints -only_cells -flat] {
+  foreach cell [get_fanin -to $free_endpoints -only_cells -flat] {
     dict set free_cone [get_full_name $cell] 1
   }
   set shared_cells {}
+
+  # The cones reach the ports, which get_fanin returns as the top instance. It carries the power of
+  # the whole design and is skipped.
+  dict unset gated_cone ""
   dict for {name cell} $gated_cone {
     set ref [get_property $cell ref_name]
     if {[string match DFF* $ref] || [string match fake* $ref] || [string match ICG* $ref]} {
@@ -217,9 +221,27 @@ if {[info exists ::env(RK_POWER_VCD)] && $::env(RK_POWER_VCD) != ""} {
     power_fail "no pin of the netlist found in $vcd under $::env(RK_POWER_SCOPE)"
   }
 
+  # Pins that the VCD misses get activities propagated from the ports, which would turn the figure
+  # into an estimate. The VCD must carry the pins of every cell, not only the nets.
+  sta::redirect_string_begin
+  report_activity_annotation
+  set annotation [sta::redirect_string_end]
+  if {![regexp {unannotated\s+([0-9]+)} $annotation -> unannotated]} {
+    power_fail "no activity annotation report"
+  }
+  if {$unannotated > 0.01 * $annotated} {
+    power_fail "$unannotated pins have no activity from $vcd, $annotated have"
+  }
+
   # Toggle rates are taken per second of simulated time, so the VCD clock must run at the SDC period.
-  if {[regexp {differs from SDC clock period} $text]} {
-    power_fail "the clock period in $vcd is not the SDC period"
+  # The VCD period is the dump length over the clock edges, so a dump that starts or ends between
+  # edges misses by up to one cycle in the length of the dump. A miss over 0.1% means a wrong tick.
+  set period_pattern {vcd period ([0-9.eE+-]+) differs from SDC clock period ([0-9.eE+-]+)}
+  foreach {line vcd_period sdc_period} [regexp -all -inline $period_pattern $text] {
+    if {abs($vcd_period - $sdc_period) > 0.001 * $sdc_period} {
+      power_fail "the clock period in $vcd is $vcd_period ps, not the SDC period of $sdc_period ps"
+    }
+    puts "power: VCD clock period $vcd_period ps against $sdc_period ps"
   }
 
   set keys(-scene) slow
@@ -235,7 +257,7 @@ if {[info exists ::env(RK_POWER_VCD)] && $::env(RK_POWER_VCD) != ""} {
   set macro_power [total_power $macros $scene]
   set gated_power [total_power $gated $scene]
   set shared_power [total_power $shared $scene]
-  puts [format "power: annotated pins %d" $annotated]
+  puts [format "power: annotated pins %d, unannotated %d" $annotated $unannotated]
   puts [format "power: total %.3f mW, internal %.3f mW, switching %.3f mW, leakage %.3f mW" \
     [expr {$total * 1e3}] [expr {$internal * 1e3}] [expr {$switching * 1e3}] [expr {$leakage * 1e3}]]
   puts [format "power: macros %.3f mW (%.1f%%), %d instances" \
