@@ -21,9 +21,17 @@ GLS_TEST ?= gap_late_short
 GLS_QUIET_TEST ?= four_patch_d15
 GLS_TIMEOUT ?= 7200
 
+# The netlist build carries no coverage, whatever COVERAGE says. It takes our own models of the flop
+# and the clock gate, because the installed UDP flops cost Verilator several triggers per flop. The
+# C++ is compiled file by file at -O1, and at -O0 for the code that runs once, because -Os on a few
+# concatenated files was far too slow for a netlist of this size.
+GLS_VFLAGS := $(filter-out --coverage-line --coverage-user,$(VFLAGS)) -Wno-SPECIFYIGN \
+              --output-groups 0 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+GLS_CELLS := $(filter-out %_SEQ_RVT_TT_220101.v,$(CELL_VERILOG)) dv/gls/asap7_seq_cells.v
+
 # The testbench clock period is 10 ns and the VCD ticks are 10 ps. The ticks are rewritten as 2.604 ps
 # so that one testbench cycle lasts the SDC period of 2,604 ps, because report_power takes toggle
-# rates per second of simulated time. sta.tcl fails the run if the two periods still differ.
+# rates per second of simulated time. sta.tcl fails the run if the two periods differ by over 0.1%.
 GLS_VCD_TICK := 10ps
 GLS_VCD_SCALED_TICK := 2.604ps
 
@@ -102,8 +110,8 @@ gls-build:
 	$(call gls_inputs,gls-build)
 	@mkdir -p $(GLS_HOME)/tb_top
 	@start=$$(date +%s); \
-	  /usr/bin/time -f "gls-build: memory %M kB" $(VERILATOR) $(VFLAGS) --trace -DRK_GATE_LEVEL \
-	  --top-module tb_top -Mdir $(GLS_HOME)/tb_top -o sim -Idv/common $(RTL_PKGS) $(CELL_VERILOG) \
+	  /usr/bin/time -f "gls-build: memory %M kB" $(VERILATOR) $(GLS_VFLAGS) --trace -DRK_GATE_LEVEL \
+	  --top-module tb_top -Mdir $(GLS_HOME)/tb_top -o sim -Idv/common $(RTL_PKGS) $(GLS_CELLS) \
 	  $(MACROS) $(GLS_NETLIST) $$(cat dv/top/tb_top.f) dv/top/tb_top.sv dv/gls/tb_gls_dump.sv \
 	  > $(GLS_HOME)/tb_top/build.log 2>&1 \
 	  || { echo "gls-build: BUILD FAILED (see $(GLS_HOME)/tb_top/build.log)"; exit 1; }; \
