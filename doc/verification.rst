@@ -333,40 +333,48 @@ Verilog (RVT, typical corner) and the macro models in ``dv/macros``. They run ou
      - Verilator 5.052, OpenSTA
      - ``four_patch_d15`` on the netlist and ``report_power`` on its VCD
 
-In the reset run every flop starts at X, and the macro models are built with ``RK_GATE_LEVEL``,
-which
-leaves their words at X instead of random values. ``i_rst_n`` is held low for the four cycles that
-the
+In the reset run every flop starts at X, and the macro models are built with ``RK_GATE_LEVEL``, which
+leaves their words at X instead of random values. ``i_rst_n`` is held low for the four cycles that the
 specification asks for, with every valid input low. From the first cycle after reset, every control
 output must be 0 or 1 in every cycle: ``o_syn_tready``, ``o_frm_tvalid``, ``o_frm_tlast``, the
 AXI4-Lite ready, valid and response outputs and ``o_irq``, and ``o_frm_tdata`` while valid. The run
-then polls STATUS until ``ready``, enables patch 0 at d = 3 with the predecoder, sends 13 rounds
-with a
-data error and a measurement error, drains the update packets and reads the committed-window
-counter.
+then polls STATUS until ``ready``, enables patch 0 at d = 3 with the predecoder, sends 13 rounds with a
+data error and a measurement error, drains the update packets and reads the committed-window counter.
 Flops that the RTL leaves without reset may stay at X inside.
 
-``gap_late_short`` was chosen for the netlist because it runs both lanes at p = 0.2%, the
-predecoder,
-frame backpressure, a resynchronisation and a logical readout in about 80 rounds. It is checked
-against
-the model exactly as at RTL. The testbench reaches no signal inside the design, so the netlist build
-drops no testbench check. The RTL's own assertions are not in the netlist and are not checked there.
-Verilator has no X, so X propagation is covered by the reset run only.
+``gap_late_short`` was chosen for the netlist because it runs both lanes of a d = 5 patch at p = 0.2%
+with the predecoder, frame backpressure, a resynchronisation and a logical readout in about 80
+rounds. It is checked against the model exactly as at RTL. The RTL's own assertions are not in the
+netlist and are not checked there. Verilator has no X, so X propagation is covered by the reset run
+only.
 
-Activity is dumped from the start of the test (after the testbench's own reset) to its end. The
-testbench clock period is 10 ns and the VCD ticks are 10 ps. The make rule rewrites the tick as
-2.604 ps on the fly, so that one testbench cycle lasts the SDC period, because ``report_power``
-takes
-toggle rates per second of simulated time. ``sta.tcl`` fails the run if the VCD clock still differs
-from the SDC clock, if no pin is annotated or if the report has no total.
+Three checks of the top-level testbench read signals inside the design: the held-window count of
+``held_count``, and the engine-window and budget-margin monitors of ``predecoder_switch`` and the long
+run. The netlist does not keep those signals, so with ``RK_GATE_LEVEL`` each of them reports an error
+instead. Those tests cannot pass on the netlist. ``gap_late_short`` and ``four_patch_d15`` use none
+of them.
 
-The flattened netlist keeps unit names on flops and macros only, so ``sta.tcl`` finds the
-clock-gated
-units from the clock gates. Their share is every flop and macro clocked by a gate, the gates, and
-the
-logic that feeds only those endpoints. Logic that also feeds a free-running flop (the host
-registers,
+The Verilator build takes the installed combinational cells, but the flop (``DFFHQx4``) and the clock
+gate (``ICGx1``) come from ``dv/gls/asap7_seq_cells.v``. The installed models build every flop from
+UDPs with a notifier and delayed inputs, which Verilator schedules with several triggers per flop. A
+synthetic netlist of 24,000 gates and 3,400 flops ran 60 cycles a second with the installed models
+and 3,900 with ours. ``make gls-reset`` uses the installed models. The reset test also passes with
+ours in Icarus, with the same figures.
+
+Activity is dumped from the start of the test (after the testbench's own reset) to its end. The VCD
+carries the ports of every cell, because ``read_vcd`` annotates pins and a flattened netlist has no
+hierarchical pins except the cells'. The testbench clock period is 10 ns and the VCD ticks are 10 ps.
+The make rule rewrites the tick as 2.604 ps on the fly, so that one testbench cycle lasts the SDC
+period, because ``report_power`` takes toggle rates per second of simulated time. ``sta.tcl`` fails
+the run in these cases:
+
+- the VCD clock period differs from the SDC period by more than 0.1%
+- more than 1% of the pins that need an activity get none from the VCD
+- the report has no total
+
+The flattened netlist keeps unit names on flops and macros only, so ``sta.tcl`` finds the clock-gated
+units from the clock gates. Their share is every flop and macro clocked by a gate, the gates, and the
+logic that feeds only those endpoints. Logic that also feeds a free-running flop (the host registers,
 the power controller and the port gating) is reported apart.
 
 Coverage
@@ -663,8 +671,7 @@ Not run yet
 -----------
 
 - The top-level test on the netlist (``make gls-top``) and the power runs (``make power``,
-  ``make power-quiet``). ``make gls-reset`` has not been repeated since the frame stream's TLAST
-  register got its reset.
+  ``make power-quiet``).
 - ``make pnr`` on every unit with the current code. Only the predecoder was laid out, from the code
   before the reach rule.
 - A full ``make threshold`` with the strata of the Makefile, and ``make predecoder-compare`` with

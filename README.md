@@ -87,7 +87,7 @@ The long run and the top-level figures were measured with the predecoder on, as 
 | Cells and area of the full design, ASAP7 | | 222,101 cells, 68,199 µm² of which macros 38,802 µm², 141 macros, 32,334 flops | `make synth` |
 | Setup slack at 384 MHz, slow corner, before placement | >= 0 | +177 ps (to `o_syn_tready`), +1,018 ps between registers | `make synth` |
 | Hold slack, fast corner, before clock-tree synthesis | >= 0 | -2.3 ps at macro write-enable pins | `make synth` |
-| Control outputs of the netlist known after reset from X (Icarus) | every cycle after reset | all but `o_frm_tlast` on the netlist before its register got a reset (see known issues), STATUS.ready at cycle 2,056, 6 windows committed, 3.5 min and 0.8 GB | `make gls-reset` |
+| Control outputs of the netlist known after reset from X (Icarus) | every cycle after reset | all, in each of the 5,723 cycles checked after a 4-cycle reset, STATUS.ready at cycle 2,056, 6 windows committed, 129 s and 0.86 GB | `make gls-reset` |
 | Top-level test on the netlist (Verilator), power at the slow corner, quiet-chip power | | not run (see known issues) | `make gls-top`, `make power`, `make power-quiet` |
 | Unit layouts | routed, no DRC, slack >= 0 | the predecoder routed clean (table below), the other units not finished or not run | `make pnr` |
 
@@ -109,6 +109,14 @@ separate ports. Layout figures at 384 MHz, slow corner for setup and fast corner
 The predecoder layout took 3 hours on a machine shared with other builds, and it was made from the
 code before the reach rule and the wider erasure block. Those add compares to the array, so it has to
 be laid out again.
+
+The gate-level runs take the flattened netlist of `make synth`. Icarus runs the reset from X
+(`make gls-reset`) with the installed ASAP7 cell models, and every control output is known in every
+cycle after reset. Verilator runs the top-level test `gap_late_short` on the netlist and dumps the
+activity of every cell pin (`make gls-top`). OpenSTA then runs `report_power` at the slow corner on
+that VCD (`make power`) and on the VCD of `four_patch_d15` (`make power-quiet`). The Verilator build
+takes our own models of the flop and the clock gate (`dv/gls/asap7_seq_cells.v`), because the
+installed UDP flops cost it several triggers per flop. Only the reset run has been done so far.
 
 Cells and area per unit from `make synth` (units mapped again with their hierarchy kept):
 
@@ -141,11 +149,17 @@ The rest of the list is here.
   with setup at -428 ps. Fewer, wider macros in the backend are the next step if pin access still
   fails. No unit has had `report_power`.
 - The gate-level top test on the netlist (`make gls-top`) and both power figures (`make power`,
-  `make power-quiet`) have not run, because the machine had no memory to spare for the Verilator build
-  of the 222,000-cell netlist. The quiet-chip power of use case 1 is therefore still open.
-  `make gls-reset` ran on the netlist before the frame stream's TLAST register got its reset and
-  found that output X until the first frame word. The register is reset now, and the run has not
-  been repeated.
+  `make power-quiet`) have not run, so the quiet-chip power of use case 1 is still open. A first
+  Verilator build of the 239,290-cell netlist with the installed UDP flop models was stopped after
+  21 minutes, still in verilation at 2.5 GB. A synthetic netlist of a tenth of its size ran 60
+  cycles a second with those models, so the test would have taken hours. The build now takes
+  behavioural models of the two sequential cells, with which the synthetic netlist ran 3,900 cycles
+  a second, and compiles the C++ at -O1 in separate files. The synthetic build took 15 minutes at 2
+  jobs on a loaded machine, so the full one may take about an hour. It has not been run on the full
+  netlist, because it could not have finished before a layout's router needed the memory.
+- Three checks of the top-level testbench read signals inside the design, so `held_count`,
+  `predecoder_switch` and the long run fail on the netlist by design. The gate-level runs use
+  `gap_late_short` and `four_patch_d15`, which have none of them.
 - Hold before clock-tree synthesis misses by 2.3 ps at macro write-enable pins in `make synth`. The
   predecoder layout repaired it (+39.8 ps at the fast corner).
 - `make predecoder-compare` on the RTL fails. Its runs drive two patches in real time, one with the
