@@ -355,7 +355,7 @@ instead. Those tests cannot pass on the netlist. ``gap_late_short`` and ``four_p
 of them.
 
 The Verilator build takes the installed combinational cells, but the flop (``DFFHQx4``) and the clock
-gate (``ICGx1``) come from ``dv/gls/asap7_seq_cells.v``. The installed models build every flop from
+gate (``ICGx1``) come from ``dv/gls/asap7_seq_cells.sv``. The installed models build every flop from
 UDPs with a notifier and delayed inputs, which Verilator schedules with several triggers per flop. A
 synthetic netlist of 24,000 gates and 3,400 flops ran 60 cycles a second with the installed models
 and 3,900 with ours. ``make gls-reset`` uses the installed models. The reset test also passes with

@@ -27,7 +27,7 @@ GLS_TIMEOUT ?= 7200
 # concatenated files was far too slow for a netlist of this size.
 GLS_VFLAGS := $(filter-out --coverage-line --coverage-user,$(VFLAGS)) -Wno-SPECIFYIGN \
               --output-groups 0 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
-GLS_CELLS := $(filter-out %_SEQ_RVT_TT_220101.v,$(CELL_VERILOG)) dv/gls/asap7_seq_cells.v
+GLS_CELLS := $(filter-out %_SEQ_RVT_TT_220101.v,$(CELL_VERILOG)) dv/gls/asap7_seq_cells.sv
 
 # The testbench clock period is 10 ns and the VCD ticks are 10 ps. The ticks are rewritten as 2.604 ps
 # so that one testbench cycle lasts the SDC period of 2,604 ps, because report_power takes toggle

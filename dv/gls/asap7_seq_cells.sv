@@ -21,7 +21,7 @@ module ICGx1_ASAP7_75t_R (
   reg enable_latch;
 
   // Latch open while the clock is low
-  always @(*) if (!CLK) enable_latch = ENA | SE;
+  always_latch if (!CLK) enable_latch = ENA | SE;
 
   assign GCLK = CLK & enable_latch;
 

@@ -115,7 +115,7 @@ The gate-level runs take the flattened netlist of `make synth`. Icarus runs the 
 cycle after reset. Verilator runs the top-level test `gap_late_short` on the netlist and dumps the
 activity of every cell pin (`make gls-top`). OpenSTA then runs `report_power` at the slow corner on
 that VCD (`make power`) and on the VCD of `four_patch_d15` (`make power-quiet`). The Verilator build
-takes our own models of the flop and the clock gate (`dv/gls/asap7_seq_cells.v`), because the
+takes our own models of the flop and the clock gate (`dv/gls/asap7_seq_cells.sv`), because the
 installed UDP flops cost it several triggers per flop. Only the reset run has been done so far.
 
 Cells and area per unit from `make synth` (units mapped again with their hierarchy kept):
