@@ -645,6 +645,7 @@ module tb_top;
   `include "tb_top_tests_errors.svh"
   `include "tb_top_tests_host.svh"
   `include "tb_top_tests_meet.svh"
+  `include "tb_top_tests_budget.svh"
   `include "tb_top_cover.svh"
 
   initial begin : main

@@ -313,6 +313,7 @@ typedef struct {
   longint start;
   longint close;
   int count;
+  longint finish;  // last cycle in which the count moved
 } engine_window_t;
 
 engine_window_t engine_windows[NUM_TYPES][$];
@@ -326,40 +327,41 @@ task automatic watch_engine_windows();
       if (!rst_n) continue;
       if (dut.u_power.i_job_start[s]) begin
         stamp_t age = dut.u_power.o_now - dut.u_power.i_job_close_time[s];
-        engine_windows[s].push_back('{cycle, cycle - longint'(age), 0});
+        engine_windows[s].push_back('{cycle, cycle - longint'(age), 0, cycle});
       end else if (size > 0 && dut.u_power.i_budget_run[s]) begin
         engine_windows[s][size-1].count++;
+        engine_windows[s][size-1].finish = cycle;
       end
     end
   end
 endtask
 
-// Least limit the ports allow over the window's time, with the lane's other windows that had closed
-// and not finished their update packet taken as queued, oldest first.
-function automatic longint least_port_limit(int s, engine_window_t window, longint update_tlast,
-                                            int budget);
-  longint least = longint'(1) << 40;
-  longint closes[$];
-  longint tlasts[$];
+// A window's limit before the floor of the budget register, with the lane's other windows that the
+// ports show waiting at cycle t (closed and their update packet not finished), oldest first.
+function automatic longint port_formula(int s, engine_window_t window, longint t, int budget);
+  longint queued[$];
+  longint tightest = 0;
   for (int p = 0; p < NUM_PATCHES; p++)
   foreach (frame_check.cycle_log[p][s][k]) begin
     longint latency = frame_check.latency_log[p][s][k];
     longint close = frame_check.cycle_log[p][s][k] - latency;
     if (latency < 0 || close == window.close) continue;
-    closes.push_back(close);
-    tlasts.push_back(frame_check.cycle_log[p][s][k]);
+    if (close <= t && frame_check.cycle_log[p][s][k] > t) queued.push_back(close);
   end
+  queued.sort();
+  foreach (queued[k]) begin
+    longint term = queued[k] - window.close - (k + 1) * budget;
+    if (term < tightest) tightest = term;
+  end
+  return frame_check.deadline - (window.start - window.close) - 80 + tightest;
+endfunction
+
+// Least limit the ports allow over the window's time
+function automatic longint least_port_limit(int s, engine_window_t window, longint update_tlast,
+                                            int budget);
+  longint least = longint'(1) << 40;
   for (longint t = window.start - 5; t <= update_tlast; t++) begin
-    longint queued[$];
-    longint tightest = 0;
-    longint limit;
-    foreach (closes[k]) if (closes[k] <= t && tlasts[k] > t) queued.push_back(closes[k]);
-    queued.sort();
-    foreach (queued[k]) begin
-      longint term = queued[k] - window.close - (k + 1) * budget;
-      if (term < tightest) tightest = term;
-    end
-    limit = frame_check.deadline - (window.start - window.close) - 80 + tightest;
+    longint limit = port_formula(s, window, t, budget);
     if (limit < budget) limit = budget;
     if (limit < least) least = limit;
   end
