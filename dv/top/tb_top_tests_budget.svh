@@ -71,10 +71,14 @@ task automatic check_time_left(string name, int p, int s, longint close);
     error($sformatf("%s: no update packet of patch %0d type %0d closed at %0d", name, p, s, close));
     return;
   end
+
+  // Window ahead: the last engine window that closed earlier and still worked after this close
   foreach (engine_windows[s][w])
-  if (engine_windows[s][w].start <= close && engine_windows[s][w].finish >= close) ahead = w;
+  if (engine_windows[s][w].close < close - 1 && engine_windows[s][w].finish >= close &&
+      (ahead < 0 || engine_windows[s][w].start > engine_windows[s][ahead].start))
+    ahead = w;
   if (ahead < 0) begin
-    error($sformatf("%s: no engine window was counting at cycle %0d", name, close));
+    error($sformatf("%s: no engine window ahead of the window closed at %0d", name, close));
     return;
   end
   for (longint t = close + 5; t <= engine_windows[s][ahead].finish; t++) begin
