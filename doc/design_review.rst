@@ -221,19 +221,19 @@ open and stand in the README's known issues.
        cycles of engine time where 340 were meant.
      - medium
      - Open. The fix is to tie each stamp to its own window and drop that one.
-     - none yet. ``make predecoder-compare`` on the RTL shows overruns on the patch whose windows
-       skip the engine, which we take to be this case.
+     - top ``flush_behind_heavy_d15``. The overruns of ``make predecoder-compare`` are not this case
+       but windows cut by the formula itself.
    * - R4-3
      - A stamp is taken when the window is first counted as queued, less 12 cycles, which can be long
        after its closing TLAST when packets wait in the round buffer. Behind 15 buffered packets a
        window is left 232 cycles instead of 340.
      - medium
      - Open. The fix is to stamp each window with its close time, which the controller already has.
-     - none yet
+     - top ``close_behind_buffer_d15``
    * - R4-4
      - The per-window deadlines do not count the clear and commit that follow the count. A heavy window
        with 300 touched nodes leaves a quiet window behind it 300 cycles instead of 340.
      - low
      - Open. Either charge the touched-list length against the count or state the reserve for clear
        and commit beside the 80 cycles.
-     - none yet
+     - top ``quiet_after_touched_d15``

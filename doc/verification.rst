@@ -166,6 +166,9 @@ binomial probability at p = 0.1%. A short d = 5 set (``threshold_d5``) runs in `
    * - ``commit_fold_refail_d15``
      - egress held over commits with a 300-cycle budget, one failed window folded into the next and
        a second failure that resynchronises the patch
+   * - ``flush_behind_heavy_d15``, ``close_behind_buffer_d15``, ``quiet_after_touched_d15``
+     - design review cases R4-2, R4-3 and R4-4, each with a heavy d = 15 window in the X engine and a
+       later window of the lane behind it (see Budget cases below)
    * - ``latency_histogram_d3``
      - every histogram bin and every counter, before and after STATS_CLEAR
    * - ``irq_causes``
@@ -183,6 +186,40 @@ binomial probability at p = 0.1%. A short d = 5 set (``threshold_d5``) runs in `
    * - ``write_meets_close``
      - weight and mode writes on, just before and just after a window close of one patch while the
        other patches stream
+
+Budget cases
+~~~~~~~~~~~~
+
+Each of these tests runs its stimulus twice. Patch 0 (d = 15, no predecoder) opens a stream whose
+window 0 holds measurement errors on the first X plaquettes in window round 3 (``+HEAVY`` of them),
+so that window is slow in the X engine. A later X window closes while it works:
+
+- ``flush_behind_heavy_d15``: the final round of patch 0 follows the closing round at once, so its
+  flush window waits behind the heavy one. A window of patch 1 (d = 3, predecoder on, no defects)
+  closes one budget later and commits without the engine while the flush window still waits.
+- ``close_behind_buffer_d15``: 15 packets of patches 2 and 3 (d = 15, predecoder on, no defects)
+  with ``+ERASURES`` erasure flags each follow the heavy closing round back to back, and the closing
+  round of a patch 1 window (d = 3, no predecoder) comes after them. The erasures slow the
+  compressor, so that round reaches the window manager long after its TLAST.
+- ``quiet_after_touched_d15``: the closing round of a quiet patch 1 window (d = 3, no predecoder)
+  follows the heavy closing round at once.
+
+The first pass runs at the reset deadline and measures the heavy window's count and age. The second
+pass writes a deadline from them. For the first two tests the heavy window must then stop half a
+share before its count ends when the later window is counted from its close, and for the third it
+may run 20 cycles short of its limit. A failed window must have run past the least limit that the
+ports allow.
+
+The Budget paragraph of the interface specification also says that the limit leaves each waiting
+window a full budget within its deadline. We check that for the later window, as the time it was
+left: the deadline less its latency, plus its own count. It must be at least the budget register.
+This holds only while the limit of the window ahead is its formula and not the floor, so the test
+fails as not built when the formula, with the later window counted from the ports, falls under the
+budget register. The count and the window ahead are read from the power and deadline controller's
+inputs, as described under Failures under backpressure.
+
+``+BUDGET_TRACE`` prints every engine start, queued change and overrun of both lanes with the
+controller's count and limit and the windows that the ports show waiting.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
@@ -257,9 +294,31 @@ with and without the predecoder and counts the windows whose committed toggles o
 stream end with a residual syndrome is left out, as in ``predecoder_d7``, and failures are counted
 per stream end and type. The table below was measured with ``COMPARE_MODEL=1``, and no window
 decoded differently. The top-testbench run of the target (960 streams) finished 942 streams. In 21
-of its 160 runs a window of the predecoder patch failed by overrun, after which the model loses that
-patch, so the run counts as failed. Every window that did not fail matched the model, and the only
-added failure came from such an overrun (d = 9, p = 0.5%).
+of its 160 runs a window failed by overrun, after which the model loses that patch, so the run counts
+as failed. Every window that did not fail matched the model, and the only added failure came from
+such an overrun (d = 9, p = 0.5%).
+
+We reran nine of the failing runs (d = 7 and p = 0.5% on seeds 5, 13, 28 and 32, d = 9 and
+p = 0.5% on seeds 6, 9, 18 and 31, d = 9 and p = 0.1% on seed 2). In eight of them the first failed
+window is an X window of patch 1, whose rounds arrive half a round after those of patch 0, whether
+patch 1 has the predecoder in that stream or not. The smallest is seed 13 at d = 7 and p = 0.5% with
+two streams (``+STREAMS=2``), and no seed from 1 to 40 fails with one stream at that size:
+
+- Window 20 of both patches (first round 149) holds the same 19 X defects. Patch 0 closes it at
+  cycle 64,571 and commits it at 65,591.
+- Patch 1 closes it at 64,763 and its window waits behind the other in the X engine. The model
+  expects status ok with toggles 68, 85 and 102. The header arrives at 66,142 with status failed
+  and no toggles, 1,379 cycles after the close.
+- With nothing waiting behind it the limit is D - A - 80. While that stays above the floor of 340
+  cycles the window fails 1,360 cycles after its close, whatever its start, which is what we see. The
+  bound under Failures under backpressure allows the failure.
+
+In seed 18 (d = 9, p = 0.5%) the flush window of patch 0 fails instead. It waits behind window 63 of
+both patches, starts about 1,000 cycles after its close, gets the floor of 340 cycles and fails at
+that count, which the bound also allows. In every case the windows commit in close order, so these
+overruns are not the case of R4-2. Two windows that each take the X engine about 1,000 cycles
+(patch 0's window 20 of seed 13 took 1,020 from close to commit) cannot both meet a 1,440-cycle
+deadline, and ``predecoder_d7`` takes every failed header as a mismatch.
 
 .. list-table::
    :header-rows: 1

@@ -149,17 +149,20 @@ The rest of the list is here.
 - Hold before clock-tree synthesis misses by 2.3 ps at macro write-enable pins in `make synth`. The
   predecoder layout repaired it (+39.8 ps at the fast corner).
 - `make predecoder-compare` on the RTL fails. Its runs drive two patches in real time, one with the
-  predecoder and one without. In 21 of 160 runs a window of the X lane on the predecoder patch failed
-  by overrun (4 of 40 at d = 7 and p = 0.5%, 15 of 40 at d = 9 and p = 0.5%, 2 of 40 at d = 9 and
-  p = 0.1%), after which the model loses that patch. The predecoder patch commits windows without
-  the engine, so its windows start commit out of close order, which is the case of R4-2. We take that
-  as the cause but have not shown it. Every window that did not fail matched the model.
+  predecoder and one without. In 21 of 160 runs an X window of patch 1 failed by overrun (4 of 40 at
+  d = 7 and p = 0.5%, 15 of 40 at d = 9 and p = 0.5%, 2 of 40 at d = 9 and p = 0.1%), after which
+  the model loses that patch. Patch 1 sends its rounds half a round after patch 0, and both see the
+  same errors, so its window waits in the X engine behind an equally slow window of patch 0 and is cut
+  at its close plus D - 80 cycles, as the Budget formula gives. The windows commit in close order, so
+  this is not R4-2, and the specification allows the failure, but `predecoder_d7` counts every
+  failed header as a mismatch (smallest case in Verification, Predecoder against the engine alone).
 - The lane budget gives every window behind the engine its own deadline (interface specification,
   Budget). The earlier rule failed a quiet-chip window on seed 104 of the long run and then
   resynchronised the patch. Three review findings against the new rule are open (R4-2 to R4-4 in the
   design review): stamps leave oldest first while windows can start commit out of close order, a
   stamp can trail its closing TLAST, and the clear and commit after the count are not charged. Each
-  can leave a window behind a heavy one fewer than 340 engine cycles. No test covers them yet.
+  can leave a window behind a heavy one fewer than 340 engine cycles. They are covered by
+  `flush_behind_heavy_d15`, `close_behind_buffer_d15` and `quiet_after_touched_d15`.
 - Under backpressure a correctable window can still fail by overrun, but only as stated under
   Failures under backpressure in the interface specification, and `predecoder_switch` checks every
   failed window against that bound.
