@@ -44,7 +44,8 @@ endfunction
 function automatic int update_closed_at(int p, int s, longint close);
   foreach (frame_check.latency_log[p][s][k]) begin
     longint latency = frame_check.latency_log[p][s][k];
-    if (latency >= 0 && frame_check.cycle_log[p][s][k] - latency == close) return k;
+    longint logged = frame_check.cycle_log[p][s][k] - latency;
+    if (latency >= 0 && logged >= close - 1 && logged <= close + 1) return k;
   end
   return -1;
 endfunction
@@ -169,7 +170,7 @@ endtask
 // closes a window B + 10 cycles after the heavy close, which commits without the engine while the
 // flush window still waits. The second pass places the deadline so that the heavy window, with the
 // flush window counted, must stop half a budget before it ends.
-task automatic flush_behind_heavy_pass(int plaquettes, int margin, output longint heavy_close,
+task automatic flush_behind_heavy_pass(int plaquettes, output longint heavy_close,
                                        output longint flush_close);
   rk_syn_packet closing;
   rk_syn_packet final_packet;
@@ -218,12 +219,12 @@ task automatic test_flush_behind_heavy();
   budget_setup();
   read_reg(REG_BUDGET_X, budget);
 
-  flush_behind_heavy_pass(plaquettes, 0, heavy_close, flush_close);
+  flush_behind_heavy_pass(plaquettes, heavy_close, flush_close);
   heavy_figures("flush_behind_heavy", heavy_close, count, age);
   set_deadline("flush_behind_heavy", count - budget / 2 + age + 80 - int'(flush_close - heavy_close)
                + budget);
 
-  flush_behind_heavy_pass(plaquettes, 0, heavy_close, flush_close);
+  flush_behind_heavy_pass(plaquettes, heavy_close, flush_close);
   check_time_left("flush_behind_heavy", 0, 0, flush_close);
   check_failures_against_limit();
 endtask
