@@ -205,10 +205,10 @@ so that window is slow in the X engine. A later X window closes while it works:
   follows the heavy closing round at once.
 
 The first pass runs at the reset deadline and measures the heavy window's count and age. The second
-pass writes a deadline from them. For the first two tests the heavy window must then stop half a
-share before its count ends when the later window is counted from its close, and for the third it
-may run 20 cycles short of its limit. A failed window must have run past the least limit that the
-ports allow.
+pass writes a deadline from them. In the first two tests the heavy window's formula, with the later
+window counted from its close, then falls short of its count by about half a budget, so the heavy
+window must fail. In the third the formula lies 20 cycles above the count, so the heavy window
+commits. A failed window must have run past the least limit that the ports allow.
 
 The Budget paragraph of the interface specification also says that the limit leaves each waiting
 window a full budget within its deadline. We check that for the later window, as the time it was
@@ -217,6 +217,13 @@ This holds only while the limit of the window ahead is its formula and not the f
 fails as not built when the formula, with the later window counted from the ports, falls under the
 budget register. The count and the window ahead are read from the power and deadline controller's
 inputs, as described under Failures under backpressure.
+
+The three tests fail on the current budget and are listed as known issues. In
+``flush_behind_heavy_d15`` the window of patch 1 stays queued behind the heavy window until that
+window ends, so the out-of-order commit of R4-2 does not arise there, and the test fails because the
+clear after the overrun is not charged. With the touched list charged to the count the first two
+pass, and ``quiet_after_touched_d15`` still fails. Its shortfall grows by about one cycle per
+touched node, so the clear and commit behind a heavy window take about twice its touched list.
 
 ``+BUDGET_TRACE`` prints every engine start, queued change and overrun of both lanes with the
 controller's count and limit and the windows that the ports show waiting.

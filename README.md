@@ -161,8 +161,9 @@ The rest of the list is here.
   resynchronised the patch. Three review findings against the new rule are open (R4-2 to R4-4 in the
   design review): stamps leave oldest first while windows can start commit out of close order, a
   stamp can trail its closing TLAST, and the clear and commit after the count are not charged. Each
-  can leave a window behind a heavy one fewer than 340 engine cycles. They are covered by
-  `flush_behind_heavy_d15`, `close_behind_buffer_d15` and `quiet_after_touched_d15`.
+  can leave a window behind a heavy one fewer than 340 engine cycles. `flush_behind_heavy_d15`,
+  `close_behind_buffer_d15` and `quiet_after_touched_d15` cover them and fail (see
+  `dv/known_issues.txt`).
 - Under backpressure a correctable window can still fail by overrun, but only as stated under
   Failures under backpressure in the interface specification, and `predecoder_switch` checks every
   failed window against that bound.
