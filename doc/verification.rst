@@ -222,8 +222,9 @@ The three tests fail on the current budget and are listed as known issues. In
 ``flush_behind_heavy_d15`` the window of patch 1 stays queued behind the heavy window until that
 window ends, so the out-of-order commit of R4-2 does not arise there, and the test fails because the
 clear after the overrun is not charged. With the touched list charged to the count the first two
-pass, and ``quiet_after_touched_d15`` still fails. Its shortfall grows by about one cycle per
-touched node, so the clear and commit behind a heavy window take about twice its touched list.
+pass, and ``quiet_after_touched_d15`` still fails. Over heavy windows of 48 to 96 touched nodes
+its shortfall grows by about two cycles per touched node, so the peel and clear after the count take
+about three cycles per entry where the count charges one.
 
 ``+BUDGET_TRACE`` prints every engine start, queued change and overrun of both lanes with the
 controller's count and limit and the windows that the ports show waiting.
