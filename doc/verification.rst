@@ -206,9 +206,11 @@ so that window is slow in the X engine. A later X window closes while it works:
 
 The first pass runs at the reset deadline and measures the heavy window's count and age. The second
 pass writes a deadline from them. In the first two tests the heavy window's formula, with the later
-window counted from its close, then falls short of its count by about half a budget, so the heavy
-window must fail. In the third the formula lies 20 cycles above the count, so the heavy window
-commits. A failed window must have run past the least limit that the ports allow.
+window counted from its close, then falls short of its count (by 170 cycles in the first and by 106
+in the second), so the heavy window must fail. In the second the heavy window must still work when
+the late round reaches the window manager, which it does at ``+HEAVY=40`` (count 470 of 727). In the
+third the formula lies 20 cycles above the count, so the heavy window commits. A failed window must
+have run past the least limit that the ports allow.
 
 The Budget paragraph of the interface specification also says that the limit leaves each waiting
 window a full budget within its deadline. We check that for the later window, as the time it was
