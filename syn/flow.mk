@@ -24,9 +24,13 @@ GLS_TIMEOUT ?= 7200
 # The netlist build carries no coverage, whatever COVERAGE says. It takes our own models of the flop
 # and the clock gate, because the installed UDP flops cost Verilator several triggers per flop. The
 # C++ is compiled file by file at -O1, and at -O0 for the code that runs once, because -Os on a few
-# concatenated files was far too slow for a netlist of this size.
-GLS_VFLAGS := $(filter-out --coverage-line --coverage-user,$(VFLAGS)) -Wno-SPECIFYIGN \
-              --output-groups 0 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+# concatenated files was far too slow for a netlist of this size. Yosys names most cells and nets
+# with a leading underscore, which Verilator leaves out of the VCD unless told. The job count is fixed
+# so that a later target with another JOBS finds the build up to date.
+GLS_JOBS ?= 4
+GLS_VFLAGS := $(filter-out --coverage-line --coverage-user -j $(JOBS),$(VFLAGS)) -j $(GLS_JOBS) \
+              -Wno-SPECIFYIGN --trace-underscore --output-groups 0 \
+              -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 GLS_CELLS := $(filter-out %_SEQ_RVT_TT_220101.v,$(CELL_VERILOG)) dv/gls/asap7_seq_cells.sv
 
 # The testbench clock period is 10 ns and the VCD ticks are 10 ps. The ticks are rewritten as 2.604 ps
