@@ -31,6 +31,12 @@ export ADDITIONAL_LIBS = $(LIB_DIR)/fakeregfile_128x64.lib \
                          $(LIB_DIR)/fakeram7_256x32.lib
 export MACRO_PLACE_HALO ?= 2 2
 
+# Rows start where the placement halo ends. With the platform's 2 um, a macro placed against the core
+# edge leaves a sliver of rows beyond its halo that no power strap crosses, and the final power-grid
+# check fails on it.
+export MACRO_ROWS_HALO_X = $(word 1,$(MACRO_PLACE_HALO))
+export MACRO_ROWS_HALO_Y = $(word 2,$(MACRO_PLACE_HALO))
+
 # The fake macros have no layout and their GDS cells stay empty.
 export GDS_ALLOW_EMPTY = fake.*
 
