@@ -404,6 +404,9 @@ endfunction
 task automatic trace_budget();
   int queued[NUM_TYPES] = '{0, 0};
   bit overrun[NUM_TYPES] = '{0, 0};
+`ifdef RK_GATE_LEVEL
+  error("the budget trace reads inside the design, which the netlist does not keep");
+`else
   forever begin
     @(posedge clk);
     sample_point();
@@ -424,6 +427,7 @@ task automatic trace_budget();
       overrun[s] = dut.u_power.o_overrun[s];
     end
   end
+`endif
 endtask
 
 initial begin : budget_trace

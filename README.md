@@ -84,12 +84,12 @@ The long run and the top-level figures were measured with the predecoder on, as 
 | Cover points of the test plan hit | all | 77 of 79 in the last full run. The other two were hit afterwards (`c_pre_pair_across_commit` 44 times over 14 tests, `c_r3_5_time_weight_single_round` 4 times in `time_weight_single_round_d5`), with no full run since | `make coverage`, `make top`, `make run-tb_predecoder` |
 | Planted faults killed | all, at most 2 waived | 33 of 34 killed, 1 waived as equivalent (lane, row 22) | `make mutants` |
 | Window order, union-find roots and merges, ingress order and drop counts, predecoder leave order and pairs | proved | every proof, cover and harness simulation passes, bounded at the depths given in `formal/README.rst` and `formal/predecoder/README.rst`, 1,472 s at 2 jobs on a loaded machine | `make formal` |
-| Cells and area of the full design, ASAP7 | | 222,101 cells, 68,199 µm² of which macros 38,802 µm², 141 macros, 32,334 flops | `make synth` |
-| Setup slack at 384 MHz, slow corner, before placement | >= 0 | +177 ps (to `o_syn_tready`), +1,018 ps between registers | `make synth` |
+| Cells and area of the full design, ASAP7 | | 239,290 cells, 70,444 µm² of which macros 38,802 µm², 141 macros, 33,924 flops | `make synth` |
+| Setup slack at 384 MHz, slow corner, before placement | >= 0 | +172 ps (to `o_syn_tready`), +982 ps between registers | `make synth` |
 | Hold slack, fast corner, before clock-tree synthesis | >= 0 | -2.3 ps at macro write-enable pins | `make synth` |
 | Control outputs of the netlist known after reset from X (Icarus) | every cycle after reset | all, in each of the 5,723 cycles checked after a 4-cycle reset, STATUS.ready at cycle 2,056, 6 windows committed, 129 s and 0.86 GB | `make gls-reset` |
 | Top-level test on the netlist (Verilator), power at the slow corner, quiet-chip power | | not run (see known issues) | `make gls-top`, `make power`, `make power-quiet` |
-| Unit layouts | routed, no DRC, slack >= 0 | the predecoder routed clean (table below), the other units not finished or not run | `make pnr` |
+| Unit layouts | routed, no DRC, slack >= 0 | the defect compressor, the host registers and the ingress routed clean, the others not (table below) | `make pnr` |
 
 The full design is over 40,000 cells, so `make pnr` lays it out unit by unit from one config and
 SDC (`syn/flow/config.mk`, `syn/constraints.sdc`), and the top is timed whole by `make synth` only.
@@ -102,13 +102,34 @@ separate ports. Layout figures at 384 MHz, slow corner for setup and fast corner
 
 | Unit | Cells | Area (µm²) | Utilization | Setup WNS | Setup TNS | Hold WNS | Router DRC | Routed |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| Local predecoder (`rk_predecoder`), 5 µm macro halo | 19,717 | 3,725 (macros 1,101) | 24% | +629.5 ps | 0 | +39.8 ps | 0 | yes |
-| Lane backend (`rk_lane_backend`), 5 µm macro halo, 20% | | | | | | | | not finished |
-| Other units | | | | | | | | not run |
+| Defect compressor | 1,493 | 207 | 44% | +556.2 ps | 0 | +51.9 ps | 0 | yes |
+| Host registers and statistics | 8,627 | 1,197 | 41% | +361.1 ps | 0 | +48.6 ps | 0 | yes |
+| Ingress | 15,824 | 2,569 (macros 275) | 41% | +252.5 ps | 0 | +7.7 ps | 0 | yes |
+| Local predecoder (`rk_predecoder`), 5 µm macro halo, 25% | 25,661 after global routing | | 26% | +363.8 ps, flow estimate after global routing | 0 | +21.5 ps, flow estimate after global routing | 0 | routed, power-grid check fails |
+| Lane backend (`rk_lane_backend`), 6 by 1 µm macro halo, 30% | 55,375 after clock-tree synthesis | | 32% | +177.9 ps, flow estimate after global routing | 0 | +20.0 ps, flow estimate after global routing | | stopped before detailed routing |
+| Pauli frame, power controller | | | | | | | | not finished |
+| Window manager, weight table and configuration | | | | | | | | stopped for memory |
 
-The predecoder layout took 3 hours on a machine shared with other builds, and it was made from the
-code before the reach rule and the wider erasure block. Those add compares to the array, so it has to
-be laid out again.
+Figures without a stage are the signoff STA of `make pnr` on the routed design with extracted
+parasitics. The default macro halo is 2 µm and the default utilization 40%. The compressor ran
+before the TNS lines were added to the STA script, and its TNS is given as 0 because its worst slack
+is positive at both corners.
+
+The predecoder routed with no DRC violation in 2 hours 7 minutes at 2 router threads, but the final
+report stopped on the power-grid connectivity check. Its macros sit against the right core edge, and
+the rows that start 2 µm past a macro (the platform's row halo) leave a 3 µm sliver of rows at the
+core edge that no power strap crosses. The config now starts the rows at the placement halo, which
+has not been through a layout yet. The signoff STA did not run, so the table gives the figures of the
+global-routing stage.
+
+The lane backend layout with a 5 µm halo and 20% utilization stopped in clock-tree synthesis. Its
+die was 322 µm wide, the macro clock trees reached the macros up to 300 ps after the flops that drive
+them, and hold repair stopped at its buffer limit after 11,540 buffers with hold at -242 ps before
+repair. With a halo of 6 µm on the pin edge and 1 µm on the other, and 30% utilization, the die is
+264 µm wide, hold was repaired with 1,758 buffers, and global routing finished with no overflow. The
+run was stopped when detailed routing started, because the router would have needed the memory of
+the gate-level build and would not have finished in the time left. Its macros also sit 6 µm from
+the core edge, so it is laid out again with the new row halo.
 
 The gate-level runs take the flattened netlist of `make synth`. Icarus runs the reset from X
 (`make gls-reset`) with the installed ASAP7 cell models, and every control output is known in every
@@ -122,14 +143,16 @@ Cells and area per unit from `make synth` (units mapped again with their hierarc
 
 | Unit | Cells | Area (µm²) |
 | --- | --- | --- |
-| Decode lane, each (with predecoder 16,024, engine 11,325, peeler 4,528) | 46,866 | 23,775 |
-| Window manager | 33,167 | 8,394 |
-| Weight table and configuration | 29,747 | 5,591 |
-| Pauli frame | 22,318 | 3,493 |
-| Ingress | 12,859 | 2,335 |
+| Decode lane 0 (with predecoder 18,220, backend 33,713: engine 13,596, peeler 5,160) | 51,939 | 24,369 |
+| Window manager | 33,162 | 8,400 |
+| Weight table and configuration | 29,742 | 5,590 |
+| Pauli frame | 22,379 | 3,495 |
+| Ingress | 12,860 | 2,335 |
+| Power and deadline controller | 7,859 | 1,050 |
 | Host registers and statistics | 6,226 | 1,020 |
-| Power and deadline controller | 1,608 | 220 |
 | Defect compressor | 1,301 | 188 |
+
+Lane 1 is within 3% of lane 0. The sums differ a little from the flat netlist.
 
 ## Known issues
 
