@@ -80,10 +80,10 @@ The long run and the top-level figures were measured with the predecoder on, as 
 | Logical failures per round at p = 0.1%, d = 5, 7, 9 | falling with d, RTL equal to the model | 1.6e-6, 1.2e-8, 0 (95% intervals 7.2e-7 to 1.7e-4, 3.1e-9 to 1.5e-5, 0 to 3.9e-4, which overlap), RTL equal to the model in every stratum, predecoder off | `make threshold` |
 | Lane window time at d = 15, p = 0.1%, mean | <= 150 cycles | 181 (X), 183 (Z) | `make run-tb_lane_targets` |
 | Lane window time, 99.9th percentile | <= 340 cycles | 427 (X), 460 (Z) | `make run-tb_lane_targets` |
-| Line and branch coverage of the shipped RTL | >= 90% each | 98.5% of lines (3,022 of 3,069), 93.5% of branches (4,614 of 4,934) | `make coverage` |
-| Cover points of the test plan hit | all | 77 of 79 in the last full run. The other two were hit afterwards (`c_pre_pair_across_commit` 44 times over 14 tests, `c_r3_5_time_weight_single_round` 4 times in `time_weight_single_round_d5`), with no full run since | `make coverage`, `make top`, `make run-tb_predecoder` |
+| Line and branch coverage of the shipped RTL | >= 90% each | 98.9% of lines (3,015 of 3,048), 97.4% of branches (4,641 of 4,766), every file above 90% but `rk_engine_ports` (see known issues) | `make coverage` |
+| Cover points of the test plan hit | all | 79 of 79 | `make coverage` |
 | Planted faults killed | all, at most 2 waived | 33 of 34 killed, 1 waived as equivalent (lane, row 22) | `make mutants` |
-| Window order, union-find roots and merges, ingress order and drop counts, predecoder leave order and pairs | proved | every proof, cover and harness simulation passes, bounded at the depths given in `formal/README.rst` and `formal/predecoder/README.rst`, 1,472 s at 2 jobs on a loaded machine | `make formal` |
+| Window order, union-find roots and merges, ingress order and drop counts, predecoder leave order and pairs | proved | every proof, cover and harness simulation passes, bounded at the depths given in `formal/README.rst` and `formal/predecoder/README.rst`, 567 s at 2 jobs | `make formal` |
 | Cells and area of the full design, ASAP7 | | 239,290 cells, 70,444 µm² of which macros 38,802 µm², 141 macros, 33,924 flops | `make synth` |
 | Setup slack at 384 MHz, slow corner, before placement | >= 0 | +172 ps (to `o_syn_tready`), +982 ps between registers | `make synth` |
 | Hold slack, fast corner, before clock-tree synthesis | >= 0 | -2.3 ps at macro write-enable pins | `make synth` |
@@ -163,14 +163,18 @@ The rest of the list is here.
   Results are bit-exact, so only the schedule is affected, and the block-level latency target is met
   with room. What is left: the peeler's scan still spends a cycle on every visited entry, the next
   frontier is not prefetched during the fuse, and a union takes 3 cycles on the one node-RAM read port.
-- `make pnr` does not pass. The predecoder routed with no DRC and positive slack, but from the code
-  before the reach rule. The lane backend layout (5 µm halo, 20% utilization, 3 router threads) was
-  still running when these figures were taken, and the other units have not been laid out with the
-  current code. Earlier, the whole lane (58 `fakeregfile_128x64` macros with all 212 pins on one
-  33.6 µm edge) never finished detailed routing in three runs: the router ran out of memory at 10%
-  of its first pass on a shared machine, and the clock tree then reached the flops after about 630 ps
-  with setup at -428 ps. Fewer, wider macros in the backend are the next step if pin access still
-  fails. No unit has had `report_power`.
+- `make pnr` does not pass. Of the nine units, the defect compressor, the host registers and the
+  ingress are routed with no DRC violation and positive slack at both corners. The predecoder routed
+  with no DRC violation but failed the final power-grid check on a sliver of rows at the core edge,
+  and the lane backend was placed, its clock tree built and globally routed with no overflow, then
+  stopped before detailed routing (both under the layout table). The Pauli frame and the power
+  controller had not finished when these figures were taken, and the window manager and the weight
+  table were stopped to keep memory for the predecoder's router. The row-halo change in the config
+  has not been through a layout. The lane backend's clock ports are separate roots for the clock
+  tree, so the tree cannot balance the engine, memory and peeler clocks against each other. With the
+  5 µm halo and 20% utilization the macro trees arrived 300 ps after the flops that drive the macros.
+  The smaller floorplan repaired it with 1,758 hold buffers. One clock root with the gates inside the
+  laid-out unit would reduce it.
 - The gate-level top test on the netlist (`make gls-top`) and both power figures (`make power`,
   `make power-quiet`) have not run, so the quiet-chip power of use case 1 is still open. A first
   Verilator build of the 239,290-cell netlist with the installed UDP flop models was stopped after
