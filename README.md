@@ -88,7 +88,8 @@ The long run and the top-level figures were measured with the predecoder on, as 
 | Setup slack at 384 MHz, slow corner, before placement | >= 0 | +172 ps (to `o_syn_tready`), +982 ps between registers | `make synth` |
 | Hold slack, fast corner, before clock-tree synthesis | >= 0 | -2.3 ps at macro write-enable pins | `make synth` |
 | Control outputs of the netlist known after reset from X (Icarus) | every cycle after reset | all, in each of the 5,723 cycles checked after a 4-cycle reset, STATUS.ready at cycle 2,056, 6 windows committed, 129 s and 0.86 GB | `make gls-reset` |
-| Top-level test on the netlist (Verilator), power at the slow corner, quiet-chip power | | not run (see known issues) | `make gls-top`, `make power`, `make power-quiet` |
+| Top-level tests on the netlist (Verilator), self-checking against the model | pass | `gap_late_short` passes (31,470 cycles, both lanes, the predecoder, egress stalls and a logical readout, 20 s), `four_patch_d15` passes (60,132 cycles, four d = 15 patches at p = 0.1%, 72 windows, 40 s) | `make gls-top`, `make power-quiet` |
+| Power at the slow corner on the activity of those tests | | not measured: the VCD of the netlist run annotated 131,403 of 857,184 pins, and `make power` fails on it (see known issues) | `make power`, `make power-quiet` |
 | Unit layouts | routed, no DRC, slack >= 0 | the defect compressor, the host registers and the ingress routed clean, the others not (table below) | `make pnr` |
 
 The full design is over 40,000 cells, so `make pnr` lays it out unit by unit from one config and
@@ -133,11 +134,13 @@ the core edge, so it is laid out again with the new row halo.
 
 The gate-level runs take the flattened netlist of `make synth`. Icarus runs the reset from X
 (`make gls-reset`) with the installed ASAP7 cell models, and every control output is known in every
-cycle after reset. Verilator runs the top-level test `gap_late_short` on the netlist and dumps the
-activity of every cell pin (`make gls-top`). OpenSTA then runs `report_power` at the slow corner on
-that VCD (`make power`) and on the VCD of `four_patch_d15` (`make power-quiet`). The Verilator build
-takes our own models of the flop and the clock gate (`dv/gls/asap7_seq_cells.sv`), because the
-installed UDP flops cost it several triggers per flop. Only the reset run has been done so far.
+cycle after reset. Verilator runs the top-level tests on the netlist, self-checking against the
+model as at RTL (`make gls-top`, and `make power-quiet` for `four_patch_d15`), and dumps their
+activity for OpenSTA's `report_power` at the slow corner (`make power`, `make power-quiet`). The
+Verilator build takes the installed combinational cells and our own models of the flop and the clock
+gate (`dv/gls/asap7_seq_cells.sv`), because the installed UDP flops cost it several triggers per
+flop. Its flops therefore start from the simulator's random initial values, and the start from X is
+covered by the Icarus run.
 
 Cells and area per unit from `make synth` (units mapped again with their hierarchy kept):
 
@@ -175,20 +178,19 @@ The rest of the list is here.
   5 µm halo and 20% utilization the macro trees arrived 300 ps after the flops that drive the macros.
   The smaller floorplan repaired it with 1,758 hold buffers. One clock root with the gates inside the
   laid-out unit would reduce it.
-- The gate-level top test on the netlist (`make gls-top`) and both power figures (`make power`,
-  `make power-quiet`) have not run, so the quiet-chip power of use case 1 is still open. A first
-  Verilator build of the 239,290-cell netlist with the installed UDP flop models was stopped after
-  21 minutes, still in verilation at 2.5 GB. A synthetic netlist of a tenth of its size ran 60
-  cycles a second with those models, so the test would have taken hours. The build now takes
-  behavioural models of the two sequential cells, with which the synthetic netlist ran 3,900 cycles
-  a second, and compiles the C++ at -O1 in separate files. The synthetic build took 15 minutes at 2
-  jobs on a loaded machine, so the full one may take about an hour. It has not been run on the full
-  netlist, because it could not have finished before a layout's router needed the memory.
-- Three checks of the top-level testbench read signals inside the design, so `held_count`,
-  `predecoder_switch` and the long run fail on the netlist by design. The gate-level runs use
-  `gap_late_short` and `four_patch_d15`, which have none of them.
+- No power figure yet, so the quiet-chip power of use case 1 is still open. The netlist run's VCD
+  carried only the cells and nets whose names do not start with an underscore, because Verilator
+  leaves such names out of a trace by default and Yosys gives them to most cells. It annotated
+  131,403 of 857,184 pins, most flops among the missing, and `make power` fails when more than 1% of
+  the pins take propagated activity instead. The build now traces those names too
+  (`--trace-underscore`). That build had not finished when these figures were taken.
+- Three checks of the top-level testbench and the budget trace (`+BUDGET_TRACE`) read signals inside
+  the design, so `held_count`, `predecoder_switch`, the long run and a traced budget test fail on the
+  netlist by design. The gate-level runs use `gap_late_short` and `four_patch_d15`, which have none of
+  them.
 - Hold before clock-tree synthesis misses by 2.3 ps at macro write-enable pins in `make synth`. The
-  predecoder layout repaired it (+39.8 ps at the fast corner).
+  layouts repair hold after clock-tree synthesis (the predecoder and the lane backend both reached
+  +20 ps with the flow's 20 ps margin).
 - `make predecoder-compare` on the RTL fails. Its runs drive two patches in real time, one with the
   predecoder and one without. In 21 of 160 runs an X window of patch 1 failed by overrun (4 of 40 at
   d = 7 and p = 0.5%, 15 of 40 at d = 9 and p = 0.5%, 2 of 40 at d = 9 and p = 0.1%), after which
