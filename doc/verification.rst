@@ -439,8 +439,9 @@ and 3,900 with ours. ``make gls-reset`` uses the installed models. The reset tes
 ours in Icarus, with the same figures.
 
 Activity is dumped from the start of the test (after the testbench's own reset) to its end. The VCD
-carries the ports of every cell, because ``read_vcd`` annotates pins and a flattened netlist has no
-hierarchical pins except the cells'. The testbench clock period is 10 ns and the VCD ticks are 10 ps.
+must carry the ports of every cell, because ``read_vcd`` annotates pins and a flattened netlist has no
+hierarchical pins except the cells'. Yosys names most cells and nets with a leading underscore, which
+Verilator leaves out of a trace unless it is built with ``--trace-underscore``. The testbench clock period is 10 ns and the VCD ticks are 10 ps.
 The make rule rewrites the tick as 2.604 ps on the fly, so that one testbench cycle lasts the SDC
 period, because ``report_power`` takes toggle rates per second of simulated time. ``sta.tcl`` fails
 the run in these cases:
@@ -837,10 +838,10 @@ in the suite as a failing test listed in ``dv/known_issues.txt``.
 Not run yet
 -----------
 
-- The top-level test on the netlist (``make gls-top``) and the power runs (``make power``,
-  ``make power-quiet``).
-- ``make pnr`` on every unit with the current code. Only the predecoder was laid out, from the code
-  before the reach rule.
+- The power runs (``make power``, ``make power-quiet``) on a VCD that annotates every cell. Both
+  top-level tests pass on the netlist, but the first VCD left out the cells with underscore names.
+- ``make pnr`` to the end on the predecoder, the lane backend, the Pauli frame, the power controller,
+  the window manager and the weight table. The README gives the state of each.
 - A full ``make threshold`` with the strata of the Makefile, and ``make predecoder-compare`` with
 its
   overruns removed.
