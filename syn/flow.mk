@@ -76,14 +76,16 @@ pnr:
 	    echo "pnr: $$unit FAILED in the flow (see $$log)"; status=1; continue; \
 	  fi; \
 	  echo "pnr: $$unit routed in $$(( $$(date +%s) - start )) s"; \
-	  drc=$(PNR_HOME)/reports/asap7/$$unit/base/5_route_drc.rpt; \
-	  if [ -s $$drc ]; then echo "pnr: $$unit has router DRC violations (see $$drc)"; status=1; fi; \
 	  metrics=$(PNR_HOME)/logs/asap7/$$unit/base; \
 	  drc_count=$$(sed -n 's/.*"detailedroute__route__drc_errors": \([0-9]*\).*/\1/p' $$metrics/5_2_route.json); \
 	  util=$$(sed -n 's/.*"finish__design__instance__utilization": \([0-9.]*\).*/\1/p' $$metrics/6_report.json); \
 	  if [ -z "$$drc_count" ] || [ -z "$$util" ]; then \
 	    echo "pnr: $$unit has no router DRC count or utilization in $$metrics"; status=1; \
-	  else echo "router DRC $$drc_count, utilization $$util"; [ "$$drc_count" = 0 ] || status=1; fi; \
+	  else echo "router DRC $$drc_count, utilization $$util"; fi; \
+	  if [ "$$drc_count" != 0 ]; then \
+	    echo "pnr: $$unit has router DRC violations (see $(PNR_HOME)/reports/asap7/$$unit/base/5_route_drc.rpt)"; \
+	    status=1; \
+	  fi; \
 	  RK_STAGE=route RK_VARS=$(PNR_HOME)/objects/asap7/$$unit/base/vars.tcl \
 	    $(STA) > $(PNR_HOME)/$$unit.sta.log 2>&1 || status=1; \
 	  sed -n '/^design /,/^Startpoint/p' $(PNR_HOME)/$$unit.sta.log | sed '$$d'; \
