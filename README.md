@@ -173,7 +173,9 @@ The rest of the list is here.
   stopped before detailed routing (both under the layout table). The Pauli frame and the power
   controller had not finished when these figures were taken, and the window manager and the weight
   table were stopped to keep memory for the predecoder's router. The row-halo change in the config
-  has not been through a layout. The lane backend's clock ports are separate roots for the clock
+  has not been through a layout. The lane backend has had two layout attempts with the current code,
+  and its best figures are those of the second (placed, clock tree built, globally routed with no
+  overflow, setup +177.9 ps and hold +20.0 ps estimated by the flow, detailed routing not run). The lane backend's clock ports are separate roots for the clock
   tree, so the tree cannot balance the engine, memory and peeler clocks against each other. With the
   5 µm halo and 20% utilization the macro trees arrived 300 ps after the flops that drive the macros.
   The smaller floorplan repaired it with 1,758 hold buffers. One clock root with the gates inside the
