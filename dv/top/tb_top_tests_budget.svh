@@ -28,6 +28,14 @@ task automatic heavy_stream_start(int plaquettes, output rk_syn_packet closing);
   closing = plant_round(0);
 endtask
 
+// Sends patch 1 (d = 3) up to the round before the close of its window 0, beside the heavy stream.
+task automatic quiet_stream_start();
+  for (int t = -1; t < 5; t++) begin
+    offer(plant_round(1));
+    wait_cycles(ROUND_CYCLES);
+  end
+endtask
+
 task automatic wait_accepted_packet(rk_syn_packet pkt);
   while (pkt.accept_cycle == 0) @(negedge clk);
 endtask
@@ -180,12 +188,7 @@ task automatic flush_behind_heavy_pass(int plaquettes, output longint heavy_clos
   plants[1].set_distance(3);
   fork
     heavy_stream_start(plaquettes, closing);
-    begin
-      for (int t = -1; t < 5; t++) begin
-        offer(plant_round(1));
-        wait_cycles(ROUND_CYCLES);
-      end
-    end
+    quiet_stream_start();
   join
   offer(closing);
   final_packet = plant_round(0, 1);
@@ -258,12 +261,7 @@ task automatic close_behind_buffer_pass(int plaquettes, int erasures, output lon
   for (int p = 2; p < 4; p++) plants[p].set_distance(HEAVY_DISTANCE);
   fork
     heavy_stream_start(plaquettes, closing);
-    begin
-      for (int t = -1; t < 5; t++) begin
-        offer(plant_round(1));
-        wait_cycles(ROUND_CYCLES);
-      end
-    end
+    quiet_stream_start();
     begin
       wait_cycles(ROUND_CYCLES / 2);
       for (int t = -1; t < 2; t++) begin
@@ -342,12 +340,7 @@ task automatic quiet_after_heavy_pass(int plaquettes, output longint heavy_close
   plants[1].set_distance(3);
   fork
     heavy_stream_start(plaquettes, closing);
-    begin
-      for (int t = -1; t < 5; t++) begin
-        offer(plant_round(1));
-        wait_cycles(ROUND_CYCLES);
-      end
-    end
+    quiet_stream_start();
   join
   quiet = plant_round(1);
   offer(closing);
