@@ -38,6 +38,7 @@ module rk_host_regs
     output logic          [  NUM_TYPES-1:0][TIME_W-1:0] o_budget,
     output logic          [     TIME_W-1:0]             o_deadline,
     // Frame clear and logical readout
+    output logic                                        o_frame_wake,
     output logic                                        o_clear_valid,
     input  logic                                        i_clear_ready,
     output logic          [NUM_PATCHES-1:0]             o_clear_patches,
@@ -347,6 +348,10 @@ module rk_host_regs
     end
   end
 
+  // The frame unit is woken in the execute cycle, so that a clear or a logical request is taken in
+  // the cycle after it whether or not the frame clock was running.
+  assign o_frame_wake = do_frame_clear || do_lreq;
+
   assign o_wcmd_valid = (wr_state_r == WR_WCMD);
   assign o_wcmd = wcmd_r;
   assign o_clear_valid = (wr_state_r == WR_CLEAR);
@@ -619,6 +624,9 @@ module rk_host_regs
   a_wcmd_done_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_wcmd_done |-> (wr_state_r == WR_WCMD_WAIT));
+  a_frame_wake_before_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_frame_wake |=> o_clear_valid || o_lreq_valid);
   a_single_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (wr_state_r != WR_IDLE) |-> aw_held_r && w_held_r);

@@ -251,6 +251,7 @@ module rk_scd_top
   end
 
   // PAULI FRAME
+  logic frame_wake;
   logic clear_valid;
   logic clear_ready_raw;
   logic [NUM_PATCHES-1:0] clear_patches;
@@ -369,6 +370,7 @@ module rk_scd_top
       .i_pending_cfg  (pending_cfg),
       .o_budget       (budget),
       .o_deadline     (deadline),
+      .o_frame_wake   (frame_wake),
       .o_clear_valid  (clear_valid),
       .i_clear_ready  (clear_ready_raw && unit_en[UNIT_FRAME]),
       .o_clear_patches(clear_patches),
@@ -418,7 +420,7 @@ module rk_scd_top
     unit_wake[UNIT_ENGINE_Z] = engine_wake[TYPE_Z];
     unit_wake[UNIT_PEEL_X] = peel_wake[TYPE_X];
     unit_wake[UNIT_PEEL_Z] = peel_wake[TYPE_Z];
-    unit_wake[UNIT_FRAME] = (|commit_valid) || clear_valid || lreq_valid;
+    unit_wake[UNIT_FRAME] = (|commit_valid) || frame_wake || clear_valid || lreq_valid;
     unit_wake[UNIT_WEIGHT] = wcmd_valid || seal_valid || (|apply_req) ||
         unit_busy[UNIT_ENGINE_X] || unit_busy[UNIT_ENGINE_Z];
   end
@@ -461,6 +463,9 @@ module rk_scd_top
       o_frm_tvalid && !i_frm_tready |=> o_frm_tvalid && $stable({o_frm_tdata, o_frm_tlast}));
   a_frm_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_frm_tvalid));
+  a_frame_awake_for_host :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      clear_valid || lreq_valid |-> unit_en[UNIT_FRAME]);
   a_irq_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_irq));
 `endif

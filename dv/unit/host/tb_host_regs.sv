@@ -24,6 +24,7 @@ module tb_host_regs;
   patch_cfg_t [NUM_PATCHES-1:0] active_cfg, pending_cfg;
   logic [NUM_TYPES-1:0][TIME_W-1:0] budget;
   logic [TIME_W-1:0] deadline;
+  logic frame_wake;
   logic clear_valid, clear_ready;
   logic [NUM_PATCHES-1:0] clear_patches;
   logic lreq_valid, lreq_ready, lresp_valid;
@@ -69,6 +70,7 @@ module tb_host_regs;
       .i_pending_cfg  (pending_cfg),
       .o_budget       (budget),
       .o_deadline     (deadline),
+      .o_frame_wake   (frame_wake),
       .o_clear_valid  (clear_valid),
       .i_clear_ready  (clear_ready),
       .o_clear_patches(clear_patches),
@@ -213,6 +215,18 @@ module tb_host_regs;
       if (clear_valid && clear_ready) clear_seen.push_back(clear_patches);
       if (lreq_valid && lreq_ready) lreq_seen.push_back(lreq);
     end
+  end
+
+  // The frame unit is woken in the cycle before a clear or a logical request is first offered.
+  logic wake_before = 1'b0;
+  logic offered_before = 1'b0;
+
+  always @(negedge clk) begin
+    if (rst_n && (clear_valid || lreq_valid) && !offered_before)
+      check(wake_before, "clear or logical request offered without a frame wake before it");
+    if (rst_n && frame_wake) check(!clear_valid && !lreq_valid, "frame wake while a request waits");
+    wake_before = rst_n && frame_wake;
+    offered_before = rst_n && (clear_valid || lreq_valid);
   end
 
   // AXI4-LITE MASTER
