@@ -515,6 +515,124 @@ other than all ones gets OKAY and changes nothing.
      - RO
      - 16 latency bins of 128 cycles, the last bin holds every latency of 1,920 cycles or more
 
+The host block decodes a write in the cycle after the later of its AW and W handshakes, because only
+one write is in flight at a time. Below, H is the cycle of that later handshake. A read takes its
+value in the cycle after its AR handshake.
+
+Statistics clear
+~~~~~~~~~~~~~~~~
+
+A STATS_CLEAR write with bit 0 set zeroes every counter and histogram bin at the end of cycle H + 1.
+An event is counted when it reaches the counters in cycle H + 2 or later. A read of total cycles
+whose AR handshake is in cycle A >= H + 1 therefore returns A - H - 1, and the engine-enabled counters hold
+the enabled cycles from H + 1 on.
+
+Every other event is placed by the port handshake that leads to it, in cycle T. Where the delay
+inside the block varies, a later handshake F bounds it, because the event always reaches the
+counters before F. Between the two bounds the order is free.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counter
+     - Handshake in cycle T
+     - Counted when
+     - Lost when
+   * - committed windows, failed windows, late windows, histogram bin
+     - TLAST of the update packet
+     - T >= H
+     - T <= H - 1
+   * - lost rounds
+     - TLAST of the packet that shows the gap
+     - T >= H
+     - T <= H - 1
+   * - dropped packets, dropped at the write side
+     - TLAST of the dropped packet
+     - T >= H
+     - T <= H - 1, or T <= H - 18 when drops meet (below)
+   * - dropped packets, rounds of a disabled patch dropped at the read side
+     - TLAST of the packet
+     - T >= H - 1
+     - no bound at the ports
+   * - outside bits
+     - TLAST of the packet
+     - T >= H - 4
+     - F <= H + 1, F the header handshake of an update packet of a window that this packet or a
+       later one closes
+   * - defects X, Z
+     - TLAST of the packet
+     - T >= H - 6
+     - F <= H + 1, F as for outside bits
+   * - escalations X, Z
+     - TLAST of the packet that closes the window
+     - T >= H - 15
+     - F <= H + 1, F the header handshake of the lane's update packet of the window
+   * - overruns
+     - TLAST of the packet that closes the window
+     - T >= H - 15
+     - F <= H + 1, F the header handshake of the lane's failed update packet of the window
+   * - ring overflows
+     - TLAST of the packet whose round did not fit
+     - T >= H - 6
+     - F <= H + 1, F the header handshake of either discard packet that follows
+
+Rounds pass the round buffer, the compressor and the window manager in order, so a window that a
+later packet closes cannot send its header before the events of an earlier packet are counted. Drops
+that meet in one cycle are counted one per cycle. A write-side drop can therefore be counted up to 17
+cycles late while rounds of a disabled patch are dropped at the read side.
+
+An event that has an interrupt bit (dropped packet, lost rounds, ring overflow, overrun, failed
+window, late window) reaches the counters in the cycle before its IRQ_STATUS bit is set. It is
+counted exactly when that bit is set in cycle H + 3 or later. When the bit alone is enabled and was
+clear, ``o_irq`` rises in the same cycle.
+
+Frame clear
+~~~~~~~~~~~
+
+A FRAME_CLEAR write clears the patches it names at the end of cycle H + 2. An update packet whose
+TLAST handshake is in cycle T is applied at the end of cycle T + 1, whole, and a clear in the same
+cycle acts after it. The header handshake plays no part.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Update packet of a cleared patch
+     - Frame bits, logical history and invalid flag after the clear
+   * - T <= H + 1
+     - cleared. The packet's toggles and history are gone, and a failed or discarded status leaves
+       the invalid flag clear
+   * - T >= H + 2
+     - applied after the clear. The packet's toggles and history are in the frame, and a failed or
+       discarded status sets the invalid flag
+
+The committed-through round is not cleared, so a waiting logical request still completes. A
+FRAME_DATA read returns the cleared bits when its AR handshake is in cycle H + 2 or later. When the
+packet in cycle T completes a waiting logical request, the result and the invalid flag are taken
+after the clear when H <= T - 1 and before it when H >= T.
+
+Logical request
+~~~~~~~~~~~~~~~
+
+The frame takes a LOGICAL_REQ write in cycle H + 2 and answers it once the lane has committed the
+named round. Let t be the cycle of the TLAST handshake of the update packet that completes the named
+round, and k = H - t.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Request
+     - Result
+     - LOGICAL_RESP valid, ``IRQ_LOGICAL_DONE`` set from cycle
+   * - k <= -1
+     - with the packet's toggles, because the request waits for it
+     - t + 4
+   * - k >= 0
+     - with the packet's toggles
+     - H + 5
+
+A LOGICAL_RESP read whose AR handshake is in the cycle before the one in the table, or later,
+returns the response. An earlier read from cycle H + 1 on returns busy.
+
 Counters
 --------
 
@@ -622,17 +740,17 @@ Requests that meet
      - SLVERR, not taken, STATUS weight error and ``IRQ_WEIGHT_ERROR``
    * - LOGICAL_REQ while a request is outstanding
      - SLVERR, not taken
-   * - FRAME_CLEAR in the cycle in which a window of that patch is committed (the cycle after its
-       TLAST handshake)
-     - the window is applied first and then cleared. A clear keeps the committed-through round, so a
-       waiting logical request still completes
+   * - FRAME_CLEAR near the TLAST handshake of an update packet of that patch
+     - as given under Frame clear
+   * - LOGICAL_REQ near the TLAST handshake of the update packet that completes its round
+     - as given under Logical request
    * - FRAME_DATA read whose bits are taken in the cycle in which a window of that patch is
        committed
      - the read returns the frame bits without that window's toggles. A read takes its bits in the
        cycle after its AR handshake, so it includes a window only when its AR handshake is at least
        one cycle after the window's TLAST handshake
-   * - STATS_CLEAR in the same cycle as a counted event
-     - the clear wins and the event is not counted
+   * - STATS_CLEAR near a counted event
+     - as given under Statistics clear
    * - IRQ_STATUS write of 1 in the same cycle as a new event of that bit
      - the bit stays set
    * - update packets of both lanes ready at once
@@ -643,10 +761,9 @@ Requests that meet
      - order free, the read returns the old or the new value
    * - FRAME_ADDR write and FRAME_DATA read in the same cycle
      - order free, the read uses the old or the new address
-   * - FRAME_CLEAR and a FRAME_DATA read in the same cycle
-     - order free, the read returns the bits before or after the clear
-   * - FRAME_CLEAR in the cycle in which a window completes a waiting logical request of that patch
-     - order free, the result and the invalid flag are taken before or after the clear
+   * - FRAME_CLEAR and a FRAME_DATA read, or a window that completes a waiting logical request of
+       that patch
+     - as given under Frame clear
 
 Reset
 -----
