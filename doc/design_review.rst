@@ -193,7 +193,9 @@ open and stand in the README's known issues.
      - FRAME_ADDR or FRAME_CLEAR meeting a FRAME_DATA read, and FRAME_CLEAR meeting the commit that
        completes a logical request, had no stated outcome.
      - low
-     - Three rows in the specification's table of requests that meet, each with the order free.
+     - Three rows in the specification's table of requests that meet, each with the order free. The
+       frame unit now wakes when the host decodes the clear, so the two FRAME_CLEAR meetings are
+       given exactly under Frame clear, and only the FRAME_ADDR meeting stays free.
      - none needed beyond accepting either outcome
    * - R3-8
      - With every table weight at 1, growth has no half step, and union-find alone fails some weight-2

@@ -226,8 +226,8 @@ The rest of the list is here.
 - `rk_engine_ports` stays at 89.2% of its branches over the unit and top tests that reach it. The
   points it misses belong to the engine's own clear, which the lane never runs because it sets
   `CLEAR_BY_LANE` (see Coverage closure in Verification).
-- The specification gives the cycle in which a host write takes effect only for PATCH_CFG and
-  WEIGHT_CMD. The tests of STATS_CLEAR, FRAME_CLEAR and LOGICAL_REQ against a commit or a counted
-  event therefore sweep the write over a range of cycles. The commit start shows at no port, so the
-  lane's held-window count is checked against the model from below only, and whether a discard waiting
-  in the job list counts as queued is not stated.
+- The tests of STATS_CLEAR, FRAME_CLEAR and LOGICAL_REQ against a commit or a counted event sweep
+  the write over a range of cycles and accept either outcome at every offset. They do not yet check
+  the cycles that the interface specification gives for them under Host registers. The commit start
+  shows at no port, so the lane's held-window count is checked against the model from below only,
+  and whether a discard waiting in the job list counts as queued is not stated.
