@@ -15,6 +15,7 @@ TEST_JOBS ?= $(shell echo $$(( $(CORES) > 3 ? $(CORES) / 2 : 1 )))
 VFLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
           -Wno-MULTIDRIVEN --x-assign unique --x-initial unique
 RUNFLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
+TEST_TIMEOUT := 3000
 
 # Every test build carries line, branch and user coverage, and every run writes its own data file
 # to $(BUILD)/coverage. COVERAGE=0 only serves to time the plain build.
@@ -152,9 +153,10 @@ endef
 
 define run_cmd
 	@mkdir -p $(COVERAGE_DIR) && rm -f $(COVERAGE_DIR)/$(3).dat
-	@cd $(BUILD)/$(1) && timeout 3000 ./sim $(RUNFLAGS) $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(abspath $(COVERAGE_DIR))/$(3).dat) $(4) > $(3).log 2>&1; rc=$$$$?; \
+	@cd $(BUILD)/$(1) && timeout $(TEST_TIMEOUT) ./sim $(RUNFLAGS) $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(abspath $(COVERAGE_DIR))/$(3).dat) $(4) > $(3).log 2>&1; rc=$$$$?; \
 	  if [ $$$$rc -eq 0 ] && grep -q "^TEST PASSED" $(3).log && ! grep -q "%Error\|Assertion failed" $(3).log; \
 	  then echo PASS > ../results/$(3); echo "$(3): PASS"; \
+	  elif [ $$$$rc -eq 124 ]; then echo FAIL > ../results/$(3); echo "$(3): TIME-OUT after $(TEST_TIMEOUT) s (see $(BUILD)/$(1)/$(3).log)"; exit 1; \
 	  else echo FAIL > ../results/$(3); echo "$(3): FAIL (see $(BUILD)/$(1)/$(3).log)"; tail -5 $(3).log; exit 1; fi
 endef
 

@@ -1,14 +1,21 @@
 #!/usr/bin/env bash
 # Applies each mutant of the enabled units to a copy of the tree and runs its test there.
 # A mutant is killed when its test fails (an assertion, a mismatch or the cycle watchdog). A build
-# error is no kill. Survivors fail the run unless waived in waivers.txt (at most two, with reasons).
+# error or a wall-clock time-out is no kill. Survivors fail the run unless waived in waivers.txt (at
+# most two, with reasons).
 set -uo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 table=$root/dv/mutants/mutants.tsv
 enabled=$root/dv/mutants/enabled_units.txt
 waivers=$root/dv/mutants/waivers.txt
 out=${1:-$root/build/mutants}
+
+# One mutant per core. A build takes a second core only while its two halves of C++ compile
+# together, and the test runs on one.
 jobs=${MUTANT_JOBS:-$(nproc)}
+
+# Mutants of the slowest tests start first, so that none of them is left running alone at the end
+first_tests="tb_decode_lane tb_predecoder tb_window_manager"
 mkdir -p "$out"
 : > "$out/results.tsv"
 
@@ -41,17 +48,24 @@ run_one() {
     printf '%s\tSURVIVED\n' "$id" >> "$out/results.tsv"
   elif grep -q "BUILD FAILED" "$work/make.log"; then
     printf '%s\tBUILD_ERROR\n' "$id" >> "$out/results.tsv"
+  elif grep -q "^$name: TIME-OUT" "$work/make.log"; then
+    printf '%s\tTIMEOUT\n' "$id" >> "$out/results.tsv"
   elif grep -q "^$name: FAIL" "$work/make.log"; then
     printf '%s\tKILLED\n' "$id" >> "$out/results.tsv"
   else
     printf '%s\tRUN_ERROR\n' "$id" >> "$out/results.tsv"
   fi
-  rm -rf "$work/build/"*/obj_dir 2> /dev/null || true
+
+  # Objects and the simulator go, the logs stay
+  find "$work/build" -type f ! -name '*.log' -delete 2> /dev/null || true
 }
 export -f run_one
 export out root
 
-tail -n +2 "$table" | while IFS=$'\t' read -r id file line class operator old new test; do
+tail -n +2 "$table" | awk -F'\t' -v first="$first_tests" '
+  BEGIN { n = split(first, names, " "); for (k = 1; k <= n; k++) rank[names[k]] = k }
+  { print (($8 in rank) ? rank[$8] : n + 1) "\t" $0 }' | sort -s -t$'\t' -k1,1n | cut -f2- |
+while IFS=$'\t' read -r id file line class operator old new test; do
   unit=$(basename "$(dirname "$file")")
   grep -qx "$unit" "$enabled" 2> /dev/null || continue
   printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"

@@ -4,7 +4,7 @@
 tests catch them. They are never switches in the design. `run.sh` applies each one to a copy of the tree
 under the build folder and runs the test named in its row there. A mutant is killed when that test
 fails by a check, an assertion or its cycle watchdog. A build error or a wall-clock time-out is not a
-kill.
+kill. Mutants run one per core, those of the slowest tests first, and each copy keeps only its logs.
 
 `draw.sh` draws the lines with `shuf` from a fixed seed, half from control lines and half from the
 rest, and gives each line the first operator of its fixed list that applies. Rows are added by later
