@@ -1,9 +1,9 @@
 # FORMAL
 # A proof passes only when sby returns 0, so a failed, undecided, timed-out or broken proof fails
 # the target. The same properties also run as concurrent assertions in a Verilator simulation of
-# each harness. Tasks run FORMAL_JOBS at a time, longest first.
+# each harness. Tasks run FORMAL_JOBS at a time, one per core unless given, longest first.
 FORMAL_BUILD ?= build_formal
-FORMAL_JOBS ?= 2
+FORMAL_JOBS ?= $(shell nproc)
 VERILATOR ?= verilator
 
 # TASKS PER PROOF
