@@ -8,9 +8,10 @@ MACROS := dv/macros/fakeregfile_128x64.sv dv/macros/fakeram7_256x32.sv
 SEED ?= 1
 CORES := $(shell nproc)
 JOBS ?= 2
-# The top testbench is most of the C++ of make test, so its build gets every core
+# The top testbench is most of the C++ of make test, so its build gets every core. Every test then
+# runs on one core, and the unit builds on two.
 TOP_JOBS ?= $(CORES)
-TEST_JOBS ?= $(shell echo $$(( $(CORES) > 3 ? $(CORES) / 2 : 1 )))
+TEST_JOBS ?= $(CORES)
 
 VFLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
           -Wno-MULTIDRIVEN --x-assign unique --x-initial unique
@@ -50,11 +51,12 @@ elab:
 
 # TESTS
 # The top testbench is built first with a job server of its own, because inside the test run's job
-# server its C++ would get one or two of the slots. The top tests then take that build.
+# server its C++ would get one or two of the slots. The top tests then take that build. The unit
+# tests start first, so that the longest of them do not finish alone after the top tests.
 test:
 	@rm -rf $(BUILD)/results $(COVERAGE_DIR)
 	@$(MAKE) --no-print-directory -j $(TOP_JOBS) build-tb_top || true
-	@$(MAKE) --no-print-directory -k -j $(TEST_JOBS) TOP_BUILT=1 top unit || true
+	@$(MAKE) --no-print-directory -k -j $(TEST_JOBS) TOP_BUILT=1 unit top || true
 	@./dv/summarize.sh $(BUILD)/results dv/known_issues.txt $(UNIT_TESTS) $(TOP_TESTS)
 
 unit: $(UNIT_TESTS:%=run-%)
