@@ -63,14 +63,17 @@ unit: $(UNIT_TESTS:%=run-%)
 
 top: $(TOP_TESTS:%=top-%)
 
-# Residual syndrome and logical parity from a dump of the four-patch run, checked with NumPy
-# It takes the top testbench of the last make test and builds one only when there is none.
+# Residual syndrome and logical parity from the dump that four_patch_d15 writes, checked with NumPy
+# The dump of the last make test is taken when that run passed after the last build of the top
+# testbench. Otherwise the test runs again, and a testbench is built only when there is none.
+RESIDUAL_DUMP := $(BUILD)/tb_top/four_patch_d15.dump
+
 residual:
-	@[ -x $(BUILD)/tb_top/sim ] || $(MAKE) --no-print-directory build-tb_top
-	@cd $(BUILD)/tb_top && ./sim $(RUNFLAGS) +TEST=four_patch_d15 +SEED=5 +DUMP=four_patch_d15.dump \
-	  > residual_run.log 2>&1; grep -q "^TEST PASSED" residual_run.log \
-	  || { echo "residual: the dump run failed (see $(BUILD)/tb_top/residual_run.log)"; exit 1; }
-	@python3 dv/scripts/residual_check.py $(BUILD)/tb_top/four_patch_d15.dump
+	@[ "$$(cat $(BUILD)/results/four_patch_d15 2> /dev/null)" = PASS ] \
+	  && [ $(RESIDUAL_DUMP) -nt $(BUILD)/tb_top/sim ] \
+	  || $(MAKE) --no-print-directory $(if $(wildcard $(BUILD)/tb_top/sim),TOP_BUILT=1) top-four_patch_d15 \
+	  || { echo "residual: the dump run failed"; exit 1; }
+	@python3 dv/scripts/residual_check.py $(RESIDUAL_DUMP)
 
 # COVERAGE
 # Merges the data files of the last make test. Fails on a missing file, a figure under 90% or a

@@ -62,8 +62,9 @@ order is free, the copy that matches the design is kept. Every such case is logg
 in cycles from the close, so a test also shows which cases the two orders tell apart.
 
 A run can dump errors and corrections (``+DUMP=<file>``), and ``dv/scripts/residual_check.py``
-confirms
-zero residual syndrome and reports logical parity from the dump with NumPy.
+confirms zero residual syndrome and reports logical parity from the dump with NumPy.
+``four_patch_d15`` writes its dump in every run, and ``make residual`` checks the dump of the last
+passing run of the current build, so CI does not run the test twice.
 
 The hardest units have testbenches of their own with their own models: ingress and compressor
 (``tb_front``, ``tb_defect_compressor``), window manager (``tb_window_manager``), the decode lane
