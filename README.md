@@ -83,7 +83,7 @@ The long run and the top-level figures were measured with the predecoder on, as 
 | Line and branch coverage of the shipped RTL | >= 90% each | 98.9% of lines (3,015 of 3,048), 97.4% of branches (4,641 of 4,766), every file above 90% but `rk_engine_ports` (see known issues) | `make coverage` |
 | Cover points of the test plan hit | all | 79 of 79 | `make coverage` |
 | Planted faults killed | all, at most 2 waived | 33 of 34 killed, 1 waived as equivalent (lane, row 22) | `make mutants` |
-| Window order, union-find roots and merges, ingress order and drop counts, predecoder leave order and pairs | proved | every proof, cover and harness simulation passes, bounded at the depths given in `formal/README.rst` and `formal/predecoder/README.rst`, 567 s at 2 jobs | `make formal` |
+| Window order, union-find roots and merges, ingress order and drop counts, predecoder leave order and pairs | proved | every proof, cover and harness simulation passes, bounded at the depths given in `formal/README.rst` and `formal/predecoder/README.rst`, 1,069 s at 8 jobs on a machine shared with layouts (load average 11 to 28) | `make formal` |
 | Cells and area of the full design, ASAP7 | | 239,290 cells, 70,444 µm² of which macros 38,802 µm², 141 macros, 33,924 flops | `make synth` |
 | Setup slack at 384 MHz, slow corner, before placement | >= 0 | +172 ps (to `o_syn_tready`), +982 ps between registers | `make synth` |
 | Hold slack, fast corner, before clock-tree synthesis | >= 0 | -2.3 ps at macro write-enable pins | `make synth` |
