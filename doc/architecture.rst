@@ -71,9 +71,12 @@ A lane has three enables:
 - the growth engine with the tracker, which the engine-enabled counters count,
 - the peeler with the clear behind it.
 
-The lane memories sit on a fourth gate, enabled while the engine or the peeler is. The engine clock
-stops while the peeler works, and a window that the predecoder resolves never wakes the engine or the
-peeler. Inside the lane a handshake between two of these units masks the valid with the sender's
+The lane memories sit on a fourth gate, enabled while the engine or the peeler is. The lane takes the
+ungated clock and the three enables from the top. The predecoder's gate sits in the decode lane, and
+the lane backend holds the engine, peeler and memory gates and a gate of its own on the predecoder
+enable for the commit merge, so that the backend's clock tree grows from one root in layout. The
+engine clock stops while the peeler works, and a window that the predecoder resolves never wakes the
+engine or the peeler. Inside the lane a handshake between two of these units masks the valid with the sender's
 enable and the ready with the receiver's, so both sides see the same transfer. The peeler starts from
 the level of the engine's commit state and holds its done until the engine has left that state,
 because either clock may be stopped when the other changes.

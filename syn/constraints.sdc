@@ -1,9 +1,7 @@
 # ASAP7 libraries are in picoseconds and femtofarads.
 
 # CLOCK
-# A lane unit takes its gated clocks from the top's clock gates as separate ports (i_engine_clk,
-# i_peel_clk and the like). They are one clock, so one clock is created on every clock port.
-set clock_ports [get_ports {i_clk i_*_clk}]
+set clock_ports [get_ports i_clk]
 create_clock -name core_clock -period 2604 $clock_ports
 
 # PORT GROUPS

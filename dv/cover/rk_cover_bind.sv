@@ -194,8 +194,9 @@ endmodule
 module rk_decode_lane_cover
   import rk_pkg::*;
 (
-    input logic              i_pre_clk,
-    input logic              i_peel_clk,
+    input logic              i_clk,
+    input logic              i_pre_en,
+    input logic              i_peel_en,
     input logic              i_rst_n,
     input logic              i_job_valid,
     input logic              o_job_ready,
@@ -225,37 +226,43 @@ module rk_decode_lane_cover
       last_commit_round_r[{i_load.a, i_load.b}];
   assign open_bottom_defect = load_take && job_r.bottom_open && (i_load.t == '0);
 
-  always_ff @(posedge i_pre_clk) begin
+  // The lane gates its clocks inside, so the points sample i_clk under the unit's enable.
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       last_commit_round_r <= '0;
-    end else if (i_job_valid && o_job_ready) begin
-      job_r <= i_job;
-      last_commit_round_r <= '0;
-    end else if (load_take && (i_load.t + 1'b1 == job_r.commit_len)) begin
-      last_commit_round_r[{i_load.a, i_load.b}] <= 1'b1;
+    end else if (i_pre_en) begin
+      if (i_job_valid && o_job_ready) begin
+        job_r <= i_job;
+        last_commit_round_r <= '0;
+      end else if (load_take && (i_load.t + 1'b1 == job_r.commit_len)) begin
+        last_commit_round_r[{i_load.a, i_load.b}] <= 1'b1;
+      end
     end
   end
 
   c_pair_straddles_commit_boundary :
-  cover property (@(posedge i_pre_clk) disable iff (!i_rst_n) straddle);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_pre_en && straddle);
 
   c_time_chain_crosses_cut :
-  cover property (@(posedge i_peel_clk) disable iff (!i_rst_n)
-      o_cut_valid && i_cut_ready && (o_cut.kind == CUT_TOGGLE));
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_peel_en && o_cut_valid && i_cut_ready && (o_cut.kind == CUT_TOGGLE));
 
   c_r2_1_open_bottom_defect :
-  cover property (@(posedge i_pre_clk) disable iff (!i_rst_n) open_bottom_defect);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_pre_en && open_bottom_defect);
 
   c_dr9_commit_stalled_budget_stopped :
-  cover property (@(posedge i_peel_clk) disable iff (!i_rst_n)
-      o_commit_valid && !i_commit_ready && !o_budget_run);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_peel_en && o_commit_valid && !i_commit_ready && !o_budget_run);
 
   c_r3_1_engine_runs_while_held :
-  cover property (@(posedge i_pre_clk) disable iff (!i_rst_n)
-      o_budget_run && (o_held >= (PATCH_W + 1)'(2)));
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_pre_en && o_budget_run && (o_held >= (PATCH_W + 1)'(2)));
 
   c_lane_overrun :
-  cover property (@(posedge i_pre_clk) disable iff (!i_rst_n) i_overrun);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_pre_en && i_overrun);
 
 endmodule
 
@@ -480,8 +487,9 @@ bind rk_predecoder_array rk_predecoder_array_cover u_cover (
 );
 
 bind rk_decode_lane rk_decode_lane_cover u_cover (
-    .i_pre_clk     (i_pre_clk),
-    .i_peel_clk    (i_peel_clk),
+    .i_clk         (i_clk),
+    .i_pre_en      (i_pre_en),
+    .i_peel_en     (i_peel_en),
     .i_rst_n       (i_rst_n),
     .i_job_valid   (i_job_valid),
     .o_job_ready   (o_job_ready),

@@ -5,11 +5,8 @@ module rk_decode_lane
 #(
     parameter stype_e TYPE = TYPE_X
 ) (
-    // Gated clocks and the enables behind them
-    input  logic                        i_pre_clk,
-    input  logic                        i_engine_clk,
-    input  logic                        i_peel_clk,
-    input  logic                        i_mem_clk,
+    // Clock and unit enables
+    input  logic                        i_clk,
     input  logic                        i_pre_en,
     input  logic                        i_engine_en,
     input  logic                        i_peel_en,
@@ -56,8 +53,8 @@ module rk_decode_lane
     output logic                        o_peel_wake
 );
 
-
   // PREDECODER
+  logic pre_clk;
   logic lane_ready;
   logic pre_busy;
   logic pre_take_job;
@@ -75,10 +72,17 @@ module rk_decode_lane
   logic corr_ready;
   pre_corr_t corr;
 
+  rk_clock_gate u_pre_gate (
+      .i_clk    (i_clk),
+      .i_en     (i_pre_en),
+      .i_test_en(1'b0),
+      .o_clk    (pre_clk)
+  );
+
   rk_predecoder #(
       .TYPE(TYPE)
   ) u_predecoder (
-      .i_clk           (i_pre_clk),
+      .i_clk           (pre_clk),
       .i_rst_n         (i_rst_n),
       .i_job_valid     (i_job_valid && lane_ready),
       .o_job_ready     (pre_take_job),
@@ -115,10 +119,7 @@ module rk_decode_lane
   rk_lane_backend #(
       .TYPE(TYPE)
   ) u_backend (
-      .i_pre_clk       (i_pre_clk),
-      .i_engine_clk    (i_engine_clk),
-      .i_peel_clk      (i_peel_clk),
-      .i_mem_clk       (i_mem_clk),
+      .i_clk           (i_clk),
       .i_pre_en        (i_pre_en),
       .i_engine_en     (i_engine_en),
       .i_peel_en       (i_peel_en),
@@ -166,22 +167,22 @@ module rk_decode_lane
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_job_stable :
-  assert property (@(posedge i_pre_clk) disable iff (!i_rst_n)
+  assert property (@(posedge pre_clk) disable iff (!i_rst_n)
       i_job_valid && !o_job_ready |=> i_job_valid && $stable(
       i_job
   ));
   a_load_stable :
-  assert property (@(posedge i_pre_clk) disable iff (!i_rst_n)
+  assert property (@(posedge pre_clk) disable iff (!i_rst_n)
       i_load_valid && !o_load_ready |=> i_load_valid && $stable(
       i_load
   ));
   a_apply_held :
-  assert property (@(posedge i_pre_clk) disable iff (!i_rst_n)
+  assert property (@(posedge pre_clk) disable iff (!i_rst_n)
       o_wt_apply_req && !i_wt_apply_done |=> o_wt_apply_req && $stable(
       {o_wt_apply_patch, o_wt_apply_seq}
   ));
   a_apply_done_pulse :
-  assert property (@(posedge i_pre_clk) disable iff (!i_rst_n) i_wt_apply_done |-> o_wt_apply_req);
+  assert property (@(posedge pre_clk) disable iff (!i_rst_n) i_wt_apply_done |-> o_wt_apply_req);
 `endif
 
 endmodule

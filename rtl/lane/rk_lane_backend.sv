@@ -5,11 +5,8 @@ module rk_lane_backend
 #(
     parameter stype_e TYPE = TYPE_X
 ) (
-    // Gated clocks and the enables behind them
-    input  logic                        i_pre_clk,
-    input  logic                        i_engine_clk,
-    input  logic                        i_peel_clk,
-    input  logic                        i_mem_clk,
+    // Clock and unit enables
+    input  logic                        i_clk,
     input  logic                        i_pre_en,
     input  logic                        i_engine_en,
     input  logic                        i_peel_en,
@@ -70,6 +67,41 @@ module rk_lane_backend
   localparam int CLEAR_DEPTH = 16;
   localparam int CLEAR_FIFO_W = $clog2(CLEAR_DEPTH + 1);
   localparam int CLEAR_LAG = 4;  // touched reads that must follow an entry before it is cleared
+
+  // CLOCK GATES
+  // The lane memories are shared by the growth engine and the peeler.
+  logic pre_clk;
+  logic engine_clk;
+  logic peel_clk;
+  logic mem_clk;
+
+  rk_clock_gate u_pre_gate (
+      .i_clk    (i_clk),
+      .i_en     (i_pre_en),
+      .i_test_en(1'b0),
+      .o_clk    (pre_clk)
+  );
+
+  rk_clock_gate u_engine_gate (
+      .i_clk    (i_clk),
+      .i_en     (i_engine_en),
+      .i_test_en(1'b0),
+      .o_clk    (engine_clk)
+  );
+
+  rk_clock_gate u_peel_gate (
+      .i_clk    (i_clk),
+      .i_en     (i_peel_en),
+      .i_test_en(1'b0),
+      .o_clk    (peel_clk)
+  );
+
+  rk_clock_gate u_mem_gate (
+      .i_clk    (i_clk),
+      .i_en     (i_engine_en || i_peel_en),
+      .i_test_en(1'b0),
+      .o_clk    (mem_clk)
+  );
 
   // ENGINE SIDE
   logic engine_node_rd_en;
@@ -134,7 +166,7 @@ module rk_lane_backend
   // into the predecoder's clock, because a reset may reach the engine a cycle after the predecoder.
   logic lane_ready_r;
 
-  always_ff @(posedge i_pre_clk) begin
+  always_ff @(posedge pre_clk) begin
     if (!i_rst_n) begin
       lane_ready_r <= 1'b0;
     end else begin
@@ -177,7 +209,7 @@ module rk_lane_backend
       .TYPE         (TYPE),
       .CLEAR_BY_LANE(1'b1)
   ) u_engine (
-      .i_clk            (i_engine_clk),
+      .i_clk            (engine_clk),
       .i_rst_n          (i_rst_n),
       .i_job_valid      (engine_job_valid),
       .o_job_ready      (engine_job_ready),
@@ -237,7 +269,7 @@ module rk_lane_backend
   rk_peeler #(
       .TYPE(TYPE)
   ) u_peeler (
-      .i_clk            (i_peel_clk),
+      .i_clk            (peel_clk),
       .i_rst_n          (i_rst_n),
       .i_start          (peel_start),
       .i_job            (peel_job),
@@ -272,7 +304,7 @@ module rk_lane_backend
   logic merge_job_engine;
 
   rk_lane_merge u_merge (
-      .i_clk              (i_pre_clk),
+      .i_clk              (pre_clk),
       .i_rst_n            (i_rst_n),
       .i_order_valid      (i_order_valid),
       .o_order_ready      (o_order_ready),
@@ -316,7 +348,7 @@ module rk_lane_backend
   assign held_nxt = held_r + HELD_W'(i_job_taken) - HELD_W'(merge_job_commit);
   assign engine_held_nxt = engine_taken || (engine_held_r && !engine_commit);
 
-  always_ff @(posedge i_pre_clk) begin
+  always_ff @(posedge pre_clk) begin
     if (!i_rst_n) begin
       held_r <= '0;
       engine_held_r <= 1'b0;
@@ -378,7 +410,7 @@ module rk_lane_backend
       .WIDTH(NODE_W),
       .DEPTH(CLEAR_DEPTH)
   ) u_clear_fifo (
-      .i_clk       (i_peel_clk),
+      .i_clk       (peel_clk),
       .i_rst_n     (i_rst_n),
       .i_push_valid(clear_push),
       .o_push_ready(clear_ready),
@@ -389,7 +421,7 @@ module rk_lane_backend
       .o_count     (clear_count)
   );
 
-  always_ff @(posedge i_peel_clk) begin
+  always_ff @(posedge peel_clk) begin
     if (!i_rst_n) begin
       clear_state_r <= C_IDLE;
       clear_read_r <= '0;
@@ -521,7 +553,7 @@ module rk_lane_backend
       .DEPTH(NODE_DEPTH),
       .WIDTH(RAM_DATA_W)
   ) u_node_ram (
-      .i_clk    (i_mem_clk),
+      .i_clk    (mem_clk),
       .i_rst_n  (i_rst_n),
       .i_rd_en  (node_rd_en),
       .i_rd_addr(node_rd_addr),
@@ -537,7 +569,7 @@ module rk_lane_backend
         .DEPTH(EDGE_DEPTH),
         .WIDTH(RAM_DATA_W)
     ) u_edge_ram (
-        .i_clk    (i_mem_clk),
+        .i_clk    (mem_clk),
         .i_rst_n  (i_rst_n),
         .i_rd_en  (edge_rd_en[bank]),
         .i_rd_addr(edge_rd_addr[bank]),
@@ -555,7 +587,7 @@ module rk_lane_backend
   logic [TOUCHED_PACK*NODE_W-1:0] touched_word;
   logic [TOUCHED_PACK*NODE_W-1:0] touched_wr_mask;
 
-  always_ff @(posedge i_mem_clk) begin
+  always_ff @(posedge mem_clk) begin
     if (touched_rd_en) touched_slot_r <= touched_rd_addr[TOUCHED_SLOT_W-1:0];
   end
 
@@ -567,7 +599,7 @@ module rk_lane_backend
       .DEPTH(TOUCHED_WORDS),
       .WIDTH(TOUCHED_PACK * NODE_W)
   ) u_touched_ram (
-      .i_clk(i_mem_clk),
+      .i_clk(mem_clk),
       .i_rst_n(i_rst_n),
       .i_rd_en(touched_rd_en),
       .i_rd_addr(touched_rd_addr[TOUCHED_W-1:TOUCHED_SLOT_W]),
@@ -581,64 +613,64 @@ module rk_lane_backend
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_commit_stable :
-  assert property (@(posedge i_pre_clk) disable iff (!i_rst_n)
+  assert property (@(posedge pre_clk) disable iff (!i_rst_n)
       o_commit_valid && !i_commit_ready |=> o_commit_valid && $stable(
       o_commit
   ));
   a_cut_stable :
-  assert property (@(posedge i_pre_clk) disable iff (!i_rst_n)
+  assert property (@(posedge pre_clk) disable iff (!i_rst_n)
       o_cut_valid && !i_cut_ready |=> o_cut_valid && $stable(
       o_cut
   ));
 
   // Held jobs
   a_held_no_underflow :
-  assert property (@(posedge i_pre_clk) disable iff (!i_rst_n)
+  assert property (@(posedge pre_clk) disable iff (!i_rst_n)
       merge_job_commit && !i_job_taken |-> held_r != '0);
   a_held_no_overflow :
-  assert property (@(posedge i_pre_clk) disable iff (!i_rst_n)
+  assert property (@(posedge pre_clk) disable iff (!i_rst_n)
       i_job_taken && !merge_job_commit |-> held_r != '1);
   a_one_engine_job :
-  assert property (@(posedge i_pre_clk) disable iff (!i_rst_n) engine_taken |-> !engine_held_r);
+  assert property (@(posedge pre_clk) disable iff (!i_rst_n) engine_taken |-> !engine_held_r);
   a_engine_commit_held :
-  assert property (@(posedge i_pre_clk) disable iff (!i_rst_n) engine_commit |-> engine_held_r);
+  assert property (@(posedge pre_clk) disable iff (!i_rst_n) engine_commit |-> engine_held_r);
   a_engine_within_held :
-  assert property (@(posedge i_pre_clk) disable iff (!i_rst_n) engine_held_r |-> held_r != '0);
+  assert property (@(posedge pre_clk) disable iff (!i_rst_n) engine_held_r |-> held_r != '0);
 
   // While the peeler owns the memories the engine stays off every port.
   a_engine_quiet :
-  assert property (@(posedge i_mem_clk) disable iff (!i_rst_n)
+  assert property (@(posedge mem_clk) disable iff (!i_rst_n)
       peel_active |-> !(engine_node_rd_en || engine_node_wr_en || engine_touched_rd_en ||
       touched_wr_en || (engine_edge_rd_en != '0) || (engine_edge_wr_en != '0)));
   a_peeler_quiet :
-  assert property (@(posedge i_mem_clk) disable iff (!i_rst_n)
+  assert property (@(posedge mem_clk) disable iff (!i_rst_n)
       !peel_active |-> !(peel_node_rd_en || peel_node_wr_en || peel_touched_rd_en ||
       (peel_edge_rd_en != '0)));
   a_peel_start_active :
-  assert property (@(posedge i_peel_clk) disable iff (!i_rst_n) peel_start |-> peel_active);
+  assert property (@(posedge peel_clk) disable iff (!i_rst_n) peel_start |-> peel_active);
   a_peel_busy :
-  assert property (@(posedge i_peel_clk) disable iff (!i_rst_n) peel_busy |-> peel_active);
+  assert property (@(posedge peel_clk) disable iff (!i_rst_n) peel_busy |-> peel_active);
 
   // Clear behind the peel
   a_peel_reads_in_order :
-  assert property (@(posedge i_peel_clk) disable iff (!i_rst_n)
+  assert property (@(posedge peel_clk) disable iff (!i_rst_n)
       clear_state_r == C_PEEL && peel_touched_rd_en |->
       peel_touched_rd_addr == clear_read_r[TOUCHED_W-1:0]);
   a_clear_tail_room :
-  assert property (@(posedge i_peel_clk) disable iff (!i_rst_n)
+  assert property (@(posedge peel_clk) disable iff (!i_rst_n)
       clear_state_r == C_TAIL && clear_push |-> clear_ready);
   a_clear_real_node :
-  assert property (@(posedge i_peel_clk) disable iff (!i_rst_n) clear_go |-> clear_node != BOUNDARY_NODE);
+  assert property (@(posedge peel_clk) disable iff (!i_rst_n) clear_go |-> clear_node != BOUNDARY_NODE);
   a_clear_in_peel :
-  assert property (@(posedge i_peel_clk) disable iff (!i_rst_n)
+  assert property (@(posedge peel_clk) disable iff (!i_rst_n)
       (clear_state_r == C_PEEL) || (clear_state_r == C_TAIL) |-> peel_active);
   a_clear_tail_alone :
-  assert property (@(posedge i_peel_clk) disable iff (!i_rst_n)
+  assert property (@(posedge peel_clk) disable iff (!i_rst_n)
       clear_state_r == C_TAIL |-> !peel_busy || !(peel_touched_rd_en || peel_node_wr_en));
   a_clear_tail_first :
-  assert property (@(posedge i_peel_clk) disable iff (!i_rst_n) peel_done |-> clear_state_r == C_TAIL);
+  assert property (@(posedge peel_clk) disable iff (!i_rst_n) peel_done |-> clear_state_r == C_TAIL);
   a_clear_all :
-  assert property (@(posedge i_peel_clk) disable iff (!i_rst_n)
+  assert property (@(posedge peel_clk) disable iff (!i_rst_n)
       peel_clear_done |-> clear_taken_r == touched_count);
 `endif
 

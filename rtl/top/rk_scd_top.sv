@@ -39,34 +39,50 @@ module rk_scd_top
 );
 
   // CLOCKS AND ENABLES
+  // The decode lanes gate their own clocks, so only the units placed here have a gate in the top.
   logic [NUM_UNITS-1:0] unit_en;
   logic [NUM_UNITS-1:0] unit_busy;
   logic [NUM_UNITS-1:0] unit_wake;
-  logic [NUM_UNITS-1:0] unit_clk;
+  logic ingress_clk;
+  logic compressor_clk;
+  logic window_clk;
+  logic frame_clk;
+  logic weight_clk;
 
-  for (genvar unit = 0; unit < NUM_UNITS; unit++) begin : g_gate
-    rk_clock_gate u_gate (
-        .i_clk    (i_clk),
-        .i_en     (unit_en[unit]),
-        .i_test_en(1'b0),
-        .o_clk    (unit_clk[unit])
-    );
-  end
+  rk_clock_gate u_ingress_gate (
+      .i_clk    (i_clk),
+      .i_en     (unit_en[UNIT_INGRESS]),
+      .i_test_en(1'b0),
+      .o_clk    (ingress_clk)
+  );
 
-  // Lane memories are shared by the growth engine and the peeler.
-  logic [NUM_TYPES-1:0] lane_mem_en;
-  logic [NUM_TYPES-1:0] lane_mem_clk;
+  rk_clock_gate u_compressor_gate (
+      .i_clk    (i_clk),
+      .i_en     (unit_en[UNIT_COMPRESSOR]),
+      .i_test_en(1'b0),
+      .o_clk    (compressor_clk)
+  );
 
-  for (genvar lane = 0; lane < NUM_TYPES; lane++) begin : g_mem_gate
-    assign lane_mem_en[lane] = unit_en[int'(UNIT_ENGINE_X)+lane] || unit_en[int'(UNIT_PEEL_X)+lane];
+  rk_clock_gate u_window_gate (
+      .i_clk    (i_clk),
+      .i_en     (unit_en[UNIT_WINDOW]),
+      .i_test_en(1'b0),
+      .o_clk    (window_clk)
+  );
 
-    rk_clock_gate u_gate (
-        .i_clk    (i_clk),
-        .i_en     (lane_mem_en[lane]),
-        .i_test_en(1'b0),
-        .o_clk    (lane_mem_clk[lane])
-    );
-  end
+  rk_clock_gate u_frame_gate (
+      .i_clk    (i_clk),
+      .i_en     (unit_en[UNIT_FRAME]),
+      .i_test_en(1'b0),
+      .o_clk    (frame_clk)
+  );
+
+  rk_clock_gate u_weight_gate (
+      .i_clk    (i_clk),
+      .i_en     (unit_en[UNIT_WEIGHT]),
+      .i_test_en(1'b0),
+      .o_clk    (weight_clk)
+  );
 
   // CONFIGURATION
   patch_cfg_t [NUM_PATCHES-1:0] active_cfg;
@@ -87,7 +103,7 @@ module rk_scd_top
   logic [6:0] ev_outside_bits;
 
   rk_ingress u_ingress (
-      .i_clk            (unit_clk[UNIT_INGRESS]),
+      .i_clk            (ingress_clk),
       .i_rst_n          (i_rst_n),
       .i_syn_tvalid     (i_syn_tvalid),
       .o_syn_tready     (syn_tready_raw),
@@ -117,7 +133,7 @@ module rk_scd_top
   logic ev_defect_z;
 
   rk_defect_compressor u_compressor (
-      .i_clk        (unit_clk[UNIT_COMPRESSOR]),
+      .i_clk        (compressor_clk),
       .i_rst_n      (i_rst_n),
       .i_det_valid  (det_valid),
       .o_det_ready  (det_ready_raw),
@@ -148,7 +164,7 @@ module rk_scd_top
   logic ev_ring_overflow;
 
   rk_window_manager u_window (
-      .i_clk             (unit_clk[UNIT_WINDOW]),
+      .i_clk             (window_clk),
       .i_rst_n           (i_rst_n),
       .i_evt_valid       (evt_valid),
       .o_evt_ready       (evt_ready_raw),
@@ -206,10 +222,7 @@ module rk_scd_top
     rk_decode_lane #(
         .TYPE(stype_e'(lane))
     ) u_lane (
-        .i_pre_clk       (unit_clk[PRE]),
-        .i_engine_clk    (unit_clk[ENGINE]),
-        .i_peel_clk      (unit_clk[PEEL]),
-        .i_mem_clk       (lane_mem_clk[lane]),
+        .i_clk           (i_clk),
         .i_pre_en        (unit_en[PRE]),
         .i_engine_en     (unit_en[ENGINE]),
         .i_peel_en       (unit_en[PEEL]),
@@ -271,7 +284,7 @@ module rk_scd_top
   stamp_t ev_latency;
 
   rk_pauli_frame u_frame (
-      .i_clk                (unit_clk[UNIT_FRAME]),
+      .i_clk                (frame_clk),
       .i_rst_n              (i_rst_n),
       .i_commit_valid       (commit_valid),
       .o_commit_ready       (commit_ready_raw),
@@ -309,7 +322,7 @@ module rk_scd_top
   logic wcmd_error;
 
   rk_weight_config u_weight (
-      .i_clk           (unit_clk[UNIT_WEIGHT]),
+      .i_clk           (weight_clk),
       .i_rst_n         (i_rst_n),
       .i_wcmd_valid    (wcmd_valid),
       .o_wcmd_ready    (wcmd_ready_raw),

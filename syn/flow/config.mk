@@ -1,7 +1,8 @@
 # The full design is over 40,000 cells, and make pnr lays it out unit by unit. Each unit below the
-# top is its own DESIGN_NAME with this config and the same SDC. A unit sees a plain i_clk because
-# the clock gates sit in the top. The top adds only the clock gates and the port gating and is not
-# laid out on its own. make synth always takes rk_scd_top whole.
+# top is its own DESIGN_NAME with this config and the same SDC, and has one clock port, i_clk. The
+# lane backend gates its own clocks inside, and the other units take a gated clock from the top. The
+# top adds only those clock gates and the port gating and is not laid out on its own. make synth
+# always takes rk_scd_top whole.
 
 # DESIGN
 export PLATFORM = asap7

@@ -15,10 +15,6 @@ module lane_agent
   localparam int FIGURE_LIMIT = 8192;
 
   // DUT PORTS
-  logic pre_clk;
-  logic engine_clk;
-  logic peel_clk;
-  logic mem_clk;
   logic job_valid;
   logic job_ready;
   job_t job;
@@ -53,15 +49,12 @@ module lane_agent
   logic peel_busy;
   logic peel_wake;
 
-  // CLOCK GATES
-  // Each enable follows a wake or busy by one cycle, as the power controller does. Readies and
-  // event outputs are masked with them the way the top masks them.
+  // UNIT ENABLES
+  // Each enable follows a wake or busy by one cycle, as the power controller does. The lane gates its
+  // clocks with them, and readies and event outputs are masked with them the way the top masks them.
   logic pre_en_r;
   logic engine_en_r;
   logic peel_en_r;
-  logic pre_latch;
-  logic engine_latch;
-  logic peel_latch;
 
   always_ff @(posedge i_clk) begin
     pre_en_r <= !i_gated || !i_rst_n || job_valid || load_valid || pre_busy;
@@ -69,29 +62,13 @@ module lane_agent
     peel_en_r <= !i_gated || !i_rst_n || peel_busy || peel_wake;
   end
 
-  always_latch begin
-    if (!i_clk) begin
-      pre_latch = pre_en_r;
-      engine_latch = engine_en_r;
-      peel_latch = peel_en_r;
-    end
-  end
-
-  assign pre_clk = i_clk & pre_latch;
-  assign engine_clk = i_clk & engine_latch;
-  assign peel_clk = i_clk & peel_latch;
-  assign mem_clk = i_clk & (engine_latch | peel_latch);
-
   rk_decode_lane #(
       .TYPE(TYPE)
   ) u_lane (
-      .i_pre_clk       (pre_clk),
-      .i_engine_clk    (engine_clk),
-      .i_peel_clk      (peel_clk),
-      .i_mem_clk       (mem_clk),
-      .i_pre_en        (pre_latch),
-      .i_engine_en     (engine_latch),
-      .i_peel_en       (peel_latch),
+      .i_clk           (i_clk),
+      .i_pre_en        (pre_en_r),
+      .i_engine_en     (engine_en_r),
+      .i_peel_en       (peel_en_r),
       .i_rst_n         (i_rst_n),
       .i_job_valid     (job_valid),
       .o_job_ready     (job_ready),
@@ -131,8 +108,8 @@ module lane_agent
 
   // Transfers as the rest of the block sees them. The weight reads, the budget and the event
   // pulses belong to the growth engine's clock.
-  wire clocked = pre_latch;
-  wire engine_clocked = engine_latch;
+  wire clocked = pre_en_r;
+  wire engine_clocked = engine_en_r;
   wire job_fire = job_valid && job_ready && clocked;
   wire load_fire = load_valid && load_ready && clocked;
   wire commit_fire = commit_valid && commit_ready && clocked;

@@ -97,9 +97,9 @@ SDC (`syn/flow/config.mk`, `syn/constraints.sdc`), and the top is timed whole by
 The units are the ingress, the defect compressor, the window manager, the local predecoder
 (`rk_predecoder` with its array and stores), the lane backend (`rk_lane_backend`: growth engine,
 union-find tracker, peeler, commit merge and the lane memories), the Pauli frame, the weight table
-and configuration, the host registers and the power controller, each at full size. The SDC creates
-the clock on every clock port of a unit, because the lane units take the top's gated clocks as
-separate ports. Layout figures at 384 MHz, slow corner for setup and fast corner for hold:
+and configuration, the host registers and the power controller, each at full size. Every unit has
+one clock port, on which the SDC creates the clock. The lane backend takes the ungated clock and its
+enables and gates its clocks inside, so its clock tree has one root. Layout figures at 384 MHz, slow corner for setup and fast corner for hold:
 
 | Unit | Cells | Area (µm²) | Utilization | Setup WNS | Setup TNS | Hold WNS | Router DRC | Routed |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -175,11 +175,11 @@ The rest of the list is here.
   table were stopped to keep memory for the predecoder's router. The row-halo change in the config
   has not been through a layout. The lane backend has had two layout attempts with the current code,
   and its best figures are those of the second (placed, clock tree built, globally routed with no
-  overflow, setup +177.9 ps and hold +20.0 ps estimated by the flow, detailed routing not run). The lane backend's clock ports are separate roots for the clock
-  tree, so the tree cannot balance the engine, memory and peeler clocks against each other. With the
-  5 µm halo and 20% utilization the macro trees arrived 300 ps after the flops that drive the macros.
-  The smaller floorplan repaired it with 1,758 hold buffers. One clock root with the gates inside the
-  laid-out unit would reduce it.
+  overflow, setup +177.9 ps and hold +20.0 ps estimated by the flow, detailed routing not run). In both attempts the engine, memory and peeler clocks entered the
+  lane backend as separate ports, so the tree could not balance them against each other. With the
+  5 µm halo and 20% utilization the macro trees arrived 300 ps after the flops that drive the macros,
+  and the smaller floorplan repaired it with 1,758 hold buffers. The backend now gates its clocks
+  inside from one clock port, which has not been through a layout yet.
 - No power figure yet, so the quiet-chip power of use case 1 is still open. The netlist run's VCD
   carried only the cells and nets whose names do not start with an underscore, because Verilator
   leaves such names out of a trace by default and Yosys gives them to most cells. It annotated
