@@ -28,7 +28,8 @@ Units
      - per-patch stream and window state, defect rings per patch and type, erasure rings, an 8-entry
        job list shared by both types, one loader per lane, the cut bitmaps
    * - Decode lane (x2)
-     - ``rk_decode_lane``, ``rk_lane_backend``, ``rk_cluster_engine``, ``rk_engine_load``,
+     - ``rk_decode_lane``, ``rk_lane_backend``, ``rk_lane_engine``, ``rk_lane_peel``,
+       ``rk_lane_commit``, ``rk_lane_merge``, ``rk_cluster_engine``, ``rk_engine_load``,
        ``rk_engine_front``, ``rk_engine_grow``, ``rk_engine_fusion``, ``rk_engine_ports``,
        ``rk_uf_tracker``, ``rk_peeler``, ``rk_peel_arrival``, ``rk_peel_output``, package
        ``rk_peel_pkg``
@@ -73,8 +74,9 @@ A lane has three enables:
 
 The lane memories sit on a fourth gate, enabled while the engine or the peeler is. The lane takes the
 ungated clock and the three enables from the top. The predecoder's gate sits in the decode lane, and
-the lane backend holds the engine, peeler and memory gates and a gate of its own on the predecoder
-enable for the commit merge, so that the backend's clock tree grows from one root in layout. The
+each unit of the lane backend holds its own gates: the engine gate in the engine unit, the peeler and
+memory gates in the peel unit, and a gate on the predecoder enable for the commit merge in the
+commit unit. Each of them is laid out with one clock root. The
 engine clock stops while the peeler works, and a window that the predecoder resolves never wakes the
 engine or the peeler. Inside the lane a handshake between two of these units masks the valid with the sender's
 enable and the ready with the receiver's, so both sides see the same transfer. The peeler starts from
@@ -99,7 +101,7 @@ pass over the fusion list until no cluster is odd without boundary contact.
   and emits the corrections that pass the region filter. Edges between a tree's start and its boundary
   edge are held back until the tree's parity is known, so the result equals a walk rooted at the
   boundary.
-- The lane backend (``rk_lane_backend``) clears every touched node and its six edges behind the
+- The peel unit (``rk_lane_peel``) clears every touched node and its six edges behind the
   peeler's scan, so the clear mostly overlaps the peel.
 - The commit merge takes the predecoder's order records in job order. For an engine job it passes the
   peeler's packet, adds the predecoder's toggles before the END and its cut toggles before the
@@ -107,6 +109,13 @@ pass over the fusion list until no cluster is odd without boundary contact.
   packet and the CUT_DONE itself. Both lane outputs leave from two-entry queues.
 
 Nothing sweeps the node RAM or the edge banks except the scrub after reset, which takes 2,048 cycles.
+
+For layout the lane backend is three units: the engine unit (``rk_lane_engine``) with the growth
+engine and the tracker, the peel unit (``rk_lane_peel``) with the peeler, the clear and the lane
+memories, and the commit unit (``rk_lane_commit``) with the merge, the held-job count and the lane
+ready. The memories sit with the peeler because its walk goes from the RAM output to the next read
+address through more logic in one cycle than the engine's root lookups do. ``rk_lane_backend`` only
+connects the three.
 
 Predecoder
 ----------

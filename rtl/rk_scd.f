@@ -27,6 +27,9 @@ rtl/lane/rk_peeler.sv
 rtl/predecoder/rk_predecoder_array.sv
 rtl/predecoder/rk_predecoder.sv
 rtl/lane/rk_lane_merge.sv
+rtl/lane/rk_lane_engine.sv
+rtl/lane/rk_lane_peel.sv
+rtl/lane/rk_lane_commit.sv
 rtl/lane/rk_lane_backend.sv
 rtl/lane/rk_decode_lane.sv
 rtl/frame/rk_frame_lane.sv

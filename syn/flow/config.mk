@@ -1,8 +1,8 @@
 # The full design is over 40,000 cells, and make pnr lays it out unit by unit. Each unit below the
 # top is its own DESIGN_NAME with this config and the same SDC, and has one clock port, i_clk. The
-# lane backend gates its own clocks inside, and the other units take a gated clock from the top. The
-# top adds only those clock gates and the port gating and is not laid out on its own. make synth
-# always takes rk_scd_top whole.
+# three lane backend units gate their own clocks inside, and the other units take a gated clock from
+# the top or the decode lane. The top, the decode lane and the lane backend add only clock gates,
+# port gating and wiring and are not laid out on their own. make synth always takes rk_scd_top whole.
 
 # DESIGN
 export PLATFORM = asap7

@@ -95,11 +95,25 @@ The long run and the top-level figures were measured with the predecoder on, as 
 The full design is over 40,000 cells, so `make pnr` lays it out unit by unit from one config and
 SDC (`syn/flow/config.mk`, `syn/constraints.sdc`), and the top is timed whole by `make synth` only.
 The units are the ingress, the defect compressor, the window manager, the local predecoder
-(`rk_predecoder` with its array and stores), the lane backend (`rk_lane_backend`: growth engine,
-union-find tracker, peeler, commit merge and the lane memories), the Pauli frame, the weight table
-and configuration, the host registers and the power controller, each at full size. Every unit has
-one clock port, on which the SDC creates the clock. The lane backend takes the ungated clock and its
-enables and gates its clocks inside, so its clock tree has one root. Layout figures at 384 MHz, slow corner for setup and fast corner for hold:
+(`rk_predecoder` with its array and stores), the three units of the lane backend, the Pauli frame,
+the weight table and configuration, the host registers and the power controller, each at full size.
+The lane backend is split along its own structure:
+
+- the engine unit (`rk_lane_engine`), the growth engine with the union-find tracker,
+- the peel unit (`rk_lane_peel`), the peeler, the clear behind it and the lane memories,
+- the commit unit (`rk_lane_commit`), the commit merge, the held-job count and the lane ready.
+
+The lane memories sit with the peeler, because its walk runs from the RAM output to the next read
+address in the same cycle through more logic than the engine's root lookups. Every signal between
+the three units is registered on one side at least. It leaves a flop or the read output of a RAM
+wrapper, or it reaches a flop or a macro pin through little more than a multiplexer. The engine's
+root lookups still run from the read data at its inputs to the next read address at its outputs,
+and these paths must fit in the 604 ps that the SDC leaves between an input and an output. Every unit has one clock port, on which the SDC creates the clock. The
+lane units take the ungated clock and their enables and gate their clocks inside, so each clock tree
+has one root. The top (clock gates of the other units and port gating), the decode lane
+(`rk_decode_lane`: the predecoder's clock gate and the masking of its job ready) and the lane
+backend (`rk_lane_backend`: wiring between its units) are not laid out on their own. Layout figures
+at 384 MHz, slow corner for setup and fast corner for hold:
 
 | Unit | Cells | Area (µm²) | Utilization | Setup WNS | Setup TNS | Hold WNS | Router DRC | Routed |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -107,7 +121,9 @@ enables and gates its clocks inside, so its clock tree has one root. Layout figu
 | Host registers and statistics | 8,627 | 1,197 | 41% | +361.1 ps | 0 | +48.6 ps | 0 | yes |
 | Ingress | 15,824 | 2,569 (macros 275) | 41% | +252.5 ps | 0 | +7.7 ps | 0 | yes |
 | Local predecoder (`rk_predecoder`), 5 µm macro halo, 25% | 25,661 after global routing | | 26% | +363.8 ps, flow estimate after global routing | 0 | +21.5 ps, flow estimate after global routing | 0 | routed, power-grid check fails |
-| Lane backend (`rk_lane_backend`), 6 by 1 µm macro halo, 30% | 55,375 after clock-tree synthesis | | 32% | +177.9 ps, flow estimate after global routing | 0 | +20.0 ps, flow estimate after global routing | | stopped before detailed routing |
+| Lane engine unit (`rk_lane_engine`) | | | | | | | | not run |
+| Lane peel unit (`rk_lane_peel`) | | | | | | | | not run |
+| Lane commit unit (`rk_lane_commit`) | | | | | | | | not run |
 | Pauli frame, power controller | | | | | | | | not finished |
 | Window manager, weight table and configuration | | | | | | | | stopped for memory |
 
@@ -123,14 +139,15 @@ core edge that no power strap crosses. The config now starts the rows at the pla
 has not been through a layout yet. The signoff STA did not run, so the table gives the figures of the
 global-routing stage.
 
-The lane backend layout with a 5 µm halo and 20% utilization stopped in clock-tree synthesis. Its
-die was 322 µm wide, the macro clock trees reached the macros up to 300 ps after the flops that drive
+Before the split the lane backend was laid out whole, twice. With a 5 µm halo and 20% utilization
+the run stopped in clock-tree synthesis. Its die was 322 µm wide, the macro clock trees reached the macros up to 300 ps after the flops that drive
 them, and hold repair stopped at its buffer limit after 11,540 buffers with hold at -242 ps before
 repair. With a halo of 6 µm on the pin edge and 1 µm on the other, and 30% utilization, the die is
-264 µm wide, hold was repaired with 1,758 buffers, and global routing finished with no overflow. The
-run was stopped when detailed routing started, because the router would have needed the memory of
-the gate-level build and would not have finished in the time left. Its macros also sit 6 µm from
-the core edge, so it is laid out again with the new row halo.
+264 µm wide, hold was repaired with 1,758 buffers, and global routing finished with no overflow at
+32% utilization and 55,375 instances after clock-tree synthesis (setup +177.9 ps and hold +20.0 ps,
+flow estimates after global routing). The run was stopped when detailed routing started, because
+the router would have needed the memory of the gate-level build and would not have finished in the
+time left.
 
 The gate-level runs take the flattened netlist of `make synth`. Icarus runs the reset from X
 (`make gls-reset`) with the installed ASAP7 cell models, and every control output is known in every
@@ -166,20 +183,17 @@ The rest of the list is here.
   Results are bit-exact, so only the schedule is affected, and the block-level latency target is met
   with room. What is left: the peeler's scan still spends a cycle on every visited entry, the next
   frontier is not prefetched during the fuse, and a union takes 3 cycles on the one node-RAM read port.
-- `make pnr` does not pass. Of the nine units, the defect compressor, the host registers and the
+- `make pnr` does not pass. Of the units laid out so far, the defect compressor, the host registers and the
   ingress are routed with no DRC violation and positive slack at both corners. The predecoder routed
   with no DRC violation but failed the final power-grid check on a sliver of rows at the core edge,
-  and the lane backend was placed, its clock tree built and globally routed with no overflow, then
-  stopped before detailed routing (both under the layout table). The Pauli frame and the power
+  and the lane backend, laid out whole, was placed, its clock tree built and globally routed with no
+  overflow, then stopped before detailed routing (both under the layout table). The Pauli frame and the power
   controller had not finished when these figures were taken, and the window manager and the weight
   table were stopped to keep memory for the predecoder's router. The row-halo change in the config
-  has not been through a layout. The lane backend has had two layout attempts with the current code,
-  and its best figures are those of the second (placed, clock tree built, globally routed with no
-  overflow, setup +177.9 ps and hold +20.0 ps estimated by the flow, detailed routing not run). In both attempts the engine, memory and peeler clocks entered the
-  lane backend as separate ports, so the tree could not balance them against each other. With the
-  5 µm halo and 20% utilization the macro trees arrived 300 ps after the flops that drive the macros,
-  and the smaller floorplan repaired it with 1,758 hold buffers. The backend now gates its clocks
-  inside from one clock port, which has not been through a layout yet.
+  has not been through a layout. In both attempts on the whole lane backend the engine,
+  memory and peeler clocks entered it as separate ports, so the tree could not balance them against
+  each other, and its detailed route could not finish in one session. The backend is now three
+  units, each with one clock port and its gates inside, and none of them has been through a layout.
 - No power figure yet, so the quiet-chip power of use case 1 is still open. The netlist run's VCD
   carried only the cells and nets whose names do not start with an underscore, because Verilator
   leaves such names out of a trace by default and Yosys gives them to most cells. It annotated
