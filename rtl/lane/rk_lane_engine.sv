@@ -1,4 +1,4 @@
-// Growth side of the lane backend: the cluster engine with the tracker, behind its own clock gate.
+// Growth side of the lane backend: the cluster engine with the tracker and the touched list.
 module rk_lane_engine
   import rk_pkg::*;
 #(
@@ -8,6 +8,7 @@ module rk_lane_engine
     input  logic                                          i_clk,
     input  logic                                          i_pre_en,
     input  logic                                          i_engine_en,
+    input  logic                                          i_peel_en,
     input  logic                                          i_rst_n,
     // Predecoder hand-off
     input  logic                                          i_pre_job_valid,
@@ -36,13 +37,10 @@ module rk_lane_engine
     output logic    [NUM_EDGE_BANKS-1:0][EDGE_WORD_W-1:0] o_edge_wr_addr,
     output logic    [NUM_EDGE_BANKS-1:0][ RAM_DATA_W-1:0] o_edge_wr_data,
     output logic    [NUM_EDGE_BANKS-1:0][ RAM_DATA_W-1:0] o_edge_wr_mask,
-    // Touched list
-    output logic                                          o_touched_wr_en,
-    output logic    [     TOUCHED_W-1:0]                  o_touched_wr_addr,
-    output node_t                                         o_touched_wr_data,
-    output logic                                          o_touched_rd_en,
-    output logic    [     TOUCHED_W-1:0]                  o_touched_rd_addr,
-    input  node_t                                         i_touched_rd_data,
+    // Touched list read by the peel unit
+    input  logic                                          i_peel_touched_rd_en,
+    input  logic    [     TOUCHED_W-1:0]                  i_peel_touched_rd_addr,
+    output node_t                                         o_touched_rd_data,
     output logic    [       COUNT_W-1:0]                  o_touched_count,
     // Peeler hand-off
     output job_t                                          o_peel_job,
@@ -63,14 +61,27 @@ module rk_lane_engine
     output logic                                          o_wake
 );
 
-  // CLOCK GATE
+  localparam int TOUCHED_PACK = 4;  // list entries a RAM word
+  localparam int TOUCHED_SLOT_W = $clog2(TOUCHED_PACK);
+  localparam int TOUCHED_WORDS = (1 << TOUCHED_W) / TOUCHED_PACK;
+
+  // CLOCK GATES
+  // The touched list is written by the engine and read by the peeler and the clear.
   logic engine_clk;
+  logic list_clk;
 
   rk_clock_gate u_engine_gate (
       .i_clk    (i_clk),
       .i_en     (i_engine_en),
       .i_test_en(1'b0),
       .o_clk    (engine_clk)
+  );
+
+  rk_clock_gate u_list_gate (
+      .i_clk    (i_clk),
+      .i_en     (i_engine_en || i_peel_en),
+      .i_test_en(1'b0),
+      .o_clk    (list_clk)
   );
 
   // PREDECODER CROSSING
@@ -89,6 +100,12 @@ module rk_lane_engine
   // ENGINE
   logic engine_peel_start;
   logic engine_busy;
+  logic touched_wr_en;
+  logic [TOUCHED_W-1:0] touched_wr_addr;
+  node_t touched_wr_data;
+  logic engine_touched_rd_en;
+  logic [TOUCHED_W-1:0] engine_touched_rd_addr;
+  node_t touched_rd_data;
 
   rk_cluster_engine #(
       .TYPE         (TYPE),
@@ -119,12 +136,12 @@ module rk_lane_engine
       .o_edge_wr_addr   (o_edge_wr_addr),
       .o_edge_wr_data   (o_edge_wr_data),
       .o_edge_wr_mask   (o_edge_wr_mask),
-      .o_touched_wr_en  (o_touched_wr_en),
-      .o_touched_wr_addr(o_touched_wr_addr),
-      .o_touched_wr_data(o_touched_wr_data),
-      .o_touched_rd_en  (o_touched_rd_en),
-      .o_touched_rd_addr(o_touched_rd_addr),
-      .i_touched_rd_data(i_touched_rd_data),
+      .o_touched_wr_en  (touched_wr_en),
+      .o_touched_wr_addr(touched_wr_addr),
+      .o_touched_wr_data(touched_wr_data),
+      .o_touched_rd_en  (engine_touched_rd_en),
+      .o_touched_rd_addr(engine_touched_rd_addr),
+      .i_touched_rd_data(touched_rd_data),
       .o_touched_count  (o_touched_count),
       .o_peel_start     (engine_peel_start),
       .o_peel_job       (o_peel_job),
@@ -148,11 +165,59 @@ module rk_lane_engine
   assign unused_peel_start = engine_peel_start;
 
   // The close time is held in the engine's job register from the cycle before the start.
-  assign o_job_close_time = o_peel_job.close_time;
+  assign o_job_close_time  = o_peel_job.close_time;
+
+  // TOUCHED LIST
+  // The peel unit owns the read port while the engine is in its commit state. Four list entries
+  // share a word, written under the bit mask, so the list takes a quarter of the macros. The slot of
+  // the last read picks the entry from the macro output.
+  logic touched_rd_en;
+  logic [TOUCHED_W-1:0] touched_rd_addr;
+  logic [TOUCHED_SLOT_W-1:0] touched_slot_r;
+  logic [TOUCHED_PACK*NODE_W-1:0] touched_word;
+  logic [TOUCHED_PACK*NODE_W-1:0] touched_wr_mask;
+
+  assign touched_rd_en   = o_peel_active ? i_peel_touched_rd_en : engine_touched_rd_en;
+  assign touched_rd_addr = o_peel_active ? i_peel_touched_rd_addr : engine_touched_rd_addr;
+
+  always_ff @(posedge list_clk) begin
+    if (touched_rd_en) touched_slot_r <= touched_rd_addr[TOUCHED_SLOT_W-1:0];
+  end
+
+  assign touched_rd_data = touched_word[NODE_W*touched_slot_r+:NODE_W];
+  assign o_touched_rd_data = touched_rd_data;
+  assign touched_wr_mask = (TOUCHED_PACK * NODE_W)'({NODE_W{1'b1}}) <<
+      (NODE_W * touched_wr_addr[TOUCHED_SLOT_W-1:0]);
+
+  rk_sram_1r1w #(
+      .DEPTH(TOUCHED_WORDS),
+      .WIDTH(TOUCHED_PACK * NODE_W)
+  ) u_touched_ram (
+      .i_clk(list_clk),
+      .i_rst_n(i_rst_n),
+      .i_rd_en(touched_rd_en),
+      .i_rd_addr(touched_rd_addr[TOUCHED_W-1:TOUCHED_SLOT_W]),
+      .o_rd_data(touched_word),
+      .i_wr_en(touched_wr_en),
+      .i_wr_addr(touched_wr_addr[TOUCHED_W-1:TOUCHED_SLOT_W]),
+      .i_wr_data({TOUCHED_PACK{touched_wr_data}}),
+      .i_wr_mask(touched_wr_mask)
+  );
 
   // CLOCK ENABLE REQUESTS
   // The engine clock stops while the peeler works and starts again on the clear's done.
   assign o_busy = engine_busy && !o_peel_active;
   assign o_wake = i_pre_job_valid || i_pre_load_valid || i_peel_done;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // While the peeler owns the list the engine neither reads nor writes it.
+  a_engine_list_quiet :
+  assert property (@(posedge list_clk) disable iff (!i_rst_n)
+      o_peel_active |-> !(engine_touched_rd_en || touched_wr_en));
+  a_peel_list_quiet :
+  assert property (@(posedge list_clk) disable iff (!i_rst_n)
+      !o_peel_active |-> !i_peel_touched_rd_en);
+`endif
 
 endmodule

@@ -1,4 +1,4 @@
-// Peel side of the lane backend: the lane memories, the peeler and the clear behind it.
+// Peel side of the lane backend: node RAM, edge banks, the peeler and the clear behind it.
 module rk_lane_peel
   import rk_pkg::*;
   import rk_lattice_pkg::*;
@@ -26,13 +26,10 @@ module rk_lane_peel
     input  logic    [NUM_EDGE_BANKS-1:0][EDGE_WORD_W-1:0] i_engine_edge_wr_addr,
     input  logic    [NUM_EDGE_BANKS-1:0][ RAM_DATA_W-1:0] i_engine_edge_wr_data,
     input  logic    [NUM_EDGE_BANKS-1:0][ RAM_DATA_W-1:0] i_engine_edge_wr_mask,
-    // Engine touched list port
-    input  logic                                          i_touched_wr_en,
-    input  logic    [     TOUCHED_W-1:0]                  i_touched_wr_addr,
-    input  node_t                                         i_touched_wr_data,
-    input  logic                                          i_engine_touched_rd_en,
-    input  logic    [     TOUCHED_W-1:0]                  i_engine_touched_rd_addr,
-    output node_t                                         o_touched_rd_data,
+    // Touched list in the engine unit
+    output logic                                          o_touched_rd_en,
+    output logic    [     TOUCHED_W-1:0]                  o_touched_rd_addr,
+    input  node_t                                         i_touched_rd_data,
     input  logic    [       COUNT_W-1:0]                  i_touched_count,
     // Engine hand-off
     input  job_t                                          i_peel_job,
@@ -53,9 +50,6 @@ module rk_lane_peel
 
   localparam int NODE_DEPTH = 1 << NODE_WORD_W;
   localparam int EDGE_DEPTH = 1 << EDGE_WORD_W;
-  localparam int TOUCHED_PACK = 4;  // list entries a RAM word
-  localparam int TOUCHED_SLOT_W = $clog2(TOUCHED_PACK);
-  localparam int TOUCHED_WORDS = (1 << TOUCHED_W) / TOUCHED_PACK;
   localparam int ENTRY_BITS = $bits(node_entry_t);
   localparam int SLOT_BITS = $bits(edge_slot_t);
   localparam int CLEAR_DEPTH = 16;
@@ -110,8 +104,6 @@ module rk_lane_peel
   logic [NUM_EDGE_BANKS-1:0][EDGE_WORD_W-1:0] edge_wr_addr;
   logic [NUM_EDGE_BANKS-1:0][RAM_DATA_W-1:0] edge_wr_data;
   logic [NUM_EDGE_BANKS-1:0][RAM_DATA_W-1:0] edge_wr_mask;
-  logic touched_rd_en;
-  logic [TOUCHED_W-1:0] touched_rd_addr;
 
   // PEELER
   rk_peeler #(
@@ -136,7 +128,7 @@ module rk_lane_peel
       .i_edge_rd_data   (o_edge_rd_data),
       .o_touched_rd_en  (peel_touched_rd_en),
       .o_touched_rd_addr(peel_touched_rd_addr),
-      .i_touched_rd_data(o_touched_rd_data),
+      .i_touched_rd_data(i_touched_rd_data),
       .o_commit_valid   (o_peel_commit_valid),
       .i_commit_ready   (i_peel_commit_ready),
       .o_commit         (o_peel_commit),
@@ -198,7 +190,7 @@ module rk_lane_peel
       .i_rst_n     (i_rst_n),
       .i_push_valid(clear_push),
       .o_push_ready(clear_ready),
-      .i_push_data (o_touched_rd_data),
+      .i_push_data (i_touched_rd_data),
       .o_pop_valid (clear_valid),
       .i_pop_ready (clear_go),
       .o_pop_data  (clear_node),
@@ -306,26 +298,26 @@ module rk_lane_peel
       edge_wr_addr = clear_edge_wr_addr;
       edge_wr_data = '0;
       edge_wr_mask = clear_edge_wr_mask;
-      touched_rd_en = (clear_state_r == C_TAIL) ? clear_tail_rd_en : peel_touched_rd_en;
-      touched_rd_addr = (clear_state_r == C_TAIL) ? clear_next_r[TOUCHED_W-1:0] :
-          peel_touched_rd_addr;
     end else begin
-      node_rd_en = i_engine_node_rd_en;
+      node_rd_en   = i_engine_node_rd_en;
       node_rd_addr = i_engine_node_rd_addr;
-      node_wr_en = i_engine_node_wr_en;
+      node_wr_en   = i_engine_node_wr_en;
       node_wr_addr = i_engine_node_wr_addr;
       node_wr_data = i_engine_node_wr_data;
       node_wr_mask = i_engine_node_wr_mask;
-      edge_rd_en = i_engine_edge_rd_en;
+      edge_rd_en   = i_engine_edge_rd_en;
       edge_rd_addr = i_engine_edge_rd_addr;
-      edge_wr_en = i_engine_edge_wr_en;
+      edge_wr_en   = i_engine_edge_wr_en;
       edge_wr_addr = i_engine_edge_wr_addr;
       edge_wr_data = i_engine_edge_wr_data;
       edge_wr_mask = i_engine_edge_wr_mask;
-      touched_rd_en = i_engine_touched_rd_en;
-      touched_rd_addr = i_engine_touched_rd_addr;
     end
   end
+
+  // The clear's tail takes the touched list's read port once the peeler's scan has ended.
+  assign o_touched_rd_en = (clear_state_r == C_TAIL) ? clear_tail_rd_en : peel_touched_rd_en;
+  assign o_touched_rd_addr = (clear_state_r == C_TAIL) ? clear_next_r[TOUCHED_W-1:0] :
+      peel_touched_rd_addr;
 
   // MEMORIES
   rk_sram_1r1w #(
@@ -360,42 +352,13 @@ module rk_lane_peel
     );
   end
 
-  // Four list entries share a word, written under the bit mask, so the list takes a quarter of the
-  // macros. The slot of the last read picks the entry from the macro output.
-  logic [TOUCHED_SLOT_W-1:0] touched_slot_r;
-  logic [TOUCHED_PACK*NODE_W-1:0] touched_word;
-  logic [TOUCHED_PACK*NODE_W-1:0] touched_wr_mask;
-
-  always_ff @(posedge mem_clk) begin
-    if (touched_rd_en) touched_slot_r <= touched_rd_addr[TOUCHED_SLOT_W-1:0];
-  end
-
-  assign o_touched_rd_data = touched_word[NODE_W*touched_slot_r+:NODE_W];
-  assign touched_wr_mask = (TOUCHED_PACK * NODE_W)'({NODE_W{1'b1}}) <<
-      (NODE_W * i_touched_wr_addr[TOUCHED_SLOT_W-1:0]);
-
-  rk_sram_1r1w #(
-      .DEPTH(TOUCHED_WORDS),
-      .WIDTH(TOUCHED_PACK * NODE_W)
-  ) u_touched_ram (
-      .i_clk(mem_clk),
-      .i_rst_n(i_rst_n),
-      .i_rd_en(touched_rd_en),
-      .i_rd_addr(touched_rd_addr[TOUCHED_W-1:TOUCHED_SLOT_W]),
-      .o_rd_data(touched_word),
-      .i_wr_en(i_touched_wr_en),
-      .i_wr_addr(i_touched_wr_addr[TOUCHED_W-1:TOUCHED_SLOT_W]),
-      .i_wr_data({TOUCHED_PACK{i_touched_wr_data}}),
-      .i_wr_mask(touched_wr_mask)
-  );
-
   // ASSERTIONS
 `ifndef SYNTHESIS
   // While the peeler owns the memories the engine stays off every port.
   a_engine_quiet :
   assert property (@(posedge mem_clk) disable iff (!i_rst_n)
-      i_peel_active |-> !(i_engine_node_rd_en || i_engine_node_wr_en || i_engine_touched_rd_en ||
-      i_touched_wr_en || (i_engine_edge_rd_en != '0) || (i_engine_edge_wr_en != '0)));
+      i_peel_active |-> !(i_engine_node_rd_en || i_engine_node_wr_en ||
+      (i_engine_edge_rd_en != '0) || (i_engine_edge_wr_en != '0)));
   a_peeler_quiet :
   assert property (@(posedge mem_clk) disable iff (!i_rst_n)
       !i_peel_active |-> !(peel_node_rd_en || peel_node_wr_en || peel_touched_rd_en ||
