@@ -74,9 +74,9 @@ A lane has three enables:
 
 The lane memories sit on a fourth gate, enabled while the engine or the peeler is. The lane takes the
 ungated clock and the three enables from the top. The predecoder's gate sits in the decode lane, and
-each unit of the lane backend holds its own gates: the engine gate in the engine unit, the peeler and
-memory gates in the peel unit, and a gate on the predecoder enable for the commit merge in the
-commit unit. Each of them is laid out with one clock root. The
+each unit of the lane backend holds its own gates: the engine gate and a memory gate for the touched
+list in the engine unit, the peeler gate and a memory gate for the node RAM and the edge banks in the
+peel unit, and a gate on the predecoder enable for the commit merge in the commit unit. Each of them is laid out with one clock root. The
 engine clock stops while the peeler works, and a window that the predecoder resolves never wakes the
 engine or the peeler. Inside the lane a handshake between two of these units masks the valid with the sender's
 enable and the ready with the receiver's, so both sides see the same transfer. The peeler starts from
@@ -111,11 +111,11 @@ pass over the fusion list until no cluster is odd without boundary contact.
 Nothing sweeps the node RAM or the edge banks except the scrub after reset, which takes 2,048 cycles.
 
 For layout the lane backend is three units: the engine unit (``rk_lane_engine``) with the growth
-engine and the tracker, the peel unit (``rk_lane_peel``) with the peeler, the clear and the lane
-memories, and the commit unit (``rk_lane_commit``) with the merge, the held-job count and the lane
-ready. The memories sit with the peeler because its walk goes from the RAM output to the next read
-address through more logic in one cycle than the engine's root lookups do. ``rk_lane_backend`` only
-connects the three.
+engine, the tracker and the touched list, the peel unit (``rk_lane_peel``) with the peeler, the
+clear, the node RAM and the edge banks, and the commit unit (``rk_lane_commit``) with the merge, the
+held-job count and the lane ready. The node RAM and the edge banks sit with the peeler because its
+walk goes from the RAM output to the next read address through more logic in one cycle than the
+engine's root lookups do. ``rk_lane_backend`` only connects the three.
 
 Predecoder
 ----------

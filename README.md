@@ -99,12 +99,15 @@ The units are the ingress, the defect compressor, the window manager, the local 
 the weight table and configuration, the host registers and the power controller, each at full size.
 The lane backend is split along its own structure:
 
-- the engine unit (`rk_lane_engine`), the growth engine with the union-find tracker,
-- the peel unit (`rk_lane_peel`), the peeler, the clear behind it and the lane memories,
+- the engine unit (`rk_lane_engine`), the growth engine with the union-find tracker and the touched
+  list,
+- the peel unit (`rk_lane_peel`), the peeler, the clear behind it, the node RAM and the edge banks,
 - the commit unit (`rk_lane_commit`), the commit merge, the held-job count and the lane ready.
 
-The lane memories sit with the peeler, because its walk runs from the RAM output to the next read
-address in the same cycle through more logic than the engine's root lookups. Every signal between
+The node RAM and the edge banks sit with the peeler, because its walk runs from the RAM output to
+the next read address in the same cycle through more logic than the engine's root lookups. The
+touched list sits with the engine, which writes it, because the peeler and the clear read it from
+counters and take its output into registers. Every signal between
 the three units is registered on one side at least. It leaves a flop or the read output of a RAM
 wrapper, or it reaches a flop or a macro pin through little more than a multiplexer. The engine's
 root lookups still run from the read data at its inputs to the next read address at its outputs,
