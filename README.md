@@ -107,16 +107,16 @@ The lane backend is split along its own structure:
 The node RAM and the edge banks sit with the peeler, because its walk runs from the RAM output to
 the next read address in the same cycle through more logic than the engine's root lookups. The
 touched list sits with the engine, which writes it, because the peeler and the clear read it from
-counters and take its output into registers. Every signal between
-the three units is registered on one side at least. It leaves a flop or the read output of a RAM
-wrapper, or it reaches a flop or a macro pin through little more than a multiplexer. The engine's
-root lookups still run from the read data at its inputs to the next read address at its outputs,
-and these paths must fit in the 604 ps that the SDC leaves between an input and an output. Every unit has one clock port, on which the SDC creates the clock. The
-lane units take the ungated clock and their enables and gate their clocks inside, so each clock tree
-has one root. The top (clock gates of the other units and port gating), the decode lane
-(`rk_decode_lane`: the predecoder's clock gate and the masking of its job ready) and the lane
-backend (`rk_lane_backend`: wiring between its units) are not laid out on their own. Layout figures
-at 384 MHz, slow corner for setup and fast corner for hold:
+counters and take its output into registers. Every signal between the three units is registered on
+one side at least. It leaves a flop or the read output of a RAM wrapper, or it reaches a flop or a
+macro pin through little more than a multiplexer. The engine's root lookups still run from the read
+data at its inputs to the next read address at its outputs, and these paths must fit in the 604 ps
+that the SDC leaves between an input and an output. Every unit has one clock port, on which the SDC
+creates the clock. The lane units take the ungated clock and their enables and gate their clocks
+inside, so each clock tree has one root. The top (clock gates of the other units and port gating),
+the decode lane (`rk_decode_lane`: the predecoder's clock gate and the masking of its job ready) and
+the lane backend (`rk_lane_backend`: wiring between its units) are not laid out on their own. Layout
+figures at 384 MHz, slow corner for setup and fast corner for hold:
 
 | Unit | Cells | Area (µm²) | Utilization | Setup WNS | Setup TNS | Hold WNS | Router DRC | Routed |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -143,14 +143,14 @@ has not been through a layout yet. The signoff STA did not run, so the table giv
 global-routing stage.
 
 Before the split the lane backend was laid out whole, twice. With a 5 µm halo and 20% utilization
-the run stopped in clock-tree synthesis. Its die was 322 µm wide, the macro clock trees reached the macros up to 300 ps after the flops that drive
-them, and hold repair stopped at its buffer limit after 11,540 buffers with hold at -242 ps before
-repair. With a halo of 6 µm on the pin edge and 1 µm on the other, and 30% utilization, the die is
-264 µm wide, hold was repaired with 1,758 buffers, and global routing finished with no overflow at
-32% utilization and 55,375 instances after clock-tree synthesis (setup +177.9 ps and hold +20.0 ps,
-flow estimates after global routing). The run was stopped when detailed routing started, because
-the router would have needed the memory of the gate-level build and would not have finished in the
-time left.
+the run stopped in clock-tree synthesis. Its die was 322 µm wide, the macro clock trees reached the
+macros up to 300 ps after the flops that drive them, and hold repair stopped at its buffer limit
+after 11,540 buffers with hold at -242 ps before repair. With a halo of 6 µm on the pin edge and
+1 µm on the other, and 30% utilization, the die is 264 µm wide, hold was repaired with 1,758
+buffers, and global routing finished with no overflow at 32% utilization and 55,375 instances after
+clock-tree synthesis (setup +177.9 ps and hold +20.0 ps, flow estimates after global routing). The
+run was stopped when detailed routing started, because the router would have needed the memory of
+the gate-level build and would not have finished in the time left.
 
 The gate-level runs take the flattened netlist of `make synth`. Icarus runs the reset from X
 (`make gls-reset`) with the installed ASAP7 cell models, and every control output is known in every
@@ -186,17 +186,18 @@ The rest of the list is here.
   Results are bit-exact, so only the schedule is affected, and the block-level latency target is met
   with room. What is left: the peeler's scan still spends a cycle on every visited entry, the next
   frontier is not prefetched during the fuse, and a union takes 3 cycles on the one node-RAM read port.
-- `make pnr` does not pass. Of the units laid out so far, the defect compressor, the host registers and the
-  ingress are routed with no DRC violation and positive slack at both corners. The predecoder routed
-  with no DRC violation but failed the final power-grid check on a sliver of rows at the core edge,
-  and the lane backend, laid out whole, was placed, its clock tree built and globally routed with no
-  overflow, then stopped before detailed routing (both under the layout table). The Pauli frame and the power
-  controller had not finished when these figures were taken, and the window manager and the weight
-  table were stopped to keep memory for the predecoder's router. The row-halo change in the config
-  has not been through a layout. In both attempts on the whole lane backend the engine,
-  memory and peeler clocks entered it as separate ports, so the tree could not balance them against
-  each other, and its detailed route could not finish in one session. The backend is now three
-  units, each with one clock port and its gates inside, and none of them has been through a layout.
+- `make pnr` does not pass. Of the units laid out so far, the defect compressor, the host registers
+  and the ingress are routed with no DRC violation and positive slack at both corners. The
+  predecoder routed with no DRC violation but failed the final power-grid check on a sliver of rows
+  at the core edge, and the lane backend, laid out whole, was placed, its clock tree built and
+  globally routed with no overflow, then stopped before detailed routing (both under the layout
+  table). The Pauli frame and the power controller had not finished when these figures were taken,
+  and the window manager and the weight table were stopped to keep memory for the predecoder's
+  router. The row-halo change in the config has not been through a layout. In both attempts on the
+  whole lane backend the engine, memory and peeler clocks entered it as separate ports, so the tree
+  could not balance them against each other, and its detailed route could not finish in one session.
+  The backend is now three units, each with one clock port and its gates inside, and none of them
+  has been through a layout.
 - No power figure yet, so the quiet-chip power of use case 1 is still open. The netlist run's VCD
   carried only the cells and nets whose names do not start with an underscore, because Verilator
   leaves such names out of a trace by default and Yosys gives them to most cells. It annotated
