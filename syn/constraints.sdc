@@ -35,3 +35,30 @@ set_output_delay -min -30 -clock core_clock $output_ports
 # DRIVE AND LOAD
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $input_ports
 set_load 4 $output_ports
+
+# LANE MEMORY PORTS
+# The engine's root lookup runs in one cycle from the node and edge RAM outputs, which sit in the peel
+# unit, through the engine to the next read address back in the peel unit. The generic budgets above
+# leave that path 604 ps in the engine, so these ports share the cycle by what lies on each side
+# instead: 600 ps for the macro clock-to-output, the row multiplexer and the write bypass, 1,504 ps
+# for the engine, and 500 ps for the port multiplexer, the row decode and the macro setup. The peel
+# unit sees the engine's share as external delay on the same nets. Min delays stay as above.
+set ram_period 2604
+set ram_read_share 600
+set ram_write_share 500
+set engine_ram_inputs [get_ports -quiet {i_node_rd_data* i_edge_rd_data*}]
+set engine_ram_outputs [get_ports -quiet {o_node_rd_en o_node_rd_addr* o_node_wr_* o_edge_rd_en* o_edge_rd_addr* o_edge_wr_*}]
+set peel_ram_inputs [get_ports -quiet {i_engine_node_* i_engine_edge_*}]
+set peel_ram_outputs [get_ports -quiet {o_node_rd_data* o_edge_rd_data*}]
+if {[llength $engine_ram_inputs] > 0} {
+  set_input_delay -max $ram_read_share -clock core_clock $engine_ram_inputs
+}
+if {[llength $engine_ram_outputs] > 0} {
+  set_output_delay -max $ram_write_share -clock core_clock $engine_ram_outputs
+}
+if {[llength $peel_ram_inputs] > 0} {
+  set_input_delay -max [expr {$ram_period - $ram_write_share}] -clock core_clock $peel_ram_inputs
+}
+if {[llength $peel_ram_outputs] > 0} {
+  set_output_delay -max [expr {$ram_period - $ram_read_share}] -clock core_clock $peel_ram_outputs
+}
