@@ -108,8 +108,9 @@ threshold: build-tb_top
 	@python3 dv/scripts/threshold.py --p $(THRESHOLD_P) $(BUILD)/tb_top/threshold_d*_k*.log
 
 # Predecoder on and off over the same streams, kept out of CI. An entry is distance:noise. The top
-# testbench runs by default, and COMPARE_MODEL=1 runs the reference model alone, which also counts
-# the windows that decode differently with the predecoder.
+# testbench runs each seed twice on one patch, with the predecoder and without, and the stream ends
+# of the two runs are paired. COMPARE_MODEL=1 runs the reference model alone, which decodes both
+# settings in one run and also counts the windows that decode differently with the predecoder.
 COMPARE_CONFIGS ?= 7:0.005 7:0.001 9:0.005 9:0.001
 COMPARE_SEEDS ?= $(shell seq 1 40)
 COMPARE_STREAMS ?= 6
@@ -117,10 +118,12 @@ COMPARE_MODEL ?= 0
 COMPARE_DIR := $(BUILD)/predecoder_compare
 ifeq ($(COMPARE_MODEL),1)
 COMPARE_SIM := $(CURDIR)/$(COMPARE_DIR)/sim
+COMPARE_RUNS := model
 COMPARE_NOTE := reference model alone, the RTL is not simulated
 else
 COMPARE_SIM := $(CURDIR)/$(BUILD)/tb_top/sim $(RUNFLAGS) +TEST=predecoder_d7
-COMPARE_NOTE := top testbench, every window checked against the model
+COMPARE_RUNS := on off
+COMPARE_NOTE := top testbench, one patch, every window checked against the model
 endif
 
 build-compare-model:
@@ -129,22 +132,33 @@ build-compare-model:
 	  -Mdir $(COMPARE_DIR) -o sim -f dv/common/common.f dv/unit/predecoder/predecoder_compare.sv \
 	  > $(COMPARE_DIR)/build.log 2>&1 || { echo "predecoder-compare: BUILD FAILED"; exit 1; }
 
-predecoder-compare: $(if $(filter 1,$(COMPARE_MODEL)),build-compare-model,build-tb_top)
+# A stream end is compared when both settings ended it without a residual syndrome and without a
+# failed window. Every failed window has been checked against the specification's bound in its run.
+predecoder-compare: $(if $(filter 1,$(COMPARE_MODEL)),build-compare-model,$(if $(TOP_BUILT),,build-tb_top))
 	@mkdir -p $(COMPARE_DIR) && rm -f $(COMPARE_DIR)/*.log
 	@echo "predecoder-compare: $(COMPARE_NOTE)"
 	@for entry in $(COMPARE_CONFIGS); do \
-	  IFS=: read d p <<< "$$entry"; for s in $(COMPARE_SEEDS); do echo "$$d $$p $$s"; done; \
+	  IFS=: read d p <<< "$$entry"; \
+	  for s in $(COMPARE_SEEDS); do for m in $(COMPARE_RUNS); do echo "$$d $$p $$s $$m"; done; done; \
 	done | xargs -P $(JOBS) -L 1 sh -c 'cd $(COMPARE_DIR) && timeout 3000 $(COMPARE_SIM) +DISTANCE=$$0 \
-	  +NOISE=$$1 +SEED=$$2 +STREAMS=$(COMPARE_STREAMS) > d$$0_p$$1_s$$2.log 2>&1; true'
+	  +NOISE=$$1 +SEED=$$2 +COMPARE=$$3 +STREAMS=$(COMPARE_STREAMS) > d$$0_p$$1_s$$2_$$3.log 2>&1; true'
 	@awk 'FNR == 1 { logs++ } \
-	  /ERROR|%Error/ && !/adds a logical failure|TEST FAILED|Verilog .stop/ { bad++; print FILENAME ": " $$0 } \
-	  /^FIGURE compare/ { seen++; k = "d " $$4 " p " $$6; n[k] += $$8; w[k] += $$10; o[k] += $$12; \
-	    a[k] += $$14; r[k] += $$16; u[k] += $$18 } \
+	  /^TEST PASSED/ { passed++ } \
+	  /ERROR|%Error/ { bad++; print FILENAME ": " $$0 } \
+	  /^FIGURE patch .* failed at count/ { print FILENAME ": " $$0 } \
+	  /^FIGURE compare d / { key = $$4 " " $$6 " " $$8 " " $$10 " " $$12; config[key] = "d " $$4 " p " $$6; \
+	    seen[key, $$14]++; clean[key, $$14] = $$16; flip[key, $$14] = $$18; failed[key, $$14] = $$20 } \
 	  /^FIGURE .* windows decode differently/ { x += $$2 } \
-	  END { for (k in n) { printf "%s: %d streams, failures %d with and %d without, added %d, removed %d, stream ends left out %d\n", \
-	    k, n[k], w[k], o[k], a[k], r[k], u[k]; ta += a[k]; tr += r[k]; tn += n[k] } \
-	    printf "total: %d streams, added %d, removed %d, windows decoded differently %d\n", tn, ta, tr, x; \
-	    if (seen != logs || bad) { print "predecoder-compare: FAILED, " logs - seen " runs without a result, " bad " errors"; exit 1 } \
+	  END { for (key in config) { k = config[key]; ends[k]++; \
+	      if (seen[key, 1] != 1 || seen[key, 0] != 1) { unpaired++; continue } \
+	      if (failed[key, 1] || failed[key, 0]) { fw[k]++; windows[k] += failed[key, 1] + failed[key, 0]; continue } \
+	      if (!clean[key, 1] || !clean[key, 0]) { rs[k]++; continue } \
+	      w[k] += flip[key, 1]; o[k] += flip[key, 0]; \
+	      a[k] += flip[key, 1] && !flip[key, 0]; r[k] += !flip[key, 1] && flip[key, 0] } \
+	    for (k in ends) { printf "%s: %d stream ends, failures %d with and %d without, added %d, removed %d, left out %d with a residual syndrome and %d with a failed window (%d windows)\n", \
+	      k, ends[k], w[k], o[k], a[k], r[k], rs[k], fw[k], windows[k]; ta += a[k]; tr += r[k]; tn += ends[k] } \
+	    printf "total: %d stream ends, added %d, removed %d, windows decoded differently %d\n", tn, ta, tr, x; \
+	    if (passed != logs || bad || unpaired) { print "predecoder-compare: FAILED, " logs - passed " of " logs " runs did not pass, " bad " errors, " unpaired " stream ends without a pair"; exit 1 } \
 	    if (ta) { print "predecoder-compare: FAILED, the predecoder adds failures"; exit 1 } }' \
 	  $(COMPARE_DIR)/d*.log
 

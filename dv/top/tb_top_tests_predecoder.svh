@@ -33,85 +33,108 @@ endtask
 
 // PREDECODER COMPARISON
 
-// Patches 0 and 1 see the same errors, one with the predecoder and one without, and swap roles
-// between streams. The DR-1 pattern is placed in every stream of both. A stream adds a logical
-// failure when errors and frame end it with odd logical parity on the patch with the predecoder
-// and even on the other. A stream end with a residual syndrome (a match to the open bottom) is left
-// out of the comparison. Between streams the plant errors are set to the frame, so every stream
-// starts in the code space and both patches keep seeing the same detection events.
+function automatic int failed_windows(int p, int s);
+  int count = 0;
+  foreach (frame_check.status_log[p][s][k]) count += frame_check.status_log[p][s][k] == STATUS_FAILED;
+  return count;
+endfunction
+
+// Patch 0 runs streams of 120 rounds with the DR-1 pattern in each, with the predecoder on for the
+// whole run, or off with +COMPARE=off. The errors depend on the seed, the distance and the noise
+// only, so make predecoder-compare pairs the stream ends of a run with the predecoder and a run
+// without. A stream end adds a logical failure when errors and frame end it with odd logical parity
+// with the predecoder and even without. Between streams the plant errors are set to the frame, so
+// every stream starts in the code space.
+//
+// A model of the patch without the predecoder takes the same rounds, and a stream end that the
+// design flips and that model does not is an error here already. A window of the design may fail by
+// overrun only past the bound of the specification, and its stream end is then left out.
 task automatic test_predecoder_d7();
-  int  radius = 0;
-  int  streams = 6;
-  int  distance = 7;
-  int  added = 0;
-  int  removed = 0;
-  int  flips_with = 0;
-  int  flips_without = 0;
-  int  unpaired = 0;
+  int radius = 0;
+  int streams = 6;
+  int distance = 7;
+  int rounds = 120;
   real noise = 0.005;
+  string setting = "on";
+  bit predecoder;
+  int flips = 0;
+  int flips_alone = 0;
+  int left_out = 0;
+  rk_block_model alone = new();
   void'($value$plusargs("RADIUS=%d", radius));
   void'($value$plusargs("NOISE=%f", noise));
   void'($value$plusargs("STREAMS=%d", streams));
   void'($value$plusargs("DISTANCE=%d", distance));
+  void'($value$plusargs("COMPARE=%s", setting));
+  predecoder = setting != "off";
   wait_ready();
 
-  // Patch 1 draws the same numbers as patch 0
-  plants[1].rng = new(seed * 16);
-  for (int p = 0; p < 2; p++) begin
-    set_noise(p, noise, noise);
-    plants[p].set_distance(distance);
-  end
+  configure(0, 1, 0, distance, predecoder, radius);
+  void'(alone.write_patch_cfg(0, cfg_word(1, 0, distance)));
+  set_noise(0, noise, noise);
+  plants[0].set_distance(distance);
+  model.failures_allowed[0] = 1;
+  fork
+    watch_engine_windows();
+  join_none
 
   for (int k = 0; k < streams; k++) begin
-    int on = k % 2;
-    bit flipped[2][NUM_TYPES];
-    bit clean[2][NUM_TYPES];
-    configure(on, 1, 0, distance, 1, radius);
-    configure(1 - on, 1, 0, distance, 0, 0);
-    for (int p = 0; p < 2; p++) plants[p].inject_z[plants[p].round+30] = dr1_pattern();
-    fork
-      run_patch(0, 120, 1, 0);
-      run_patch(1, 120, 1, ROUND_CYCLES / 2);
-    join
+    qubit_bits_t start_errors[NUM_TYPES];
+    qubit_bits_t start_alone[NUM_TYPES];
+    int failed_before[NUM_TYPES];
+    for (int s = 0; s < NUM_TYPES; s++) begin
+      start_errors[s] = (s == 0) ? plants[0].error_z : plants[0].error_x;
+      start_alone[s] = alone.frame[0][s];
+      failed_before[s] = failed_windows(0, s);
+    end
+    plants[0].inject_z[plants[0].round+30] = dr1_pattern();
+
+    for (int r = 0; r < rounds; r++) begin
+      rk_syn_packet pkt = plants[0].next_round(r == 0, r == rounds - 1);
+      offer(pkt);
+      alone.accept_packet(pkt);
+      for (int s = 0; s < NUM_TYPES; s++)
+        while (alone.has_job(0, s)) void'(alone.next_update(0, s, STATUS_OK));
+      wait_cycles(ROUND_CYCLES);
+    end
     drain();
 
-    // Logical parity of errors and frame on each patch
-    for (int p = 0; p < 2; p++)
+    // Logical parity of errors and frame, in the design and in the model without the predecoder
     for (int s = 0; s < NUM_TYPES; s++) begin
-      qubit_bits_t errors = (s == 0) ? plants[p].error_z : plants[p].error_x;
-      qubit_bits_t net = errors ^ frame_check.frame[p][s];
-      clean[p][s]   = syndrome(s, distance, net) == 0;
-      flipped[p][s] = clean[p][s] && ^(net & logical_support(s, distance));
-    end
-
-    for (int s = 0; s < NUM_TYPES; s++) begin
-      if (!clean[0][s] || !clean[1][s]) begin
-        unpaired++;
+      qubit_bits_t errors = (s == 0) ? plants[0].error_z : plants[0].error_x;
+      qubit_bits_t net = errors ^ frame_check.frame[0][s];
+      qubit_bits_t net_alone = errors ^ start_errors[s] ^ alone.frame[0][s] ^ start_alone[s];
+      qubit_bits_t support = logical_support(s, distance);
+      bit clean = syndrome(s, distance, net) == 0;
+      bit clean_alone = syndrome(s, distance, net_alone) == 0;
+      bit flipped = clean && ^(net & support);
+      bit flipped_alone = clean_alone && ^(net_alone & support);
+      int failed = failed_windows(0, s) - failed_before[s];
+      $display(
+          "FIGURE compare d %0d noise %0.4f seed %0d stream %0d type %0d predecoder %0d clean %0d flipped %0d failed %0d",
+          distance, noise, seed, k, s, predecoder, clean, flipped, failed);
+      if (failed != 0 || !clean || !clean_alone) begin
+        left_out++;
         continue;
       end
-      flips_with += flipped[on][s];
-      flips_without += flipped[1-on][s];
-      added += flipped[on][s] && !flipped[1-on][s];
-      removed += !flipped[on][s] && flipped[1-on][s];
-      if (flipped[on][s] && !flipped[1-on][s])
+      flips += flipped;
+      flips_alone += flipped_alone;
+      if (flipped && !flipped_alone)
         error($sformatf(
-              "stream %0d type %0d: the predecoder on patch %0d adds a logical failure", k, s, on));
+              "stream %0d type %0d: a logical failure that the model without the predecoder avoids",
+              k, s));
     end
 
     // Prepare the next stream
-    for (int p = 0; p < 2; p++) begin
-      plants[p].error_z = frame_check.frame[p][0];
-      plants[p].error_x = frame_check.frame[p][1];
-    end
+    plants[0].error_z = frame_check.frame[0][0];
+    plants[0].error_x = frame_check.frame[0][1];
   end
+  check_failures_against_limit();
 
-  $display("FIGURE %0d streams, logical failures %0d with the predecoder, %0d without", streams,
-           flips_with, flips_without);
-  $display(
-      "FIGURE compare d %0d noise %0.4f streams %0d with %0d without %0d added %0d removed %0d unpaired %0d",
-      distance, noise, streams, flips_with, flips_without, added, removed, unpaired);
-  $display("FIGURE %0d of %0d stream ends left out with a residual syndrome", unpaired,
-           streams * NUM_TYPES);
+  $display("FIGURE %0d streams, logical failures %0d, %0d in the model without the predecoder",
+           streams, flips, flips_alone);
+  $display("FIGURE %0d of %0d stream ends left out with a residual syndrome or a failed window",
+           left_out, streams * NUM_TYPES);
   $display("FIGURE defects %0d/%0d, escalated %0d/%0d", model.cnt_defects[0], model.cnt_defects[1],
            model.cnt_escalations[0], model.cnt_escalations[1]);
 endtask

@@ -113,8 +113,9 @@ module predecoder_compare;
 
   // STREAMS
 
-  // Patches 0 and 1 draw the same errors and swap the predecoder between streams, as in the
-  // predecoder_d7 top test.
+  // Patches 0 and 1 draw the same errors as patch 0 of the predecoder_d7 top test and swap the
+  // predecoder between streams. Each stream end is printed once for each setting, as the top test
+  // prints it, so the make target pairs them in the same way.
   task automatic run();
     int seed = 1;
     int streams = 6;
@@ -173,6 +174,11 @@ module predecoder_compare;
         flipped[p][s] = clean[p][s] && ^(net & logical_support(s, distance));
       end
       for (int s = 0; s < NUM_TYPES; s++) begin
+        for (int setting = 1; setting >= 0; setting--)
+        $display(
+            "FIGURE compare d %0d noise %0.4f seed %0d stream %0d type %0d predecoder %0d clean %0d flipped %0d failed 0",
+            distance, noise, seed, k, s, setting, clean[setting ? on : 1-on][s],
+            flipped[setting ? on : 1-on][s]);
         if (!clean[0][s] || !clean[1][s]) begin
           unpaired++;
           continue;
@@ -191,9 +197,11 @@ module predecoder_compare;
 
     foreach (model.errors[k]) $display("ERROR model: %s", model.errors[k]);
     $display(
-        "FIGURE compare d %0d noise %0.4f streams %0d with %0d without %0d added %0d removed %0d unpaired %0d",
-        distance, noise, streams, flips_with, flips_without, added, removed, unpaired);
+        "FIGURE %0d streams, failures %0d with and %0d without, added %0d, removed %0d, left out %0d",
+        streams, flips_with, flips_without, added, removed, unpaired);
     $display("FIGURE %0d windows decode differently with the predecoder", window_differences);
+    if (model.errors.size() == 0 && window_differences == 0) $display("TEST PASSED predecoder_compare");
+    else $display("TEST FAILED predecoder_compare");
   endtask
 
   initial begin
