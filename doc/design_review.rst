@@ -223,8 +223,8 @@ open and stand in the README's known issues.
        cycles of engine time where 340 were meant.
      - medium
      - Open. The fix is to tie each stamp to its own window and drop that one.
-     - top ``flush_behind_heavy_d15``. The overruns of ``make predecoder-compare`` are not this case
-       but windows cut by the formula itself.
+     - top ``flush_behind_heavy_d15``. The overruns of the earlier two-patch
+       ``make predecoder-compare`` were not this case but windows cut by the formula itself.
    * - R4-3
      - A stamp is taken when the window is first counted as queued, less 12 cycles, which can be long
        after its closing TLAST when packets wait in the round buffer. Behind 15 buffered packets a

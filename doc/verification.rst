@@ -142,8 +142,8 @@ binomial probability at p = 0.1%. A short d = 5 set (``threshold_d5``) runs in `
    * - ``ingress_backpressure``
      - egress held until the round buffer fills and TREADY stays low, nothing accepted is lost
    * - ``predecoder_d7``
-     - two d = 7 patches see the same errors, one with the predecoder and one without, swapping roles
-       over 6 streams. No stream may fail logically with the predecoder and not without it
+     - one d = 7 patch over 6 streams with the predecoder, beside a model of the patch without it on
+       the same rounds. No stream may fail logically in the design and not in that model
    * - ``predecoder_dr1_d7``, ``predecoder_dr4_tie_d7``
      - design review cases DR-1 and DR-4 with the predecoder on, with the expected frame bits and
        escalation counts worked out by hand
@@ -304,75 +304,85 @@ with it. The two tests stay in the suite as ``predecoder_d7_seed104`` and ``pred
 The +1 is needed for singles, since the tie in the same step is what spoiled seed 104. A pair is
 even after half an edge and would only need hop(c, m) <= b(c), but we keep one bound for both.
 
-``make predecoder-compare`` runs ``predecoder_d7`` at d = 7 and d = 9, p = 0.5% and 0.1%, with 6
-streams of 120 rounds per seed on seeds 1 to 40, and adds up the failures with and without the
-predecoder. The top testbench checks every window against the model on the way.
+``predecoder_d7`` runs one patch (d = 7 unless ``+DISTANCE`` gives another) for 6 streams of 120
+rounds, with the DR-1 pattern placed in every stream, and the predecoder on for the whole run or off
+with ``+COMPARE=off``. The plant's
+errors depend only on the seed, the distance and the noise, so a run with the predecoder and a run
+without see the same detection events. A second instance of the reference model, configured without
+the predecoder, takes the same rounds, and a stream end that fails logically in the design and not
+in that model is an error of the run, so the CI runs on seeds 104 and 107 still catch the case
+above within one run.
+
+``make predecoder-compare`` runs ``predecoder_d7`` at d = 7 and d = 9, p = 0.5% and 0.1%, on seeds
+1 to 40, once with the predecoder and once without, 320 runs in all. Every committed window is
+checked against the model as in every top-level test. Each run prints the logical parity of every
+stream end and type, and the target pairs the two runs of a seed and counts the stream ends that
+fail with the predecoder and not without it (added) or the other way round (removed). A stream end
+with a residual syndrome in either run (a match to the open bottom) is left out.
+
+A window that fails by overrun in these runs is not taken as a mismatch at once. The model takes the
+failed status from the header, and at the end of the run the window's count is checked against the
+least limit allowed under Failures under backpressure in the interface specification, as in
+``predecoder_switch``. A window that failed at a count within that limit is an error. A stream end
+with a failed window in either run is left out of the pairing and counted apart, because the fold
+into the cut bitmap changes the decoding that follows.
+
 ``make predecoder-compare COMPARE_MODEL=1`` runs the same streams on the reference model alone
-(``dv/unit/predecoder/predecoder_compare.sv``). It also decodes every window of the predecoder patch
-with and without the predecoder and counts the windows whose committed toggles or cut differ. A
-stream end with a residual syndrome is left out, as in ``predecoder_d7``, and failures are counted
-per stream end and type. The table below was measured with ``COMPARE_MODEL=1``, and no window
-decoded differently. The top-testbench run of the target (960 streams) finished 942 streams. In 21
-of its 160 runs a window failed by overrun, after which the model loses that patch, so the run counts
-as failed. Every window that did not fail matched the model, and the only added failure came from
-such an overrun (d = 9, p = 0.5%).
+(``dv/unit/predecoder/predecoder_compare.sv``). Its two patches draw the same errors as the patch of
+the top test and swap the predecoder between streams, and both are printed and paired as the top
+runs are. It also decodes every window of the predecoder patch with and without the predecoder and
+counts the windows whose committed toggles or cut differ.
 
-We reran nine of the failing runs (d = 7 and p = 0.5% on seeds 5, 13, 28 and 32, d = 9 and
-p = 0.5% on seeds 6, 9, 18 and 31, d = 9 and p = 0.1% on seed 2). In eight of them the first failed
-window is an X window of patch 1, whose rounds arrive half a round after those of patch 0, whether
-patch 1 has the predecoder in that stream or not. The smallest is seed 13 at d = 7 and p = 0.5% with
-two streams (``+STREAMS=2``), and no seed from 1 to 40 fails with one stream at that size:
+The earlier form of ``predecoder_d7`` drove both settings in one run, on two patches with the same
+errors half a round apart. Their windows met in the same engine, and at p = 0.5% two windows that each
+take the X engine about 1,000 cycles cannot both meet a 1,440-cycle deadline. In 21 of 160 runs the
+second window failed by overrun, as the Budget rule allows, so the target measured engine sharing
+rather than the predecoder. Engine sharing under the budget is covered by the budget cases above, and
+no two-patch run is kept here.
 
-- Window 20 of both patches (first round 149) holds the same 19 X defects. Patch 0 closes it at
-  cycle 64,571 and commits it at 65,591.
-- Patch 1 closes it at 64,763 and its window waits behind the other in the X engine. The model
-  expects status ok with toggles 68, 85 and 102. The header arrives at 66,142 with status failed
-  and no toggles, 1,379 cycles after the close.
-- With nothing waiting behind it the limit is D - A - 80. While that stays above the floor of 340
-  cycles the window fails 1,360 cycles after its close, whatever its start, which is what we see. The
-  bound under Failures under backpressure allows the failure.
-
-In seed 18 (d = 9, p = 0.5%) the flush window of patch 0 fails instead. It waits behind window 63 of
-both patches, starts about 1,000 cycles after its close, gets the floor of 340 cycles and fails at
-that count, which the bound also allows. In every case the windows commit in close order, so these
-overruns are not the case of R4-2. Two windows that each take the X engine about 1,000 cycles
-(patch 0's window 20 of seed 13 took 1,020 from close to commit) cannot both meet a 1,440-cycle
-deadline, and ``predecoder_d7`` takes every failed header as a mismatch.
+The table gives the counts of ``make predecoder-compare``, which fails on one of its 320 runs. Seed
+26 at d = 9 and p = 0.5% with the predecoder failed X windows 15 and 16 one after the other, and the
+patch resynchronised. The test does not follow a resynchronisation yet, so the rest of that run
+counts as mismatches (see the README's known issues), and two of its stream ends have no pair.
+Seed 36 at the same size failed X window 16 in both runs, past the least port limit. Every other
+window matched the model. The model alone (``COMPARE_MODEL=1``) gives the same failure counts over
+all 480 stream ends of each configuration, with no window decoded differently. A stream end is
+counted once per type.
 
 .. list-table::
    :header-rows: 1
 
    * - d
      - p
-     - Streams
+     - Stream ends
      - Failures with
      - Failures without
      - Added
      - Removed
    * - 7
      - 0.5%
-     - 240
+     - 480
      - 39
      - 39
      - 0
      - 0
    * - 7
      - 0.1%
-     - 240
+     - 480
      - 10
      - 10
      - 0
      - 0
    * - 9
      - 0.5%
-     - 240
+     - 480
      - 13
      - 13
      - 0
      - 0
    * - 9
      - 0.1%
-     - 240
+     - 480
      - 1
      - 1
      - 0
@@ -843,6 +853,4 @@ Not run yet
   top-level tests pass on the netlist, but the first VCD left out the cells with underscore names.
 - ``make pnr`` to the end on the predecoder, the three lane units, the Pauli frame, the power
   controller, the window manager and the weight table. The README gives the state of each.
-- A full ``make threshold`` with the strata of the Makefile, and ``make predecoder-compare`` with
-its
-  overruns removed.
+- A full ``make threshold`` with the strata of the Makefile.
