@@ -1,22 +1,23 @@
 // SWEEPS
 
 // Outcomes of one request placed at a range of offsets from the port event that leads to the
-// meeting. Outcome 1 means the request was taken before the event, 0 after it or in the same cycle,
-// and -1 that the two outcomes could not be told apart.
+// meeting. Outcome 1 means the request acted before the event, 0 after it, and -1 that the two
+// outcomes could not be told apart. The stated outcome is the one that the specification gives at
+// that offset, or -1 where it leaves the order free.
 class rk_sweep;
   string name;
   int offsets[$];
   int outcomes[$];
-  bit loaded[$];  // a counter held a nonzero value before the probe
+  int stated[$];
 
   function new(string sweep_name);
     name = sweep_name;
   endfunction
 
-  function void add(int offset, int outcome, bit was_loaded = 1);
+  function void add(int offset, int outcome, int stated_value);
     offsets.push_back(offset);
     outcomes.push_back(outcome);
-    loaded.push_back(was_loaded);
+    stated.push_back(stated_value);
   endfunction
 
   function int outcome_at(int offset);
@@ -25,15 +26,20 @@ class rk_sweep;
   endfunction
 endclass
 
-// The outcome may change once, from 1 to 0, and that change must be seen between two consecutive
-// offsets. For a counter both probes must start from a nonzero count, so that an event that beat
-// the clear would have left a value the specification does not allow.
+// Outcome 1 up to the last offset at which the request is stated to act first, 0 from the first
+// offset at which it is stated to act after the event, free between them.
+function automatic int stated_outcome(longint offset, longint last_first, longint first_after);
+  if (offset <= last_first) return 1;
+  if (offset >= first_after) return 0;
+  return -1;
+endfunction
+
+// Every offset with a stated outcome must show it, and the sweep must reach both stated outcomes.
 function automatic void judge_sweep(rk_sweep sweep);
   int order[$];
-  bit changed = 0;
-  int change;
-  int last_one = -1_000_000;
-  int first_zero = 1_000_000;
+  int reached[2] = '{0, 0};
+  int free_offsets = 0;
+  int wrong = 0;
   string text = "";
 
   // Offsets in ascending order
@@ -49,34 +55,138 @@ function automatic void judge_sweep(rk_sweep sweep);
 
   foreach (order[n]) begin
     int k = order[n];
-    text = {text, $sformatf(" %0d:%0d", sweep.offsets[k], sweep.outcomes[k])};
-    if (sweep.outcomes[k] == 1 && sweep.offsets[k] > last_one) last_one = sweep.offsets[k];
-    if (sweep.outcomes[k] == 0 && sweep.offsets[k] < first_zero) first_zero = sweep.offsets[k];
+    string mark = (sweep.stated[k] < 0) ? "free" : $sformatf("%0d", sweep.stated[k]);
+    text = {text, $sformatf(" %0d:%0d/%s", sweep.offsets[k], sweep.outcomes[k], mark)};
+    if (sweep.stated[k] < 0) begin
+      free_offsets++;
+      continue;
+    end
+    reached[sweep.stated[k]]++;
+    if (sweep.outcomes[k] != sweep.stated[k]) begin
+      wrong++;
+      error($sformatf(
+            "%s: at offset %0d the request acted %s the event, the specification gives %s",
+            sweep.name,
+            sweep.offsets[k],
+            (sweep.outcomes[k] == 1) ? "before" : (sweep.outcomes[k] == 0) ? "after" : "unclearly",
+            (sweep.stated[k] == 1) ? "before" : "after"
+            ));
+    end
   end
-  $display("FIGURE sweep %s (offset:outcome)%s", sweep.name, text);
-  if (last_one > first_zero) begin
-    error($sformatf(
-          "%s: taken after the event at offset %0d but before it at offset %0d",
-          sweep.name,
-          first_zero,
-          last_one
-          ));
+  $display("FIGURE sweep %s (offset:outcome/stated)%s", sweep.name, text);
+  $display("FIGURE sweep %s: %0d offsets stated before, %0d stated after, %0d free, %0d wrong",
+           sweep.name, reached[1], reached[0], free_offsets, wrong);
+  if (reached[0] == 0 || reached[1] == 0)
+    error($sformatf("%s: the sweep did not reach both stated outcomes", sweep.name));
+endfunction
+
+// PORT EVENTS
+
+// Update packets and rises of o_irq as the ports show them, the last 256 and 64
+typedef struct {
+  int patch;
+  int lane;
+  int status;
+  longint header;
+  longint tlast;
+} port_update_t;
+
+port_update_t port_updates[$];
+longint irq_rises[$];
+
+initial begin : port_event_monitor
+  bit inside_packet = 0;
+  bit irq_was_high = 0;
+  port_update_t update;
+  forever begin
+    @(negedge clk);
+    sample_point();
+    if (!rst_n) begin
+      inside_packet = 0;
+      irq_was_high  = 0;
+      continue;
+    end
+    if (irq === 1'b1 && !irq_was_high) begin
+      irq_rises.push_back(cycle);
+      if (irq_rises.size() > 64) void'(irq_rises.pop_front());
+    end
+    irq_was_high = irq === 1'b1;
+
+    if (frm_tvalid && frm_tready) begin
+      if (!inside_packet) begin
+        update.patch  = frm_tdata[25:24];
+        update.lane   = frm_tdata[26];
+        update.status = frm_tdata[28:27];
+        update.header = cycle;
+      end
+      if (frm_tlast) begin
+        update.tlast = cycle;
+        port_updates.push_back(update);
+        if (port_updates.size() > 256) void'(port_updates.pop_front());
+      end
+      inside_packet = !frm_tlast;
+    end
+  end
+end
+
+// First update packet of a patch and lane (-1 for either) whose header, or TLAST, handshake came
+// at or after a cycle. Returns its index in port_updates, -1 when none has finished.
+function automatic int update_after(int p, int s, longint since, bit by_tlast = 0);
+  foreach (port_updates[k])
+  if (port_updates[k].patch == p && (s < 0 || port_updates[k].lane == s) &&
+      (by_tlast ? port_updates[k].tlast : port_updates[k].header) >= since)
+    return k;
+  return -1;
+endfunction
+
+function automatic longint irq_rise_after(longint since);
+  foreach (irq_rises[k]) if (irq_rises[k] >= since) return irq_rises[k];
+  return -1;
+endfunction
+
+// Only one cause is enabled, and its bit starts clear, so o_irq rises in the cycle its bit is set.
+task automatic arm_irq(int cause, output longint armed);
+  write_reg(REG_IRQ_ENABLE, 0);
+  write_reg(REG_IRQ_STATUS, 32'hFF);
+  write_reg(REG_IRQ_ENABLE, 32'(1) << cause);
+  wait_cycles(2);
+  armed = cycle;
+  if (irq !== 1'b0)
+    error($sformatf("o_irq is high after IRQ_STATUS was cleared, cause %0d", cause));
+endtask
+
+// Read whose AR handshake is placed in a chosen cycle. The AR channel is idle, so the handshake
+// comes in that cycle unless the slave holds it off.
+task automatic read_reg_at(input bit [11:0] addr, input longint at, output bit [31:0] data,
+                           output longint ar_cycle);
+  int resp;
+  if (cycle >= at) begin
+    error($sformatf("no time left to place the read of %03h at cycle %0d", addr, at));
+    data = 0;
+    ar_cycle = -1;
     return;
   end
+  while (cycle < at) @(negedge clk);
+  present_read(addr, data, resp, ar_cycle);
+  if (resp != RESP_OKAY) error($sformatf("read %03h: response %0d", addr, resp));
+  if (ar_cycle != at)
+    error($sformatf("read %03h: AR handshake in cycle %0d, presented in %0d", addr, ar_cycle, at));
+endtask
 
-  // Change seen between two consecutive offsets
-  for (int n = 0; n + 1 < order.size(); n++) begin
-    int a = order[n];
-    int b = order[n+1];
-    if (sweep.offsets[b] != sweep.offsets[a] + 1) continue;
-    if (sweep.outcomes[a] != 1 || sweep.outcomes[b] != 0) continue;
-    if (!sweep.loaded[a] || !sweep.loaded[b]) continue;
-    changed = 1;
-    change  = sweep.offsets[a];
-  end
-  if (!changed) error($sformatf("%s: no two consecutive offsets show both outcomes", sweep.name));
-  else
-    $display("FIGURE sweep %s changes between offsets %0d and %0d", sweep.name, change, change + 1);
+int total_reads_checked;
+
+// A read of total cycles with its AR handshake in cycle A >= H + 1 returns A - H - 1.
+function automatic void check_total_after_clear(bit [31:0] total, longint ar_cycle,
+                                                longint clear_taken);
+  if (ar_cycle < clear_taken + 1) return;
+  total_reads_checked++;
+  if (total != ar_cycle - clear_taken - 1)
+    error($sformatf(
+          "total cycles read with its AR handshake in H + %0d returns %0d, expected %0d",
+          ar_cycle - clear_taken,
+          total,
+          ar_cycle - clear_taken - 1
+          ));
 endfunction
 
 // EGRESS CONTROL
@@ -113,6 +223,21 @@ task automatic release_egress();
   egress_hold = 1;
 endtask
 
+// TLAST handshake of the held packet, which must come in the granted cycle
+function automatic longint granted_tlast(int p, int s, longint grant);
+  int k = update_after(p, s, grant - 1, 1);
+  longint tlast = (k >= 0) ? port_updates[k].tlast : -1;
+  if (tlast != grant)
+    error($sformatf(
+          "the held TLAST of patch %0d lane %0d was taken in cycle %0d, granted in %0d",
+          p,
+          s,
+          tlast,
+          grant
+          ));
+  return tlast;
+endfunction
+
 // Window latency at the grant, placed well inside bin 3 so that the packet released after the
 // probe lands in the same bin.
 localparam int GRANT_LATENCY = 400;
@@ -121,9 +246,16 @@ function automatic int latency_bin(longint latency);
   return (latency >> HIST_BIN_SHIFT) >= HIST_BINS ? HIST_BINS - 1 : int'(latency >> HIST_BIN_SHIFT);
 endfunction
 
-// A counter after a clear that met one event may read 0 (clear first or same cycle) or the
-// event's own count (clear first). Returns the outcome, -1 for a value outside both.
-function automatic int counter_outcome(string name, int offset, bit [31:0] count_after, int events);
+// A counter after a clear that met one event reads the event's own count when the event was
+// counted after the clear, and 0 when the clear took it. The counter must hold a nonzero count
+// before the probe, because otherwise a clear that did nothing would look like a counted event.
+// Returns the outcome, -1 for a value outside both.
+function automatic int counter_outcome(string name, int offset, bit [31:0] count_before,
+                                       bit [31:0] count_after, int events);
+  if (count_before == 0) begin
+    error($sformatf("%s: the counter held 0 before the probe at offset %0d", name, offset));
+    return -1;
+  end
   if (count_after == 0) return 0;
   if (count_after == events) return 1;
   error($sformatf(
@@ -136,18 +268,30 @@ function automatic int counter_outcome(string name, int offset, bit [31:0] count
   return -1;
 endfunction
 
+// The bit of an event is set in cycle X, and the event is counted exactly when X >= H + 3.
+function automatic void check_irq_rise(string name, longint rise, longint expected);
+  if (rise != expected)
+    error($sformatf("%s: o_irq rose in cycle %0d, expected %0d", name, rise, expected));
+endfunction
+
 // STATS_CLEAR AGAINST EGRESS EVENTS
 
 // An update packet waits at egress with its TLAST, and the clear's AW and W handshake is placed at
-// an offset from the one cycle in which that word is granted.
+// an offset H - T from the one cycle T in which that word is granted. The packet is counted when
+// T >= H, and its late-window bit is set in T + 3. Total cycles is read from H + 1 to H + 13.
 task automatic stats_probe_commit(rk_sweep committed, rk_sweep late, rk_sweep binned, int offset);
   bit found;
   longint grant;
   longint taken;
+  longint tlast;
+  longint armed;
+  longint ar_cycle;
+  bit [31:0] total;
   bit [31:0] count_before[3];
   bit [31:0] count_after[3];
   bit [11:0] bin_addr;
   int s;
+  int stated;
   send_and_wait(plant_round(0));
   hold_tlast_of(0, -1, found);
   if (!found) return;
@@ -159,6 +303,7 @@ task automatic stats_probe_commit(rk_sweep committed, rk_sweep late, rk_sweep bi
   read_reg(REG_CNT_COMMITTED_WINDOWS, count_before[0]);
   read_reg(REG_CNT_LATE_WINDOWS, count_before[1]);
   read_reg(bin_addr, count_before[2]);
+  arm_irq(IRQ_LATE_WINDOW, armed);
   @(negedge clk);
   if (cycle + 2 > grant + offset) begin
     error($sformatf("no time left to place the clear at offset %0d", offset));
@@ -166,43 +311,63 @@ task automatic stats_probe_commit(rk_sweep committed, rk_sweep late, rk_sweep bi
     return;
   end
   egress_grant_cycle = grant;
-  axil_write_at(REG_STATS_CLEAR, 1, grant + offset, taken);
+  fork
+    axil_write_at(REG_STATS_CLEAR, 1, grant + offset, taken);
+    read_reg_at(REG_CNT_TOTAL_CYCLES, grant + 2 * offset + 7, total, ar_cycle);
+  join
   while (cycle < grant + 30) @(negedge clk);
-  if (model.has_job(0, s) && model.peek_job(0, s).close_cycle < grant - 64)
-    error("the granted packet did not leave");
+  tlast = granted_tlast(0, s, grant);
+  check_total_after_clear(total, ar_cycle, taken);
+  check_irq_rise("late window", irq_rise_after(armed), tlast + 3);
 
   read_reg(REG_CNT_COMMITTED_WINDOWS, count_after[0]);
   read_reg(REG_CNT_LATE_WINDOWS, count_after[1]);
   read_reg(bin_addr, count_after[2]);
-  committed.add(offset, counter_outcome("committed windows", offset, count_after[0], 1),
-                count_before[0] != 0);
-  late.add(offset, counter_outcome("late windows", offset, count_after[1], 1),
-           count_before[1] != 0);
-  binned.add(offset, counter_outcome("histogram bin", offset, count_after[2], 1),
-             count_before[2] != 0);
+  stated = stated_outcome(taken - tlast, 0, 1);
+  committed.add(offset, counter_outcome(
+                "committed windows", offset, count_before[0], count_after[0], 1), stated);
+  late.add(offset, counter_outcome("late windows", offset, count_before[1], count_after[1], 1),
+           stated);
+  binned.add(offset, counter_outcome("histogram bin", offset, count_before[2], count_after[2], 1),
+             stated);
   release_egress();
 endtask
 
-// A gap discards the rest of the stream, and one of the two discard packets is granted.
+// A gap discards the rest of the stream, and one of the two discard packets is granted. It is
+// counted when T >= H, and its failed-window bit is set in T + 3.
 task automatic stats_probe_discard(rk_sweep failed, int offset);
   bit found;
   longint grant;
   longint taken;
+  longint tlast;
+  longint armed;
+  longint ar_cycle;
+  bit [31:0] total;
   bit [31:0] count_before;
   bit [31:0] count_after;
+  int s;
   void'(plants[0].next_round());
   send_and_wait(plant_round(0));
   hold_tlast_of(0, -1, found);
   if (!found) return;
+  s = egress_header[26];
   if (egress_header[28:27] != STATUS_DISCARDED)
     error($sformatf("header %h is not a discard", egress_header));
   read_reg(REG_CNT_FAILED_WINDOWS, count_before);
+  arm_irq(IRQ_FAILED_WINDOW, armed);
   grant = cycle + 8;
   egress_grant_cycle = grant;
-  axil_write_at(REG_STATS_CLEAR, 1, grant + offset, taken);
+  fork
+    axil_write_at(REG_STATS_CLEAR, 1, grant + offset, taken);
+    read_reg_at(REG_CNT_TOTAL_CYCLES, grant + 2 * offset + 7, total, ar_cycle);
+  join
   while (cycle < grant + 30) @(negedge clk);
+  tlast = granted_tlast(0, s, grant);
+  check_total_after_clear(total, ar_cycle, taken);
+  check_irq_rise("failed window", irq_rise_after(armed), tlast + 3);
   read_reg(REG_CNT_FAILED_WINDOWS, count_after);
-  failed.add(offset, counter_outcome("failed windows", offset, count_after, 1), count_before != 0);
+  failed.add(offset, counter_outcome("failed windows", offset, count_before, count_after, 1),
+             stated_outcome(taken - tlast, 0, 1));
   release_egress();
 
   // The packet that showed the gap was the reference, so one more round opens a window
@@ -242,8 +407,12 @@ task automatic test_stats_clear_egress();
   judge_sweep(late);
   judge_sweep(binned);
   judge_sweep(failed);
+  $display("FIGURE total cycles read after a clear: %0d reads checked", total_reads_checked);
+  if (total_reads_checked != 26)
+    error($sformatf("only %0d of 26 total-cycle reads came after the clear", total_reads_checked));
 
   // The model's counters are resynchronised by a clear that meets nothing
+  write_reg(REG_IRQ_ENABLE, 0);
   write_reg(REG_DEADLINE, 1440);
   wait_cycles(100);
   write_reg(REG_STATS_CLEAR, 1);
@@ -268,9 +437,14 @@ localparam bit [11:0] LANE_COUNTERS[4] = '{
     REG_CNT_ESCALATIONS_Z
 };
 
+// Defects are counted when T >= H - 6 and escalations when T >= H - 15, with T the TLAST of the
+// round. Both are lost when F <= H + 1. F is the first header of the window the round closes, in
+// either lane for defects and in the counter's own lane for escalations.
 task automatic stats_probe_defects(rk_sweep sweeps[4], int offset);
   rk_syn_packet pkt;
   longint taken;
+  longint ar_cycle;
+  bit [31:0] total;
   bit [31:0] count_before[4];
   bit [31:0] count_after[4];
   string names[4] = '{"defects X", "defects Z", "escalations X", "escalations Z"};
@@ -280,12 +454,30 @@ task automatic stats_probe_defects(rk_sweep sweeps[4], int offset);
 
   pkt = corner_round(0);
   send_and_wait(pkt);
-  axil_write_at(REG_STATS_CLEAR, 1, pkt.accept_cycle + offset, taken);
+  fork
+    axil_write_at(REG_STATS_CLEAR, 1, pkt.accept_cycle + offset, taken);
+    read_reg_at(REG_CNT_TOTAL_CYCLES, pkt.accept_cycle + offset + 1 + offset % 4, total, ar_cycle);
+  join
   wait_cycles(150);
+  check_total_after_clear(total, ar_cycle, taken);
   foreach (LANE_COUNTERS[k]) begin
+    int u = update_after(0, (k < 2) ? -1 : k - 2, pkt.accept_cycle);
+    int last_first = (k < 2) ? 6 : 15;
+    longint first_after;
     read_reg(LANE_COUNTERS[k], count_after[k]);
-    sweeps[k].add(offset, counter_outcome(names[k], offset, count_after[k], 1),
-                  count_before[k] != 0);
+    if (u < 0) begin
+      error($sformatf("%s: no update packet after the round at %0d", names[k], pkt.accept_cycle));
+      continue;
+    end
+    first_after = port_updates[u].header - 1 - pkt.accept_cycle;
+    if (first_after <= last_first)
+      error($sformatf(
+            "%s: header at T + %0d, before the counted bound",
+            names[k],
+            port_updates[u].header - pkt.accept_cycle
+            ));
+    sweeps[k].add(offset, counter_outcome(names[k], offset, count_before[k], count_after[k], 1),
+                  stated_outcome(taken - pkt.accept_cycle, last_first, first_after));
   end
 endtask
 
@@ -306,22 +498,47 @@ task automatic finish_overrun_pair(int p);
   wait_cycles(40);
 endtask
 
+// The overrun is counted exactly when its bit is set in X >= H + 3. X itself must lie between the
+// bounds, from T + 18 (counted for every H <= T + 15) to F + 1 (lost for every H >= F - 1), with F
+// the header of the failed X update packet.
 task automatic stats_probe_overrun(rk_sweep overruns, int offset);
   rk_syn_packet heavy;
   longint taken;
+  longint armed;
+  longint rise;
+  longint header;
+  int u;
+  int stated = -1;
   bit [31:0] count_before;
   bit [31:0] count_after;
   overrun_pair(1, heavy);
   wait_cycles(ROUND_CYCLES);
   finish_overrun_pair(1);
   read_reg(REG_CNT_OVERRUNS, count_before);
+  arm_irq(IRQ_OVERRUN, armed);
 
   overrun_pair(1, heavy);
   axil_write_at(REG_STATS_CLEAR, 1, heavy.accept_cycle + offset, taken);
   while (cycle < heavy.accept_cycle + ROUND_CYCLES) @(negedge clk);
   finish_overrun_pair(1);
   read_reg(REG_CNT_OVERRUNS, count_after);
-  overruns.add(offset, counter_outcome("overruns", offset, count_after, 1), count_before != 0);
+
+  rise = irq_rise_after(armed);
+  u = update_after(1, 0, heavy.accept_cycle);
+  header = (u >= 0) ? port_updates[u].header : -1;
+  if (u < 0 || port_updates[u].status != STATUS_FAILED)
+    error($sformatf("the heavy window closed at %0d sent no failed X update", heavy.accept_cycle));
+  if (rise < 0) error($sformatf("no overrun bit for the window closed at %0d", heavy.accept_cycle));
+  else begin
+    if (rise < heavy.accept_cycle + 18 || (header >= 0 && rise > header + 1))
+      error($sformatf(
+            "overrun bit set in T + %0d, outside T + 18 to the header plus 1 (T + %0d)",
+            rise - heavy.accept_cycle,
+            header + 1 - heavy.accept_cycle
+            ));
+    stated = (rise >= taken + 3);
+  end
+  overruns.add(offset, counter_outcome("overruns", offset, count_before, count_after, 1), stated);
 endtask
 
 // The overrun cycle is found by bisection between two offsets with different outcomes, and the
@@ -360,6 +577,9 @@ task automatic test_stats_clear_lane();
   drain();
   for (int offset = 1; offset <= 100; offset++) stats_probe_defects(lane, offset);
   foreach (lane[k]) judge_sweep(lane[k]);
+  $display("FIGURE total cycles read after a clear: %0d reads checked", total_reads_checked);
+  if (total_reads_checked != 100)
+    error($sformatf("only %0d of 100 total-cycle reads came after the clear", total_reads_checked));
 
   write_reg(REG_BUDGET_X, 300);
   write_reg(REG_BUDGET_Z, 300);
@@ -371,6 +591,7 @@ task automatic test_stats_clear_lane();
   overrun_sweep(overruns);
   judge_sweep(overruns);
 
+  write_reg(REG_IRQ_ENABLE, 0);
   write_reg(REG_BUDGET_X, 340);
   write_reg(REG_BUDGET_Z, 340);
   write_reg(REG_DEADLINE, 1440);
@@ -386,7 +607,7 @@ endtask
 // The design must match one of two copies of the model: the window applied and then cleared, or
 // cleared and then applied. Frame words and a logical response of the patch decide which one.
 task automatic compare_copies(int p, int basis, bit [15:0] round, output bit window_first,
-                              output bit clear_first);
+                              output bit clear_first, output bit invalid_seen);
   bit [31:0] data;
   bit [31:0] resp;
   bit raw = test_rng.below(2);
@@ -408,6 +629,7 @@ task automatic compare_copies(int p, int basis, bit [15:0] round, output bit win
   write_reg(REG_LOGICAL_REQ, logical_word(p, basis, raw, round));
   poll_logical(resp);
   logical_outstanding = 0;
+  invalid_seen = resp[LRESP_INVALID_BIT];
   if (!model.logical_answer(
           p, basis, raw, round, size_first, result, invalid, expired
       ) || resp[LRESP_RESULT_BIT] != result || resp[LRESP_INVALID_BIT] != invalid ||
@@ -420,15 +642,20 @@ task automatic compare_copies(int p, int basis, bit [15:0] round, output bit win
     clear_first = 0;
 endtask
 
-// Holds the last waiting packet of patch 0 at its TLAST and places FRAME_CLEAR at an offset from
-// the grant of that word. A discard is told apart by the invalid flag, a window with toggles by the
-// frame bits.
+// Holds the last waiting packet of patch 0 at its TLAST and places FRAME_CLEAR at an offset H - T
+// from the grant T of that word. The clear acts first when T >= H + 2 and takes the packet when
+// T <= H + 1. A discard applied after the clear leaves the invalid flag set, one that the clear
+// takes leaves it clear, and a window with toggles leaves it clear either way.
 task automatic frame_clear_probe(rk_sweep sweep, int offset, bit discard);
   bit found;
   bit window_first;
   bit clear_first;
+  bit invalid_seen;
   longint grant;
   longint taken;
+  longint tlast;
+  int stated;
+  int outcome;
   bit [15:0] round;
   if (discard) begin
     round = plants[0].round - 16'd1;
@@ -456,22 +683,32 @@ task automatic frame_clear_probe(rk_sweep sweep, int offset, bit discard);
   while (cycle < grant + 2) @(negedge clk);
   model.frame_clear(4'b0001);
   wait_cycles(20);
+  tlast  = granted_tlast(0, egress_header[26], grant);
+  stated = stated_outcome(taken - tlast, -2, -1);
 
-  compare_copies(0, 0, round, window_first, clear_first);
-  if (!window_first && !clear_first) begin
+  compare_copies(0, 0, round, window_first, clear_first, invalid_seen);
+  if (window_first == clear_first) begin
     error($sformatf(
-          "FRAME_CLEAR at offset %0d from the %s TLAST matches neither order",
+          "FRAME_CLEAR at offset %0d from the %s TLAST matches %s order",
           offset,
-          discard ? "discard" : "window"
+          discard ? "discard" : "window",
+          window_first ? "both the one and the other" : "neither"
           ));
-    sweep.add(offset, -1);
-  end else if (window_first && clear_first) begin
-    error($sformatf("the two orders read the same at offset %0d", offset));
-    sweep.add(offset, -1);
+    outcome = -1;
   end else begin
-    sweep.add(offset, clear_first);
+    outcome = clear_first;
   end
-  if (clear_first && !window_first) begin
+  if (invalid_seen != (discard && stated == 1))
+    error($sformatf(
+          "FRAME_CLEAR at offset %0d from the %s TLAST leaves the invalid flag %0d",
+          offset,
+          discard ? "discard" : "window",
+          invalid_seen
+          ));
+  sweep.add(offset, outcome, stated);
+
+  // Later probes go on from the copy that matches, or from the stated one
+  if ((outcome == 1) || (outcome < 0 && stated == 1)) begin
     model = alt_model;
     frame_check = alt_check;
   end
@@ -507,35 +744,57 @@ endtask
 // LOGICAL_REQ AGAINST A COMMIT
 
 // The Z lane window of round r carries the correction of an X error on data (0, 0), which flips
-// the Z-basis parity of round r. A request for round r is placed at an offset from the grant of
-// that window's TLAST, so a request taken before the commit must wait for it.
-task automatic logical_probe(int offset, ref int flipped);
+// the Z-basis parity of round r. A request for round r is placed at k = H - t from the grant t of
+// that window's TLAST, so a request taken before the commit must wait for it. LOGICAL_RESP is valid
+// and IRQ_LOGICAL_DONE set from t + 4 when k <= -1 and from H + 5 when k >= 0. A read with its AR
+// handshake in the cycle before returns the response, and one two cycles before returns busy.
+int logical_reads_checked[2];
+
+task automatic logical_probe(int offset, bit read_early, ref int flipped);
   bit found;
   bit [31:0] resp;
+  bit [31:0] timed_resp;
   bit result;
   bit invalid;
   bit expired;
   bit raw = test_rng.below(2);
   longint grant;
   longint taken;
+  longint tlast;
+  longint armed;
+  longint ar_cycle;
+  longint valid_from;
   bit [15:0] round = plants[0].round;
   int size_at_request;
   plants[0].inject_x[round] = 256'(1) << qubit(0, 0);
   send_and_wait(plant_round(0));
   hold_tlast_of(0, 1, found);
   if (!found) return;
+  arm_irq(IRQ_LOGICAL_DONE, armed);
   size_at_request = model.history_size(0, 0);
   grant = cycle + 8;
   egress_grant_cycle = grant;
-  axil_write_at(REG_LOGICAL_REQ, logical_word(0, 0, raw, round), grant + offset, taken);
+  valid_from = (offset <= -1) ? grant + 4 : grant + offset + 5;
+  fork
+    axil_write_at(REG_LOGICAL_REQ, logical_word(0, 0, raw, round), grant + offset, taken);
+    read_reg_at(REG_LOGICAL_RESP, valid_from - (read_early ? 2 : 1), timed_resp, ar_cycle);
+  join
   while (cycle < grant + 2) @(negedge clk);
   flipped += model.history[0][1].parities[$];
-
   poll_logical(resp);
-  if (!model.logical_answer(0, 0, raw, round, size_at_request, result, invalid, expired))
+  logical_outstanding = 0;
+
+  tlast = granted_tlast(0, 1, grant);
+  valid_from = (taken - tlast <= -1) ? tlast + 4 : taken + 5;
+  check_irq_rise($sformatf("logical response at k = %0d", taken - tlast), irq_rise_after(armed),
+                 valid_from);
+  if (!model.logical_answer(0, 0, raw, round, size_at_request, result, invalid, expired)) begin
     error($sformatf("the model has not committed round %0d", round));
-  else if (resp[LRESP_RESULT_BIT] != result || resp[LRESP_INVALID_BIT] != invalid ||
-           resp[LRESP_EXPIRED_BIT] != expired || resp[LRESP_BUSY_BIT])
+    release_egress();
+    return;
+  end
+  if (resp[LRESP_RESULT_BIT] != result || resp[LRESP_INVALID_BIT] != invalid ||
+      resp[LRESP_EXPIRED_BIT] != expired || resp[LRESP_BUSY_BIT])
     error($sformatf(
           "LOGICAL_REQ at offset %0d from the TLAST of round %0d: response %h, expected result %0d invalid %0d expired %0d",
           offset,
@@ -545,6 +804,27 @@ task automatic logical_probe(int offset, ref int flipped);
           invalid,
           expired
           ));
+
+  // The read placed next to the valid cycle
+  if (ar_cycle >= valid_from - 1) begin
+    logical_reads_checked[1]++;
+    if (timed_resp[4:0] != resp[4:0])
+      error($sformatf(
+            "LOGICAL_RESP read with AR in the cycle before the valid cycle, k = %0d: %h, expected %h",
+            taken - tlast,
+            timed_resp,
+            resp
+            ));
+  end else if (ar_cycle >= taken + 1) begin
+    logical_reads_checked[0]++;
+    if (timed_resp[LRESP_VALID_BIT] || !timed_resp[LRESP_BUSY_BIT])
+      error($sformatf(
+            "LOGICAL_RESP read with AR %0d cycles before the valid cycle, k = %0d: %h, expected busy",
+            valid_from - ar_cycle,
+            taken - tlast,
+            timed_resp
+            ));
+  end
   release_egress();
 endtask
 
@@ -555,11 +835,17 @@ task automatic test_logical_meets_commit();
   run_patch(0, 4, 0);
   drain();
   egress_hold = 1;
-  for (int offset = -5; offset <= 4; offset++) logical_probe(offset, flipped);
+  for (int pass = 0; pass < 2; pass++)
+    for (int offset = -5; offset <= 4; offset++) logical_probe(offset, pass == 0, flipped);
   egress_hold = 0;
-  if (flipped != 10)
-    error($sformatf("only %0d of 10 windows flipped the parity of their round", flipped));
-  $display("FIGURE logical requests around a commit 10, parity flipped by the window %0d", flipped);
+  write_reg(REG_IRQ_ENABLE, 0);
+  if (flipped != 20)
+    error($sformatf("only %0d of 20 windows flipped the parity of their round", flipped));
+  $display(
+      "FIGURE logical requests around a commit 20, parity flipped by the window %0d, reads busy %0d, valid %0d",
+      flipped, logical_reads_checked[0], logical_reads_checked[1]);
+  if (logical_reads_checked[0] != 10 || logical_reads_checked[1] != 10)
+    error("a LOGICAL_RESP read missed its cycle");
   run_patch(0, 3, 1, 0, 0);
   drain();
 endtask
@@ -719,6 +1005,119 @@ task automatic test_held_count();
   drain();
 endtask
 
+// DISCARD BEHIND A HEAVY WINDOW
+
+// Patch 0 (d = 15, no predecoder) closes the heavy window of the budget tests, and the packet right
+// behind its closing round skips a round of patch 1 (d = 3, no predecoder), whose stream has closed
+// no window yet. The gap discards that stream, so a discard of patch 1 waits in the X lane while
+// the heavy window is in the engine.
+task automatic discard_behind_heavy_pass(int plaquettes, output longint heavy_close,
+                                         output longint discard_close);
+  rk_syn_packet closing;
+  rk_syn_packet gap;
+  plants[1].set_distance(3);
+  fork
+    heavy_stream_start(plaquettes, closing);
+    quiet_stream_start();
+  join
+  void'(plants[1].next_round());
+  gap = plant_round(1);
+  offer(closing);
+  offer(gap);
+  wait_accepted_packet(closing);
+  wait_accepted_packet(gap);
+  heavy_close   = closing.accept_cycle;
+  discard_close = gap.accept_cycle;
+  $display("FIGURE discard_behind_heavy: heavy close %0d, discard close %0d", heavy_close,
+           discard_close);
+  fork
+    run_patch(0, 2, 1, ROUND_CYCLES, 0);
+    run_patch(1, 3, 1, ROUND_CYCLES, 0);
+  join
+  drain();
+endtask
+
+// The heavy window must commit within the least formula that the ports give without the discard.
+// The case is built only when the discard closed while the heavy window was counting and the
+// formula with the discard counted from its close falls below the calibrated count.
+task automatic check_discard_behind_heavy(longint heavy_close, longint discard_close, int count,
+                                          int budget);
+  int w = engine_window_closed_at(0, heavy_close);
+  int u = update_closed_at(0, 0, heavy_close);
+  int discard = update_after(1, 0, discard_close);
+  engine_window_t heavy;
+  longint least;
+  longint with_discard;
+  if (w < 0 || u < 0 || discard < 0) begin
+    error($sformatf(
+          "discard_behind_heavy: engine window %0d, heavy update %0d, discard update %0d not found",
+          w,
+          u,
+          discard
+          ));
+    return;
+  end
+  heavy = engine_windows[0][w];
+  least = least_port_limit(0, heavy, frame_check.cycle_log[0][0][u], budget);
+  with_discard = frame_check.deadline - (heavy.start - heavy.close) - 80 +
+      ((discard_close - heavy_close - budget < 0) ? discard_close - heavy_close - budget : 0);
+  $display(
+      "FIGURE discard_behind_heavy: heavy window started %0d counted %0d to %0d, status %0d, least formula without the discard %0d, with it %0d",
+      heavy.start, heavy.count, heavy.finish, frame_check.status_log[0][0][u], least, with_discard);
+  $display("FIGURE discard_behind_heavy: discard header %0d, heavy update TLAST %0d",
+           port_updates[discard].header, frame_check.cycle_log[0][0][u]);
+
+  if (port_updates[discard].status != STATUS_DISCARDED)
+    error($sformatf(
+          "discard_behind_heavy: the X update of patch 1 after the gap has status %0d",
+          port_updates[discard].status
+          ));
+  if (discard_close + 5 >= heavy.finish || discard_close < heavy.close)
+    error($sformatf(
+          "discard_behind_heavy: case not built, the discard closed at %0d outside the count of the heavy window (%0d to %0d)",
+          discard_close,
+          heavy.start,
+          heavy.finish
+          ));
+  if (with_discard >= count || least < count)
+    error($sformatf(
+          "discard_behind_heavy: case not built, count %0d against the formula %0d without the discard and %0d with it",
+          count,
+          least,
+          with_discard
+          ));
+  if (frame_check.status_log[0][0][u] != STATUS_OK)
+    error($sformatf(
+          "discard_behind_heavy: the heavy window failed at count %0d with the discard behind it, while the formula without the discard is %0d",
+          heavy.count,
+          least
+          ));
+endtask
+
+task automatic test_discard_behind_heavy();
+  int plaquettes = 40;
+  int count;
+  int age;
+  longint heavy_close;
+  longint discard_close;
+  bit [31:0] budget;
+  void'($value$plusargs("HEAVY=%d", plaquettes));
+  configure(0, 1, 0, 15, 0);
+  configure(1, 1, 0, 3, 0);
+  budget_setup();
+  read_reg(REG_BUDGET_X, budget);
+
+  discard_behind_heavy_pass(plaquettes, heavy_close, discard_close);
+  heavy_figures("discard_behind_heavy", heavy_close, count, age);
+
+  // The formula without the discard lies half a budget above the count
+  set_deadline("discard_behind_heavy", count + budget / 2 + age + 80);
+
+  discard_behind_heavy_pass(plaquettes, heavy_close, discard_close);
+  check_discard_behind_heavy(heavy_close, discard_close, count, budget);
+  check_failures_against_limit();
+endtask
+
 // DISPATCH
 
 `RK_TEST("stats_clear_egress", test_stats_clear_egress())
@@ -726,3 +1125,4 @@ endtask
 `RK_TEST("frame_clear_meets_commit", test_frame_clear_meets_commit())
 `RK_TEST("logical_meets_commit", test_logical_meets_commit())
 `RK_TEST("held_count", test_held_count())
+`RK_TEST("discard_behind_heavy_d15", test_discard_behind_heavy())
