@@ -229,6 +229,16 @@ fails as not built when the formula, with the later window counted from the port
 budget register. The count and the window ahead are read from the power and deadline controller's
 inputs, as described under Failures under backpressure.
 
+``discard_behind_heavy_d15`` runs the same heavy window, and the packet right behind its closing
+round skips a round of patch 1 (d = 3, no predecoder), whose stream has closed no window yet. The
+gap discards that stream, so a discard of patch 1 waits in the X lane while the heavy window counts.
+A discard takes no engine time and is not counted among the windows behind the engine. The second
+pass writes a deadline that puts the formula without the discard half a budget above the heavy
+window's count, where the discard, counted from its close, would pull it about half a budget below.
+The heavy window must commit, and a failure must have run past the least limit that the ports
+allow, which leaves discards out. The test fails as not built when the discard closed outside the
+heavy window's count, or when the formula with the discard would not have fallen below the count.
+
 The three tests fail on the current budget and are listed as known issues. In
 ``flush_behind_heavy_d15`` the window of patch 1 stays queued behind the heavy window until that
 window ends, so the out-of-order commit of R4-2 does not arise there, and the test fails because the
@@ -243,25 +253,38 @@ controller's count and limit and the windows that the ports show waiting.
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
 
-The internal cycle at which a host write is taken is not visible at the ports, so these tests place
-the write at a range of offsets from the port event that leads to the meeting. Every offset must
-give
-an outcome that the specification allows at that offset. The outcome may change only once, and the
-change must be seen between two consecutive offsets, which pins the meeting cycle. A counter is
-loaded with a nonzero count before each probe, so that an event that beat the clear would leave a
-value that is not allowed.
+The interface specification places STATS_CLEAR, FRAME_CLEAR and LOGICAL_REQ against port
+handshakes, either at an exact cycle or between two bounds with the order free between them. These
+tests place the write at a range of offsets from the port event that leads to the meeting, and
+every offset must give the outcome that the specification states there. Only inside a free range is
+either outcome accepted, and every sweep must reach both stated outcomes. H is the cycle of the
+write's AW and W handshake and T the TLAST handshake of the event, both seen at the ports. A
+counter is loaded with a nonzero count before each probe, so that a clear that did nothing cannot
+pass for an event counted after it.
 
-- ``stats_clear_egress`` places STATS_CLEAR around the granted TLAST of a late update packet
-  (committed windows, late windows, histogram bin) and of a discard (failed windows).
-- ``stats_clear_lane`` places it after the TLAST of a round with one event of each type (defects
-  and escalations) and, found by bisection, around the overrun of a d = 15 window with a 300-cycle
-  budget.
-- ``frame_clear_meets_commit`` places FRAME_CLEAR around the granted TLAST of a window with toggles
-  and of a discard. The frame words and a logical response must match either the window applied
-  and then cleared, or cleared and then applied.
-- ``logical_meets_commit`` places a LOGICAL_REQ for the round that the window completes around
-  that window's TLAST. The window flips the parity of that round, so an answer taken before the
-  commit would be wrong.
+- ``stats_clear_egress`` places STATS_CLEAR from H = T - 6 to T + 6 around the granted TLAST of a
+  late update packet (committed windows, late windows, histogram bin) and of a discard (failed
+  windows). The packet must be counted exactly when T >= H. With only the late-window or the
+  failed-window interrupt enabled, ``o_irq`` must rise in T + 3. Each probe also reads total cycles
+  with its AR handshake A from H + 1 to H + 13, and the read must return A - H - 1.
+- ``stats_clear_lane`` places it from H = T + 1 to T + 100 after the TLAST of a round with one event
+  of each type. Defects must be counted up to H = T + 6 and escalations up to T + 15, and both must
+  be lost from H = F - 1, where F is the first header handshake of the window's update packets
+  (either lane for defects, the counter's own lane for escalations). Each probe reads total cycles
+  as above. The overrun of a d = 15 window with a 300-cycle budget is found by bisection. With only
+  the overrun interrupt enabled, ``o_irq`` shows the cycle X in which the overrun bit is set. X must
+  lie from T + 18 to F + 1, and the overrun must be counted exactly when X >= H + 3.
+- ``frame_clear_meets_commit`` places FRAME_CLEAR from H = T - 5 to T + 4 around the granted TLAST
+  of a window with toggles and of a discard. The frame words and a logical response must match the
+  model with the clear first exactly when T >= H + 2, and the model with the packet first
+  otherwise. After a discard the invalid flag must be set exactly when the clear came first, and
+  after a window it must stay clear.
+- ``logical_meets_commit`` places a LOGICAL_REQ for the round that the window completes at
+  k = H - t from -5 to 4, with t the granted TLAST. The window flips the parity of that round, so an
+  answer taken before the commit would be wrong. With only IRQ_LOGICAL_DONE enabled, ``o_irq`` must
+  rise in t + 4 for k <= -1 and in H + 5 for k >= 0. The sweep runs twice, once with a LOGICAL_RESP
+  read whose AR handshake is in the cycle before that, which must return the response, and once
+  with the read two cycles before, which must return busy.
 - ``held_count`` compares the queued count at the power controller (the lanes' ``o_held`` plus the
   window manager's job list) with the model in every cycle. It may not exceed the model's count of
   the last three cycles, and it must be exactly 3 while a heavy d = 15 window is in the X engine
