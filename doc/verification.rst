@@ -238,6 +238,8 @@ window's count, where the discard, counted from its close, would pull it about h
 The heavy window must commit, and a failure must have run past the least limit that the ports
 allow, which leaves discards out. The test fails as not built when the discard closed outside the
 heavy window's count, or when the formula with the discard would not have fallen below the count.
+It fails on the current budget, which counts the discard. The heavy window failed at count 579,
+where the least formula without the discard is 897, and the test is listed as a known issue.
 
 The three tests fail on the current budget and are listed as known issues. In
 ``flush_behind_heavy_d15`` the window of patch 1 stays queued behind the heavy window until that
@@ -260,7 +262,9 @@ every offset must give the outcome that the specification states there. Only ins
 either outcome accepted, and every sweep must reach both stated outcomes. H is the cycle of the
 write's AW and W handshake and T the TLAST handshake of the event, both seen at the ports. A
 counter is loaded with a nonzero count before each probe, so that a clear that did nothing cannot
-pass for an event counted after it.
+pass for an event counted after it. The four tests below pass on the current design. In
+``stats_clear_lane`` the design lost the defects from H = T + 9 or T + 10 and the escalations from
+T + 36, inside the free ranges, and counted the overrun up to H = T + 444.
 
 - ``stats_clear_egress`` places STATS_CLEAR from H = T - 6 to T + 6 around the granted TLAST of a
   late update packet (committed windows, late windows, histogram bin) and of a discard (failed

@@ -388,9 +388,10 @@ task automatic test_stats_clear_egress();
   drain();
   egress_hold = 1;
 
-  // One event of each kind before the sweeps, so the first probes start loaded
+  // One event of each kind before the sweeps, so the first probes start loaded. The held packets
+  // reach the histogram bin of the probes.
   send_and_wait(plant_round(0));
-  wait_cycles(200);
+  wait_cycles(GRANT_LATENCY);
   release_egress();
   for (int offset = -6; offset <= 6; offset++) stats_probe_commit(committed, late, binned, offset);
   void'(plants[0].next_round());

@@ -247,8 +247,12 @@ The rest of the list is here.
 - `rk_engine_ports` stays at 89.2% of its branches over the unit and top tests that reach it. The
   points it misses belong to the engine's own clear, which the lane never runs because it sets
   `CLEAR_BY_LANE` (see Coverage closure in Verification).
-- The tests of STATS_CLEAR, FRAME_CLEAR and LOGICAL_REQ against a commit or a counted event sweep
-  the write over a range of cycles and accept either outcome at every offset. They do not yet check
-  the cycles that the interface specification gives for them under Host registers. The commit start
-  shows at no port, so the lane's held-window count is checked against the model from below only,
-  and whether a discard waiting in the job list counts as queued is not stated.
+- The tests of STATS_CLEAR, FRAME_CLEAR and LOGICAL_REQ against a commit or a counted event still
+  sweep the write over a range of cycles, but every offset must now give the outcome that the
+  interface specification states under Host registers, and either outcome is accepted only between
+  the two bounds it gives. The commit start shows at no port, so the lane's held-window count is
+  checked against the model from below only.
+- A discard has no closing round and takes no engine time, so it is not among the windows that wait
+  behind the engine. The lane budget still counts a discard that waits in the X lane behind a heavy
+  window, which cuts that window short, so `discard_behind_heavy_d15` fails (see
+  `dv/known_issues.txt`).
