@@ -262,7 +262,7 @@ every offset must give the outcome that the specification states there. Only ins
 either outcome accepted, and every sweep must reach both stated outcomes. H is the cycle of the
 write's AW and W handshake and T the TLAST handshake of the event, both seen at the ports. A
 counter is loaded with a nonzero count before each probe, so that a clear that did nothing cannot
-pass for an event counted after it. The four tests below pass on the current design. In
+pass for an event counted after it. The first four tests below pass on the current design. In
 ``stats_clear_lane`` the design lost the defects from H = T + 9 or T + 10 and the escalations from
 T + 36, inside the free ranges, and counted the overrun up to H = T + 444.
 
