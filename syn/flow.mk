@@ -23,14 +23,17 @@ GLS_TIMEOUT ?= 7200
 
 # The netlist build carries no coverage, whatever COVERAGE says. It takes our own models of the flop
 # and the clock gate, because the installed UDP flops cost Verilator several triggers per flop. The
-# C++ is compiled file by file at -O1, and at -O0 for the code that runs once, because -Os on a few
-# concatenated files was far too slow for a netlist of this size. Yosys names most cells and nets
-# with a leading underscore, which Verilator leaves out of the VCD unless told. The job count is fixed
-# so that a later target with another JOBS finds the build up to date.
-GLS_JOBS ?= 4
+# C++ of the model is compiled file by file at -O0, because -Os on a few concatenated files was far
+# too slow for a netlist of this size, and the build must fit beside other work on a shared machine.
+# The job count is fixed and low, so that a later target with another JOBS finds the build up to
+# date and the build keeps to its share of memory.
+# Only the nets of the netlist are traced (dv/gls/gls_trace.vlt). Tracing the ports and insides of
+# every cell as well did not finish building in 48 minutes. Yosys names most nets with a leading
+# underscore, which Verilator leaves out of the VCD unless told.
+GLS_JOBS ?= 2
 GLS_VFLAGS := $(filter-out --coverage-line --coverage-user -j $(JOBS),$(VFLAGS)) -j $(GLS_JOBS) \
               -Wno-SPECIFYIGN --trace-underscore --output-groups 0 \
-              -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+              -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 GLS_CELLS := $(filter-out %_SEQ_RVT_TT_220101.v,$(CELL_VERILOG)) dv/gls/asap7_seq_cells.sv
 
 # The testbench clock period is 10 ns and the VCD ticks are 10 ps. The ticks are rewritten as 2.604 ps
@@ -123,7 +126,7 @@ gls-build:
 	@mkdir -p $(GLS_HOME)/tb_top
 	@start=$$(date +%s); \
 	  /usr/bin/time -f "gls-build: memory %M kB" $(VERILATOR) $(GLS_VFLAGS) --trace -DRK_GATE_LEVEL \
-	  --top-module tb_top -Mdir $(GLS_HOME)/tb_top -o sim -Idv/common $(RTL_PKGS) $(GLS_CELLS) \
+	  --top-module tb_top -Mdir $(GLS_HOME)/tb_top -o sim -Idv/common dv/gls/gls_trace.vlt $(RTL_PKGS) $(GLS_CELLS) \
 	  $(MACROS) $(GLS_NETLIST) $$(cat dv/top/tb_top.f) dv/top/tb_top.sv dv/gls/tb_gls_dump.sv \
 	  > $(GLS_HOME)/tb_top/build.log 2>&1 \
 	  || { echo "gls-build: BUILD FAILED (see $(GLS_HOME)/tb_top/build.log)"; exit 1; }; \

@@ -209,44 +209,95 @@ proc clock_domains {} {
   return [list $gated_cells $shared_cells]
 }
 
+# The simulation dumps the nets of the netlist. read_vcd takes pins, so every pin is written on the
+# variable of its net by vcd_pins.py, which also measures the clock period of the dump.
+set vcd_pins_script [file normalize [file join [file dirname [info script]] ../../dv/gls/vcd_pins.py]]
+
+proc write_pin_map {path} {
+  set out [open $path w]
+  foreach pin [get_pins -hierarchical *] {
+    if {[get_property $pin direction] == "internal"} {
+      continue
+    }
+    set net [$pin net]
+    if {$net != "NULL"} {
+      puts $out "[get_full_name $pin]\t[get_full_name $net]"
+    }
+  }
+  foreach port [get_ports *] {
+    puts $out "[get_full_name $port]\t[get_full_name $port]"
+  }
+  close $out
+}
+
 if {[info exists ::env(RK_POWER_VCD)] && $::env(RK_POWER_VCD) != ""} {
   set vcd $::env(RK_POWER_VCD)
   if {![file readable $vcd]} {
     power_fail "cannot read $vcd"
   }
+  set scope $::env(RK_POWER_SCOPE)
+  set clock [lindex [all_clocks] 0]
+  set clock_port [get_full_name [lindex [get_property $clock sources] 0]]
+  set sdc_period [get_property $clock period]
+
+  # PIN ACTIVITY
+  set stem [file rootname [file rootname $vcd]]
+  set pin_map $stem.pin_map.txt
+  set pin_vcd $stem.pins.vcd.gz
+  set pin_log $stem.pins.log
+  write_pin_map $pin_map
+  set translate "gzip -dc [list $vcd] | python3 [list $vcd_pins_script]\
+    --map [list $pin_map] --scope [list [string map {/ .} $scope]] --clock [list $clock_port]\
+    | gzip -1 > [list $pin_vcd]"
+  set translate_failed [catch {exec bash -o pipefail -c $translate 2> $pin_log} message]
+  set log_file [open $pin_log]
+  set pin_text [read $log_file]
+  close $log_file
+  puts -nonewline $pin_text
+  if {$translate_failed} {
+    power_fail "vcd_pins.py: $message"
+  }
+
+  # Toggle rates are taken per second of simulated time, so the VCD clock must run at the SDC period.
+  # The period is the dump length over the clock edges, so a dump that starts or ends between edges
+  # misses by up to one cycle in the length of the dump. A miss over 0.1% means a wrong tick.
+  if {![regexp {clock period ([0-9.eE+-]+) ps} $pin_text -> vcd_period]} {
+    power_fail "no clock period measured in $vcd"
+  }
+  if {abs($vcd_period - $sdc_period) > 0.001 * $sdc_period} {
+    power_fail "the clock period in $vcd is $vcd_period ps, not the SDC period of $sdc_period ps"
+  }
+  puts "power: VCD clock period $vcd_period ps against $sdc_period ps"
+
   sta::redirect_string_begin
-  set read_failed [catch {read_vcd -scope $::env(RK_POWER_SCOPE) $vcd} message]
+  set read_failed [catch {read_vcd -scope $scope $pin_vcd} message]
   set text [sta::redirect_string_end]
   puts $text
   if {$read_failed} {
     power_fail "read_vcd: $message"
   }
   if {![regexp {Annotated ([0-9]+) pin activities} $text -> annotated] || $annotated == 0} {
-    power_fail "no pin of the netlist found in $vcd under $::env(RK_POWER_SCOPE)"
+    power_fail "no pin of the netlist found in $pin_vcd under $scope"
   }
 
   # Pins that the VCD misses get activities propagated from the ports, which would turn the figure
-  # into an estimate. The VCD must carry the pins of every cell, not only the nets.
+  # into an estimate.
   sta::redirect_string_begin
   report_activity_annotation
   set annotation [sta::redirect_string_end]
+  puts $annotation
   if {![regexp {unannotated\s+([0-9]+)} $annotation -> unannotated]} {
     power_fail "no activity annotation report"
   }
   if {$unannotated > 0.01 * $annotated} {
-    power_fail "$unannotated pins have no activity from $vcd, $annotated have"
+    power_fail "$unannotated pins have no activity from $pin_vcd, $annotated have"
   }
-
-  # Toggle rates are taken per second of simulated time, so the VCD clock must run at the SDC period.
-  # The VCD period is the dump length over the clock edges, so a dump that starts or ends between
-  # edges misses by up to one cycle in the length of the dump. A miss over 0.1% means a wrong tick.
-  set period_pattern {vcd period ([0-9.eE+-]+) differs from SDC clock period ([0-9.eE+-]+)}
-  foreach {line vcd_period sdc_period} [regexp -all -inline $period_pattern $text] {
-    if {abs($vcd_period - $sdc_period) > 0.001 * $sdc_period} {
-      power_fail "the clock period in $vcd is $vcd_period ps, not the SDC period of $sdc_period ps"
-    }
-    puts "power: VCD clock period $vcd_period ps against $sdc_period ps"
-  }
+  sta::redirect_string_begin
+  report_activity_annotation -report_unannotated
+  set unannotated_text [sta::redirect_string_end]
+  set unannotated_file [open $stem.unannotated.txt w]
+  puts -nonewline $unannotated_file $unannotated_text
+  close $unannotated_file
 
   set keys(-scene) slow
   set scene [sta::parse_scene keys]
