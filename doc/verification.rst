@@ -476,13 +476,19 @@ synthetic netlist of 24,000 gates and 3,400 flops ran 60 cycles a second with th
 and 3,900 with ours. ``make gls-reset`` uses the installed models. The reset test also passes with
 ours in Icarus, with the same figures.
 
-Activity is dumped from the start of the test (after the testbench's own reset) to its end. The VCD
-must carry the ports of every cell, because ``read_vcd`` annotates pins and a flattened netlist has no
-hierarchical pins except the cells'. Yosys names most cells and nets with a leading underscore, which
-Verilator leaves out of a trace unless it is built with ``--trace-underscore``. The testbench clock period is 10 ns and the VCD ticks are 10 ps.
-The make rule rewrites the tick as 2.604 ps on the fly, so that one testbench cycle lasts the SDC
-period, because ``report_power`` takes toggle rates per second of simulated time. ``sta.tcl`` fails
-the run in these cases:
+Activity is dumped from the start of the test (after the testbench's own reset) to its end. The
+Verilator build traces the nets of the netlist and nothing else (``dv/gls/gls_trace.vlt``), with
+``--trace-underscore`` because Yosys names most nets with a leading underscore. A build that also
+traced the ports and internal signals of every cell had not finished after 48 minutes. ``read_vcd``
+annotates pins, not nets, so ``sta.tcl`` writes the net of every cell pin and port from the netlist
+it has read, and ``dv/gls/vcd_pins.py`` rewrites the VCD with every pin on the variable of its net.
+The activity is therefore the netlist's own, and every pin on a net takes the activity of its driver.
+A net that is missing from the VCD leaves its pins unannotated.
+
+The testbench clock period is 10 ns and the VCD ticks are 10 ps. The make rule rewrites the tick as
+2.604 ps on the fly, so that one testbench cycle lasts the SDC period, because ``report_power`` takes
+toggle rates per second of simulated time. ``vcd_pins.py`` measures the period of the clock port over
+the dump. ``sta.tcl`` fails the run in these cases:
 
 - the VCD clock period differs from the SDC period by more than 0.1%
 - more than 1% of the pins that need an activity get none from the VCD

@@ -87,9 +87,9 @@ The long run and the top-level figures were measured with the predecoder on, as 
 | Cells and area of the full design, ASAP7 | | 239,290 cells, 70,444 µm² of which macros 38,802 µm², 141 macros, 33,924 flops | `make synth` |
 | Setup slack at 384 MHz, slow corner, before placement | >= 0 | +172 ps (to `o_syn_tready`), +982 ps between registers | `make synth` |
 | Hold slack, fast corner, before clock-tree synthesis | >= 0 | -2.3 ps at macro write-enable pins | `make synth` |
-| Control outputs of the netlist known after reset from X (Icarus) | every cycle after reset | all, in each of the 5,723 cycles checked after a 4-cycle reset, STATUS.ready at cycle 2,056, 6 windows committed, 129 s and 0.86 GB | `make gls-reset` |
-| Top-level tests on the netlist (Verilator), self-checking against the model | pass | `gap_late_short` passes (31,470 cycles, both lanes, the predecoder, egress stalls and a logical readout, 20 s), `four_patch_d15` passes (60,132 cycles, four d = 15 patches at p = 0.1%, 72 windows, 40 s) | `make gls-top`, `make power-quiet` |
-| Power at the slow corner on the activity of those tests | | not measured: the VCD of the netlist run annotated 131,403 of 857,184 pins, and `make power` fails on it (see known issues) | `make power`, `make power-quiet` |
+| Control outputs of the netlist known after reset from X (Icarus) | every cycle after reset | all, in each of the 5,723 cycles checked after a 4-cycle reset, STATUS.ready at cycle 2,056, 6 windows committed, 302 s on a loaded machine and 0.86 GB | `make gls-reset` |
+| Top-level tests on the netlist (Verilator), self-checking against the model | pass | not run on the current netlist, because its traced build did not finish (see known issues). On an earlier netlist with the same cell count and area, built without the underscore nets traced, `gap_late_short` passed (31,470 cycles, both lanes, the predecoder, egress stalls and a logical readout, 20 s) and `four_patch_d15` passed (60,132 cycles, four d = 15 patches at p = 0.1%, 72 windows, 40 s) | `make gls-top`, `make power-quiet` |
+| Power at the slow corner on the activity of those tests, total with internal, switching and leakage parts, macro and clock-gated shares | | not measured, for the same reason (see known issues) | `make power`, `make power-quiet` |
 | Unit layouts | routed, no DRC, slack >= 0 | the defect compressor, the host registers and the ingress routed clean, the others not (table below) | `make pnr` |
 
 The full design is over 40,000 cells, so `make pnr` lays it out unit by unit from one config and
@@ -152,15 +152,23 @@ clock-tree synthesis (setup +177.9 ps and hold +20.0 ps, flow estimates after gl
 run was stopped when detailed routing started, because the router would have needed the memory of
 the gate-level build and would not have finished in the time left.
 
-The gate-level runs take the flattened netlist of `make synth`. Icarus runs the reset from X
-(`make gls-reset`) with the installed ASAP7 cell models, and every control output is known in every
-cycle after reset. Verilator runs the top-level tests on the netlist, self-checking against the
-model as at RTL (`make gls-top`, and `make power-quiet` for `four_patch_d15`), and dumps their
-activity for OpenSTA's `report_power` at the slow corner (`make power`, `make power-quiet`). The
-Verilator build takes the installed combinational cells and our own models of the flop and the clock
-gate (`dv/gls/asap7_seq_cells.sv`), because the installed UDP flops cost it several triggers per
-flop. Its flops therefore start from the simulator's random initial values, and the start from X is
+The gate-level runs take the flattened netlist of `make synth`. The synthesis and gate-level figures
+above come from the netlist of commit 01547a7. Icarus runs the reset from X (`make gls-reset`) with
+the installed ASAP7 cell models, and every control output is known in every cycle after reset.
+Verilator runs the top-level tests on the netlist, self-checking against the model as at RTL
+(`make gls-top`, and `make power-quiet` for `four_patch_d15`), and dumps their activity for OpenSTA's
+`report_power` at the slow corner (`make power`, `make power-quiet`). The Verilator build takes the
+installed combinational cells and our own models of the flop and the clock gate
+(`dv/gls/asap7_seq_cells.sv`), because the installed UDP flops cost it several triggers per flop.
+Its flops therefore start from the simulator's random initial values, and the start from X is
 covered by the Icarus run.
+
+The Verilator build traces the nets of the netlist only. The installed OpenSTA's `read_vcd` takes
+pin names, so the power step writes the net of every pin from the netlist it has read and rewrites
+the VCD with every pin on its net's variable (`dv/gls/vcd_pins.py`). The activity is the netlist's
+own. On this netlist the step was checked with a synthetic VCD in the simulator's format: all
+857,184 pins were annotated, the clock period check passed and the report had its total and shares.
+No figure is taken from that check.
 
 Cells and area per unit from `make synth` (units mapped again with their hierarchy kept):
 
@@ -198,12 +206,21 @@ The rest of the list is here.
   could not balance them against each other, and its detailed route could not finish in one session.
   The backend is now three units, each with one clock port and its gates inside, and none of them
   has been through a layout.
-- No power figure yet, so the quiet-chip power of use case 1 is still open. The netlist run's VCD
-  carried only the cells and nets whose names do not start with an underscore, because Verilator
-  leaves such names out of a trace by default and Yosys gives them to most cells. It annotated
-  131,403 of 857,184 pins, most flops among the missing, and `make power` fails when more than 1% of
-  the pins take propagated activity instead. The build now traces those names too
-  (`--trace-underscore`). That build had not finished when these figures were taken.
+- No power figure yet, so the quiet-chip power of use case 1 is still open, and the top-level tests
+  have not run on the current netlist. The first netlist VCD annotated 131,403 of 857,184 pins,
+  because Verilator leaves names with a leading underscore out of a trace and Yosys gives them to
+  most nets. The build now traces every net of the netlist and nothing inside the cells, and the
+  power step puts each pin on its net (gate-level paragraph above). That build has not finished
+  yet. Verilator 5.052 spends most of it in module inlining, where it counts the instances
+  of a cell's type once for every instance (`inEdges().size()` in the inlining decision), about 4.6
+  billion list steps for the 34,000 flops, 33,000 AO21 cells and the rest. This does not depend on
+  tracing. On a machine out of memory, one attempt had not left that loop after 20 minutes of CPU
+  time, and two attempts were ended by a SIGTERM from outside the flow. The next step is
+  `make power-quiet` and `make power` on a quiet machine (the build needs about 2.4 GB while it
+  verilates).
+- The 141 register-file macros are the platform's fake macros (no layout, empty GDS), and their
+  Liberty file gives each a fixed leakage of 128.9 µW, 18.2 mW in all, whatever the activity. Any
+  total from `make power` carries this figure, so the macro share says little about the design.
 - Three checks of the top-level testbench and the budget trace (`+BUDGET_TRACE`) read signals inside
   the design, so `held_count`, `predecoder_switch`, the long run and a traced budget test fail on the
   netlist by design. The gate-level runs use `gap_late_short` and `four_patch_d15`, which have none of
