@@ -1,5 +1,4 @@
 #!/usr/bin/env python3
-# Rewrites a VCD of the netlist's nets as a VCD of the cell pins on those nets, for read_vcd.
 import argparse
 import sys
 
@@ -135,7 +134,7 @@ def main():
     if clock_id is None:
         sys.exit(f"vcd_pins: no clock {args.clock} under {args.scope} in the VCD")
 
-    # Nets tied by the Verilog reader to a constant have no variable in the simulation
+    # Nets tied to a constant by the Verilog reader have no variable in the simulation.
     constant_ids = {}
     for net, value in (("zero_", b"0"), ("one_", b"1")):
         if net in pins_by_net and net not in found_nets:
