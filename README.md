@@ -211,13 +211,14 @@ The rest of the list is here.
   because Verilator leaves names with a leading underscore out of a trace and Yosys gives them to
   most nets. The build now traces every net of the netlist and nothing inside the cells, and the
   power step puts each pin on its net (gate-level paragraph above). That build has not finished
-  yet. Verilator 5.052 spends most of it in module inlining, where it counts the instances
-  of a cell's type once for every instance (`inEdges().size()` in the inlining decision), about 4.6
-  billion list steps for the 34,000 flops, 33,000 AO21 cells and the rest. This does not depend on
-  tracing. On a machine out of memory, one attempt had not left that loop after 20 minutes of CPU
-  time, and two attempts were ended by a SIGTERM from outside the flow. The next step is
-  `make power-quiet` and `make power` on a quiet machine (the build needs about 2.4 GB while it
-  verilates).
+  yet. Verilator 5.052 spends most of its verilation in module inlining, where it counts the
+  instances of a cell's type once for every instance (`inEdges().size()` in the inlining decision),
+  about 4.7 billion list steps for the 34,000 flops, 33,000 AO21 cells and the rest. This does not
+  depend on tracing. On a loaded machine the last attempt (`GLS_JOBS=6`) left that loop after 20 to
+  29 minutes of CPU time and finished verilating after 33 minutes, with 191 C++ files (447 MB) to
+  compile at -O0. Two earlier attempts were ended by a SIGTERM from outside the flow. The build
+  needs about 4.2 GB while it verilates. The next step is `make power-quiet` and `make power` with
+  the same `GLS_JOBS`, so that the finished build is reused.
 - The 141 register-file macros are the platform's fake macros (no layout, empty GDS), and their
   Liberty file gives each a fixed leakage of 128.9 µW, 18.2 mW in all, whatever the activity. Any
   total from `make power` carries this figure, so the macro share says little about the design.
