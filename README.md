@@ -88,7 +88,7 @@ The long run and the top-level figures were measured with the predecoder on, as 
 | Setup slack at 384 MHz, slow corner, before placement | >= 0 | +172 ps (to `o_syn_tready`), +982 ps between registers | `make synth` |
 | Hold slack, fast corner, before clock-tree synthesis | >= 0 | -2.3 ps at macro write-enable pins | `make synth` |
 | Control outputs of the netlist known after reset from X (Icarus) | every cycle after reset | all, in each of the 5,723 cycles checked after a 4-cycle reset, STATUS.ready at cycle 2,056, 6 windows committed, 302 s on a loaded machine and 0.86 GB | `make gls-reset` |
-| Top-level tests on the netlist (Verilator), self-checking against the model | pass | not run on the current netlist, because its traced build did not finish (see known issues). On an earlier netlist with the same cell count and area, built without the underscore nets traced, `gap_late_short` passed (31,470 cycles, both lanes, the predecoder, egress stalls and a logical readout, 20 s) and `four_patch_d15` passed (60,132 cycles, four d = 15 patches at p = 0.1%, 72 windows, 40 s) | `make gls-top`, `make power-quiet` |
+| Top-level tests on the netlist (Verilator), self-checking against the model | pass | not run on the netlist of 01547a7, because its traced build did not finish (see known issues). On an earlier netlist with the same cell count and area, built without the underscore nets traced, `gap_late_short` passed (31,470 cycles, both lanes, the predecoder, egress stalls and a logical readout, 20 s) and `four_patch_d15` passed (60,132 cycles, four d = 15 patches at p = 0.1%, 72 windows, 40 s) | `make gls-top`, `make power-quiet` |
 | Power at the slow corner on the activity of those tests, total with internal, switching and leakage parts, macro and clock-gated shares | | not measured, for the same reason (see known issues) | `make power`, `make power-quiet` |
 | Unit layouts | routed, no DRC, slack >= 0 | the defect compressor, the host registers and the ingress routed clean, the others not (table below) | `make pnr` |
 
@@ -207,7 +207,7 @@ The rest of the list is here.
   The backend is now three units, each with one clock port and its gates inside, and none of them
   has been through a layout.
 - No power figure yet, so the quiet-chip power of use case 1 is still open, and the top-level tests
-  have not run on the current netlist. The first netlist VCD annotated 131,403 of 857,184 pins,
+  have not run on the netlist of 01547a7. The first netlist VCD annotated 131,403 of 857,184 pins,
   because Verilator leaves names with a leading underscore out of a trace and Yosys gives them to
   most nets. The build now traces every net of the netlist and nothing inside the cells, and the
   power step puts each pin on its net (gate-level paragraph above). That build has not finished
