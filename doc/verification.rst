@@ -477,9 +477,9 @@ and 3,900 with ours. ``make gls-reset`` uses the installed models. The reset tes
 ours in Icarus, with the same figures.
 
 Activity is dumped from the start of the test (after the testbench's own reset) to its end. The
-Verilator build traces the nets of the netlist and nothing else (``dv/gls/gls_trace.vlt``), with
-``--trace-underscore`` because Yosys names most nets with a leading underscore. The ports and
-internal signals of the cells are not traced, which keeps the trace code and the VCD small. ``read_vcd``
+Verilator build leaves the cell and macro models out of the trace (``dv/gls/gls_trace.vlt``), so the
+VCD of the netlist carries its nets only, and it traces with ``--trace-underscore`` because Yosys
+names most nets with a leading underscore. ``read_vcd``
 annotates pins, not nets, so ``sta.tcl`` writes the net of every cell pin and port from the netlist
 it has read, and ``dv/gls/vcd_pins.py`` rewrites the VCD with every pin on the variable of its net.
 The activity is therefore the netlist's own, and every pin on a net takes the activity of its driver.

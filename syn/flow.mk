@@ -27,8 +27,8 @@ GLS_TIMEOUT ?= 7200
 # too slow for a netlist of this size, and the build must fit beside other work on a shared machine.
 # The job count is fixed and low, so that a later target with another JOBS finds the build up to
 # date and the build keeps to its share of memory.
-# Only the nets of the netlist are traced (dv/gls/gls_trace.vlt), which is all the power step needs
-# and keeps the trace code and the VCD small. Yosys names most nets with a leading underscore, which
+# The cell and macro models are left out of the trace (dv/gls/gls_trace.vlt), so the VCD of the
+# netlist carries its nets only, which is all the power step needs. Yosys names most nets with a leading underscore, which
 # Verilator leaves out of the VCD unless told.
 GLS_JOBS ?= 2
 GLS_VFLAGS := $(filter-out --coverage-line --coverage-user -j $(JOBS),$(VFLAGS)) -j $(GLS_JOBS) \

@@ -88,8 +88,8 @@ The long run and the top-level figures were measured with the predecoder on, as 
 | Setup slack at 384 MHz, slow corner, before placement | >= 0 | +172 ps (to `o_syn_tready`), +982 ps between registers | `make synth` |
 | Hold slack, fast corner, before clock-tree synthesis | >= 0 | -2.3 ps at macro write-enable pins | `make synth` |
 | Control outputs of the netlist known after reset from X (Icarus) | every cycle after reset | all, in each of the 5,723 cycles checked after a 4-cycle reset, STATUS.ready at cycle 2,056, 6 windows committed, 302 s on a loaded machine and 0.86 GB | `make gls-reset` |
-| Top-level tests on the netlist (Verilator), self-checking against the model | pass | not run on the netlist of 01547a7, because its traced build did not finish (see known issues). On an earlier netlist with the same cell count and area, built without the underscore nets traced, `gap_late_short` passed (31,470 cycles, both lanes, the predecoder, egress stalls and a logical readout, 20 s) and `four_patch_d15` passed (60,132 cycles, four d = 15 patches at p = 0.1%, 72 windows, 40 s) | `make gls-top`, `make power-quiet` |
-| Power at the slow corner on the activity of those tests, total with internal, switching and leakage parts, macro and clock-gated shares | | not measured, for the same reason (see known issues) | `make power`, `make power-quiet` |
+| Top-level tests on the netlist (Verilator), self-checking against the model | pass | `gap_late_short` passes (31,470 cycles, both lanes, the predecoder, egress stalls and a logical readout, 8 s), `four_patch_d15` passes (60,132 cycles, four d = 15 patches at p = 0.1%, 72 windows, p99.9 latency 495 cycles, engine duty 9.6% (X) and 10.4% (Z), 19 s) | `make gls-top`, `make power-quiet` |
+| Power at the slow corner on the activity of those tests, total with internal, switching and leakage parts, macro and clock-gated shares | | not measured: the VCD of that build holds no net of the netlist, and `make power` and `make power-quiet` fail on it (see known issues) | `make power`, `make power-quiet` |
 | Unit layouts | routed, no DRC, slack >= 0 | the defect compressor, the host registers and the ingress routed clean, the others not (table below) | `make pnr` |
 
 The full design is over 40,000 cells, so `make pnr` lays it out unit by unit from one config and
@@ -163,12 +163,14 @@ installed combinational cells and our own models of the flop and the clock gate
 Its flops therefore start from the simulator's random initial values, and the start from X is
 covered by the Icarus run.
 
-The Verilator build traces the nets of the netlist only. The installed OpenSTA's `read_vcd` takes
+The Verilator build leaves the cell models out of the trace, so the VCD carries the nets of the
+netlist only. The installed OpenSTA's `read_vcd` takes
 pin names, so the power step writes the net of every pin from the netlist it has read and rewrites
 the VCD with every pin on its net's variable (`dv/gls/vcd_pins.py`). The activity is the netlist's
 own. On this netlist the step was checked with a synthetic VCD in the simulator's format: all
 857,184 pins were annotated, the clock period check passed and the report had its total and shares.
-No figure is taken from that check.
+No figure is taken from that check. The top-level tests ran on the netlist after a Verilator build of
+2,614 s.
 
 Cells and area per unit from `make synth` (units mapped again with their hierarchy kept):
 
@@ -206,19 +208,20 @@ The rest of the list is here.
   could not balance them against each other, and its detailed route could not finish in one session.
   The backend is now three units, each with one clock port and its gates inside, and none of them
   has been through a layout.
-- No power figure yet, so the quiet-chip power of use case 1 is still open, and the top-level tests
-  have not run on the netlist of 01547a7. The first netlist VCD annotated 131,403 of 857,184 pins,
-  because Verilator leaves names with a leading underscore out of a trace and Yosys gives them to
-  most nets. The build now traces every net of the netlist and nothing inside the cells, and the
-  power step puts each pin on its net (gate-level paragraph above). That build has not finished
-  yet. Verilator 5.052 spends most of its verilation in module inlining, where it counts the
+- No power figure yet, so the quiet-chip power of use case 1 is still open. The first netlist VCD
+  annotated 131,403 of 857,184 pins, because Verilator leaves names with a leading underscore out
+  of a trace and Yosys gives them to most nets. The build now traces the nets with those names, and
+  the power step puts each pin on its net (gate-level paragraph above). The build of this session
+  (`GLS_JOBS=6`, 2,614 s, 4.4 GB) ran both tests on the netlist, but its trace configuration also
+  switched off tracing in the testbench file, which left the whole netlist out of the VCD, and the
+  power step failed on it as it must. The configuration now leaves only the cell and macro models
+  out. It has not been built yet.
+- The netlist build spends most of its verilation in module inlining. Verilator 5.052 counts the
   instances of a cell's type once for every instance (`inEdges().size()` in the inlining decision),
-  about 4.7 billion list steps for the 34,000 flops, 33,000 AO21 cells and the rest. This does not
-  depend on tracing. On a loaded machine the last attempt (`GLS_JOBS=6`) left that loop after 20 to
-  29 minutes of CPU time and finished verilating after 33 minutes, with 191 C++ files (447 MB) to
-  compile at -O0. Two earlier attempts were ended by a SIGTERM from outside the flow. The build
-  needs about 4.2 GB while it verilates. The next step is `make power-quiet` and `make power` with
-  the same `GLS_JOBS`, so that the finished build is reused.
+  about 4.7 billion list steps for the 34,000 flops, 33,000 AO21 cells and the rest, whatever is
+  traced. On a loaded machine this took 20 to 29 minutes of CPU time, and the build needs about
+  4.4 GB. `gls-build` verilates again on every call, so the power targets were run after it as
+  `make -o gls-build power-quiet` and `make -o gls-build power` with the same `GLS_JOBS`.
 - The 141 register-file macros are the platform's fake macros (no layout, empty GDS), and their
   Liberty file gives each a fixed leakage of 128.9 µW, 18.2 mW in all, whatever the activity. Any
   total from `make power` carries this figure, so the macro share says little about the design.
