@@ -33,11 +33,67 @@ endtask
 
 // PREDECODER COMPARISON
 
-function automatic int failed_windows(int p, int s);
+function automatic int status_count(int p, int s, int status, int from = 0);
   int count = 0;
-  foreach (frame_check.status_log[p][s][k]) count += frame_check.status_log[p][s][k] == STATUS_FAILED;
+  for (int k = from; k < frame_check.status_log[p][s].size(); k++)
+    count += frame_check.status_log[p][s][k] == status;
   return count;
 endfunction
+
+function automatic int failed_windows(int p, int s);
+  return status_count(p, s, STATUS_FAILED);
+endfunction
+
+// Packets of patch 0 from index first[s] on, one stream's worth. A discard must follow a second
+// failed window in a row in one of the lanes, and in that lane it is the next packet, because the
+// next window closes d rounds (at least 2,688 cycles) later, after a failed window has stopped.
+task automatic check_resync(int first[NUM_TYPES], int distance);
+  int doubles = 0;
+  int discards[NUM_TYPES];
+  for (int s = 0; s < NUM_TYPES; s++) begin
+    int run = 0;
+    discards[s] = status_count(0, s, STATUS_DISCARDED, first[s]);
+    for (int k = first[s]; k < frame_check.status_log[0][s].size(); k++) begin
+      bit [31:0] header = frame_check.header_log[0][s][k];
+      int status = frame_check.status_log[0][s][k];
+      run = (status == STATUS_FAILED) ? run + 1 : 0;
+      if (run > 2) error($sformatf("type %0d header %h: a third failed window in a row", s, header));
+      if (run == 2) begin
+        doubles++;
+        if (k + 1 >= frame_check.status_log[0][s].size() ||
+            frame_check.status_log[0][s][k+1] != STATUS_DISCARDED)
+          error($sformatf("type %0d header %h: a second failed window without a discard after it",
+                          s, header));
+      end
+      if (status != STATUS_DISCARDED) continue;
+
+      // Discard starts after the top of the last closed window, the new stream at or after it
+      if (k == 0) begin
+        error($sformatf("type %0d header %h: a discard without a window before it", s, header));
+        continue;
+      end
+      begin
+        bit [31:0] previous = frame_check.header_log[0][s][k-1];
+        bit [15:0] expected_first = previous[15:0] + 16'(2 * distance);
+        if (header[23:16] != previous[23:16] + 8'd1 || header[15:0] != expected_first || previous[29])
+          error($sformatf("type %0d: discard %h after window %h, expected first round %0d",
+                          s, header, previous, expected_first));
+      end
+      if (k + 1 < frame_check.status_log[0][s].size()) begin
+        bit [31:0] after = frame_check.header_log[0][s][k+1];
+        bit [15:0] step = after[15:0] - header[15:0];
+        if (after[23:16] != header[23:16] + 8'd1 || step == 0 || step >= 16'h8000)
+          error($sformatf("type %0d: window %h after discard %h", s, after, header));
+      end
+    end
+  end
+  if (discards[0] != discards[1] || discards[0] > doubles || (doubles > 0 && discards[0] == 0))
+    error($sformatf("%0d and %0d discards after %0d second failures in a row", discards[0],
+                    discards[1], doubles));
+  for (int s = 0; s < NUM_TYPES; s++)
+    if (frame_check.lane_loose[0][s])
+      error($sformatf("type %0d sent no good window after its discard", s));
+endtask
 
 // Patch 0 runs streams of 120 rounds with the DR-1 pattern in each, with the predecoder on for the
 // whole run, or off with +COMPARE=off. The errors depend on the seed, the distance and the noise
@@ -48,7 +104,10 @@ endfunction
 //
 // A model of the patch without the predecoder takes the same rounds, and a stream end that the
 // design flips and that model does not is an error here already. A window of the design may fail by
-// overrun only past the bound of the specification, and its stream end is then left out.
+// overrun only past the bound of the specification, and its stream end is then left out. A second
+// failed window in a row resynchronises the patch at a time the model cannot know, so the lanes are
+// checked loosely from their discard to the first good window of the new stream, which the model
+// restarts from. Rounds are lost in the discard, so that stream end is left out as well.
 task automatic test_predecoder_d7();
   int radius = 0;
   int streams = 6;
@@ -74,6 +133,8 @@ task automatic test_predecoder_d7();
   set_noise(0, noise, noise);
   plants[0].set_distance(distance);
   model.failures_allowed[0] = 1;
+  model.keep_packets[0] = 1;
+  frame_check.resync_watch[0] = 1;
   fork
     watch_engine_windows();
   join_none
@@ -82,10 +143,12 @@ task automatic test_predecoder_d7();
     qubit_bits_t start_errors[NUM_TYPES];
     qubit_bits_t start_alone[NUM_TYPES];
     int failed_before[NUM_TYPES];
+    int first_packet[NUM_TYPES];
     for (int s = 0; s < NUM_TYPES; s++) begin
       start_errors[s] = (s == 0) ? plants[0].error_z : plants[0].error_x;
       start_alone[s] = alone.frame[0][s];
       failed_before[s] = failed_windows(0, s);
+      first_packet[s] = frame_check.status_log[0][s].size();
     end
     plants[0].inject_z[plants[0].round+30] = dr1_pattern();
 
@@ -98,6 +161,7 @@ task automatic test_predecoder_d7();
       wait_cycles(ROUND_CYCLES);
     end
     drain();
+    check_resync(first_packet, distance);
 
     // Logical parity of errors and frame, in the design and in the model without the predecoder
     for (int s = 0; s < NUM_TYPES; s++) begin
@@ -110,10 +174,11 @@ task automatic test_predecoder_d7();
       bit flipped = clean && ^(net & support);
       bit flipped_alone = clean_alone && ^(net_alone & support);
       int failed = failed_windows(0, s) - failed_before[s];
+      int discarded = status_count(0, s, STATUS_DISCARDED, first_packet[s]);
       $display(
-          "FIGURE compare d %0d noise %0.4f seed %0d stream %0d type %0d predecoder %0d clean %0d flipped %0d failed %0d",
-          distance, noise, seed, k, s, predecoder, clean, flipped, failed);
-      if (failed != 0 || !clean || !clean_alone) begin
+          "FIGURE compare d %0d noise %0.4f seed %0d stream %0d type %0d predecoder %0d clean %0d flipped %0d failed %0d discarded %0d",
+          distance, noise, seed, k, s, predecoder, clean, flipped, failed, discarded);
+      if (failed != 0 || discarded != 0 || !clean || !clean_alone) begin
         left_out++;
         continue;
       end
@@ -133,7 +198,7 @@ task automatic test_predecoder_d7();
 
   $display("FIGURE %0d streams, logical failures %0d, %0d in the model without the predecoder",
            streams, flips, flips_alone);
-  $display("FIGURE %0d of %0d stream ends left out with a residual syndrome or a failed window",
+  $display("FIGURE %0d of %0d stream ends left out with a residual syndrome, a failed window or a discard",
            left_out, streams * NUM_TYPES);
   $display("FIGURE defects %0d/%0d, escalated %0d/%0d", model.cnt_defects[0], model.cnt_defects[1],
            model.cnt_escalations[0], model.cnt_escalations[1]);
