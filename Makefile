@@ -132,8 +132,10 @@ build-compare-model:
 	  -Mdir $(COMPARE_DIR) -o sim -f dv/common/common.f dv/unit/predecoder/predecoder_compare.sv \
 	  > $(COMPARE_DIR)/build.log 2>&1 || { echo "predecoder-compare: BUILD FAILED"; exit 1; }
 
-# A stream end is compared when both settings ended it without a residual syndrome and without a
-# failed window. Every failed window has been checked against the specification's bound in its run.
+# A stream end is compared when both settings ended it without a residual syndrome, a failed window
+# or a discard. Every failed window has been checked against the specification's bound in its run,
+# and every discard against the failures before it. A discard loses rounds, so its stream end is left
+# out and named.
 predecoder-compare: $(if $(filter 1,$(COMPARE_MODEL)),build-compare-model,$(if $(TOP_BUILT),,build-tb_top))
 	@mkdir -p $(COMPARE_DIR) && rm -f $(COMPARE_DIR)/*.log
 	@echo "predecoder-compare: $(COMPARE_NOTE)"
@@ -147,16 +149,19 @@ predecoder-compare: $(if $(filter 1,$(COMPARE_MODEL)),build-compare-model,$(if $
 	  /ERROR|%Error/ { bad++; print FILENAME ": " $$0 } \
 	  /^FIGURE patch .* failed at count/ { print FILENAME ": " $$0 } \
 	  /^FIGURE compare d / { key = $$4 " " $$6 " " $$8 " " $$10 " " $$12; config[key] = "d " $$4 " p " $$6; \
-	    seen[key, $$14]++; clean[key, $$14] = $$16; flip[key, $$14] = $$18; failed[key, $$14] = $$20 } \
+	    seen[key, $$14]++; clean[key, $$14] = $$16; flip[key, $$14] = $$18; failed[key, $$14] = $$20; \
+	    discarded[key, $$14] = $$22 + 0 } \
 	  /^FIGURE .* windows decode differently/ { x += $$2 } \
 	  END { for (key in config) { k = config[key]; ends[k]++; \
 	      if (seen[key, 1] != 1 || seen[key, 0] != 1) { unpaired++; continue } \
+	      if (discarded[key, 1] || discarded[key, 0]) { rd[k]++; \
+	        split(key, f, " "); print "left out after a discard: " k " seed " f[3] " stream " f[4] " type " f[5]; continue } \
 	      if (failed[key, 1] || failed[key, 0]) { fw[k]++; windows[k] += failed[key, 1] + failed[key, 0]; continue } \
 	      if (!clean[key, 1] || !clean[key, 0]) { rs[k]++; continue } \
 	      w[k] += flip[key, 1]; o[k] += flip[key, 0]; \
 	      a[k] += flip[key, 1] && !flip[key, 0]; r[k] += !flip[key, 1] && flip[key, 0] } \
-	    for (k in ends) { printf "%s: %d stream ends, failures %d with and %d without, added %d, removed %d, left out %d with a residual syndrome and %d with a failed window (%d windows)\n", \
-	      k, ends[k], w[k], o[k], a[k], r[k], rs[k], fw[k], windows[k]; ta += a[k]; tr += r[k]; tn += ends[k] } \
+	    for (k in ends) { printf "%s: %d stream ends, failures %d with and %d without, added %d, removed %d, left out %d with a residual syndrome, %d with a failed window (%d windows) and %d with a discard\n", \
+	      k, ends[k], w[k], o[k], a[k], r[k], rs[k], fw[k], windows[k], rd[k]; ta += a[k]; tr += r[k]; tn += ends[k] } \
 	    printf "total: %d stream ends, added %d, removed %d, windows decoded differently %d\n", tn, ta, tr, x; \
 	    if (passed != logs || bad || unpaired) { print "predecoder-compare: FAILED, " logs - passed " of " logs " runs did not pass, " bad " errors, " unpaired " stream ends without a pair"; exit 1 } \
 	    if (ta) { print "predecoder-compare: FAILED, the predecoder adds failures"; exit 1 } }' \
