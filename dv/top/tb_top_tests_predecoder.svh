@@ -133,7 +133,6 @@ task automatic test_predecoder_d7();
   set_noise(0, noise, noise);
   plants[0].set_distance(distance);
   model.failures_allowed[0] = 1;
-  model.keep_packets[0] = 1;
   frame_check.resync_watch[0] = 1;
   fork
     watch_engine_windows();
@@ -150,10 +149,14 @@ task automatic test_predecoder_d7();
       failed_before[s] = failed_windows(0, s);
       first_packet[s] = frame_check.status_log[0][s].size();
     end
+
     plants[0].inject_z[plants[0].round+30] = dr1_pattern();
 
     for (int r = 0; r < rounds; r++) begin
       rk_syn_packet pkt = plants[0].next_round(r == 0, r == rounds - 1);
+
+      // A restart of the model stops keeping packets, and another may follow in the same run
+      model.keep_packets[0] = 1;
       offer(pkt);
       alone.accept_packet(pkt);
       for (int s = 0; s < NUM_TYPES; s++)
