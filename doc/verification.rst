@@ -354,6 +354,27 @@ least limit allowed under Failures under backpressure in the interface specifica
 with a failed window in either run is left out of the pairing and counted apart, because the fold
 into the cut bitmap changes the decoding that follows.
 
+A second failed window in a row resynchronises the patch (Resynchronisation in the interface
+specification) at a time the model cannot know. As in ``burst_beside_quiet_d15``, the frame checker
+takes each lane's unexpected discard and the packets after it loosely until the first good window.
+That window's first round names the reference of the new stream, and the model restarts from the
+kept packet of that round and checks every later window exactly. The test checks each discard
+against the packets around it:
+
+- it follows a second failed window in a row in one of the lanes, and in that lane it is the next
+  packet, because the next window closes d rounds (at least 2,688 cycles) later, after the failed
+  window has stopped,
+- both lanes send the same number of discards, and no more than there were second failures,
+- its sequence number follows the window before it, and its first round is that window's first
+  round plus 2d,
+- the lane's next window follows its sequence number and starts at a later round.
+
+A third failed window in a row, or a lane that sends no good window after its discard before the
+stream is drained, is an error. A window that fails between a discard and the first good window has
+no close time in the checker, so it cannot be checked against the bound and fails the run. Rounds
+are lost in a discard, so a stream end with a discard in either run is left out of the pairing,
+counted apart and named in the target's output.
+
 ``make predecoder-compare COMPARE_MODEL=1`` runs the same streams on the reference model alone
 (``dv/unit/predecoder/predecoder_compare.sv``). Its two patches draw the same errors as the patch of
 the top test and swap the predecoder between streams, and both are printed and paired as the top
@@ -367,14 +388,15 @@ second window failed by overrun, as the Budget rule allows, so the target measur
 rather than the predecoder. Engine sharing under the budget is covered by the budget cases above, and
 no two-patch run is kept here.
 
-The table gives the counts of ``make predecoder-compare``, which fails on one of its 320 runs. Seed
-26 at d = 9 and p = 0.5% with the predecoder failed X windows 15 and 16 one after the other, and the
-patch resynchronised. The test does not follow a resynchronisation yet, so the rest of that run
-counts as mismatches (see the README's known issues), and two of its stream ends have no pair.
-Seed 36 at the same size failed X window 16 in both runs, past the least port limit. Every other
-window matched the model. The model alone (``COMPARE_MODEL=1``) gives the same failure counts over
-all 480 stream ends of each configuration, with no window decoded differently. A stream end is
-counted once per type.
+The table gives the counts of ``make predecoder-compare``, in which all 320 runs pass. Seed 26 at
+d = 9 and p = 0.5% with the predecoder failed X windows 15 and 16 one after the other, at counts of
+1,272 and 1,268 against least port limits of 1,265 and 1,258, and the patch resynchronised. Both
+lanes sent their discard, the new stream matched the model, and the two stream ends of that stream
+are left out. Seed 36 at the same size failed X window 16 in both runs, past the least port limit.
+Every other window matched the model. Of the 1,920 paired stream ends, 96 are left out with a
+residual syndrome, 1 with a failed window and 2 with a discard. The model alone
+(``COMPARE_MODEL=1``) gives the same failure counts over all 480 stream ends of each configuration,
+with no window decoded differently. A stream end is counted once per type.
 
 .. list-table::
    :header-rows: 1
