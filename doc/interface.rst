@@ -325,39 +325,53 @@ Budget
     which the lane works on the window. The count stops when commit starts, so a commit is never cut
     short. A window that is committed without the engine has no budget and cannot overrun.
 
-    The limit leaves every window waiting behind the engine enough time for its own deadline. Queued is
-    the number of the lane's other windows that have closed and whose commit has not started, wherever
-    they wait (the window manager's job list, the predecoder or the commit merge). Every window that
-    queued counts holds a stamp, which is the cycle in which queued first counted it less 12. The stamp
-    is therefore never earlier than the handshake of the window's closing TLAST. When queued falls,
-    the oldest stamps are dropped. With C the close of the window in the engine (its closing TLAST), A
-    its age (from C to the engine's start), B the lane's budget register, D the deadline register and
-    S1 to Sq the stamps from the oldest, the limit is
+    The peel and clear that follow the count take about 2.8 cycles for every entry of the window's
+    touched list (the nodes its growth reached), and the next window of the lane waits for them. They
+    are charged in advance. The charged count is the count plus 45/16 cycles per touched entry,
+    rounded down, with the touched-list length of the window's last counted cycle.
+
+    The limit leaves every window waiting behind the engine enough time for its own deadline. A
+    window waits in its lane from the cycle in which the window manager lists its close, which is
+    after its closing round has passed the round buffer and the defect compressor, until its commit
+    starts in that lane, wherever it is held meanwhile (the window manager's job list, the
+    predecoder or the commit merge). Its commit starts when its header enters the lane's commit
+    queue. Windows leave in that order, which need not be the order of their closes, and each takes
+    only its own stamp with it. The stamp of a window is its close (the cycle of its closing TLAST
+    handshake), however late it is listed. A discard never waits, because it takes no engine time.
+
+    With C the close of the window in the engine, A its age (from C to the engine's start), B the
+    lane's budget register, D the deadline register and S1 to Sq the stamps of the q oldest other
+    waiting windows, oldest first, where q is at most 7, the limit is
 
     ``max(B, D - A - 80 + min(0, S1 - C - B, S2 - C - 2B, ..., Sq - C - qB))``
 
-    The k-th term is the latest count at which the first k windows behind can each still take B cycles
-    and meet their own deadlines. A window alone keeps the time left to its deadline, and windows that
-    close later leave it more time than windows that closed with it. The limit never falls below B.
+    The k-th term is the latest charged count at which the first k windows behind can each still
+    take B charged cycles and meet their own deadlines. A window alone keeps the time left to its
+    deadline, and windows that close later leave it more time than windows that closed with it.
+    Windows behind the seventh are not counted. The limit never falls below B.
 
-    The first limit is taken 4 cycles after the engine's start, and then in every cycle after a cycle
-    in which the count moved. A limit uses the queued counts up to 5 cycles before. The window overruns
-    in the cycle after its count passes the limit, and a limit that falls while the count stands still
-    is compared when the count moves again.
+    The first limit is taken 4 cycles after the engine's start, and then in every cycle after a
+    cycle in which the count moved. A limit uses the waiting windows as they stood 4 cycles before.
+    The window overruns in the cycle after its charged count passes the limit, and a limit that
+    falls while the count stands still is compared when the count moves again. A window that is
+    listed after the count of the window ahead has stopped does not shorten that window.
 
 Failures under backpressure
-    A window that the model corrects can still fail by overrun when windows queue behind it, for
+    A window that the model corrects can still fail by overrun when windows wait behind it, for
     example while egress stalls hold their commits. A testbench can bound the limit from the ports.
-    For a cycle t, take the lane's other windows whose closing TLAST handshake came at or before t and
-    whose update packet's TLAST handshake had not come by t. Let T1 to Tq be their closing TLAST cycles
-    from the oldest, and L(t) the limit formula above with Tk in place of Sk. The ports see a window
-    close earlier and commit later than the limit does, so L(t - 5) is never above the design's limit
-    at t. A correctable window may therefore fail only when its final count is larger than the least
-    L(t) over the cycles from 5 before its engine start to the TLAST handshake of its own update
-    packet.
+    For a cycle t, take the lane's other windows, discards left out, whose closing TLAST handshake
+    came at or before t and whose update packet's TLAST handshake had not come by t. Let T1 to Tq be
+    their closing TLAST cycles from the oldest, and L(t) the limit formula above with Tk in place of
+    Sk and every such window counted, not only seven. The ports see every window close no later and
+    commit no earlier than the limit does, and a further term only lowers the formula, so L(t - 5)
+    is never above the design's limit at t. A correctable window may therefore fail only when its
+    final charged count is larger than the least L(t) over the cycles from 5 before its engine start
+    to the TLAST handshake of its own update packet.
 
-    The count and the engine's start are not seen at the ports. A testbench reads them from the power
-    and deadline controller's job start, close time and run inputs of the lane.
+    The count, the touched list and the engine's start are not seen at the ports. A testbench reads
+    them from the power and deadline controller's lane inputs: the job start, the close time of the
+    started window, the run flag (one counted cycle each) and the touched-list length
+    (``i_job_start``, ``i_job_close_time``, ``i_budget_run`` and ``i_touched``).
 
 Resynchronisation
 -----------------

@@ -211,7 +211,7 @@ module rk_decode_lane_cover
     input cut_t              o_cut,
     input logic              o_budget_run,
     input logic              i_overrun,
-    input logic  [PATCH_W:0] o_held
+    input logic              o_commit_start
 );
   localparam int STAB_SLOTS = 1 << (2 * RC_W);
 
@@ -220,6 +220,7 @@ module rk_decode_lane_cover
   logic [STAB_SLOTS-1:0] last_commit_round_r;  // defects of round C-1 by stabilizer
   logic                  straddle;
   logic                  open_bottom_defect;
+  logic [           3:0] held_r;  // jobs taken whose commit has not started
 
   assign load_take = i_load_valid && o_load_ready && (i_load.kind == LOAD_DEFECT);
   assign straddle = load_take && (i_load.t == job_r.commit_len) &&
@@ -227,6 +228,14 @@ module rk_decode_lane_cover
   assign open_bottom_defect = load_take && job_r.bottom_open && (i_load.t == '0);
 
   // The lane gates its clocks inside, so the points sample i_clk under the unit's enable.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_r <= '0;
+    end else if (i_pre_en) begin
+      held_r <= held_r + 4'(i_job_valid && o_job_ready) - 4'(o_commit_start);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       last_commit_round_r <= '0;
@@ -258,7 +267,7 @@ module rk_decode_lane_cover
 
   c_r3_1_engine_runs_while_held :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_pre_en && o_budget_run && (o_held >= (PATCH_W + 1)'(2)));
+      i_pre_en && o_budget_run && (held_r >= 4'd3));
 
   c_lane_overrun :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -321,8 +330,8 @@ module rk_scd_top_cover
     input patch_t                                     seal_patch,
     input patch_cfg_t   [NUM_PATCHES-1:0]             active_cfg,
     input logic         [NUM_PATCHES-1:0]             stream_idle,
-    input logic         [  NUM_TYPES-1:0][ PATCH_W:0] lane_held,
-    input logic         [  NUM_TYPES-1:0][ PATCH_W:0] queued,
+    input logic         [  NUM_TYPES-1:0][       7:0] waiting,  // listed for the budget
+    input logic         [  NUM_TYPES-1:0]             engine_listed,
     input logic         [  NUM_TYPES-1:0]             job_start,
     input logic         [  NUM_TYPES-1:0]             budget_run,
     input logic         [  NUM_TYPES-1:0]             overrun,
@@ -354,8 +363,8 @@ module rk_scd_top_cover
     three_queued = 1'b0;
     budget_extended = 1'b0;
     for (int lane = 0; lane < NUM_TYPES; lane++) begin
-      in_flight |= (lane_held[lane] != '0) || (queued[lane] != '0);
-      three_queued |= (int'(lane_held[lane]) + int'(queued[lane])) >= 3;
+      in_flight |= waiting[lane] != '0;
+      three_queued |= (int'(waiting[lane]) - int'(engine_listed[lane])) >= 3;
       budget_extended |= budget_run[lane] && !overrun[lane] &&
           (engine_cycles_r[lane] > (TIME_W + 1)'(budget[lane]));
     end
@@ -504,7 +513,7 @@ bind rk_decode_lane rk_decode_lane_cover u_cover (
     .o_cut         (o_cut),
     .o_budget_run  (o_budget_run),
     .i_overrun     (i_overrun),
-    .o_held        (o_held)
+    .o_commit_start(o_commit_start)
 );
 
 bind rk_window_commit rk_window_commit_cover u_cover (
@@ -532,8 +541,8 @@ bind rk_scd_top rk_scd_top_cover u_cover (
     .seal_patch    (seal_patch),
     .active_cfg    (active_cfg),
     .stream_idle   (stream_idle),
-    .lane_held     (lane_held),
-    .queued        (queued),
+    .waiting       ({8'(u_power.used_r[1]), 8'(u_power.used_r[0])}),
+    .engine_listed ({|u_power.engine_r[1], |u_power.engine_r[0]}),
     .job_start     (job_start),
     .budget_run    (budget_run),
     .overrun       (overrun),

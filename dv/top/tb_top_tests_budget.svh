@@ -136,8 +136,9 @@ endfunction
 
 // CALIBRATION
 
-// The count of the heavy window is taken from a first pass of the same stimulus at the reset
-// deadline, and the deadline of the second pass is placed from it. Returns the count and the age.
+// The charged count of the heavy window is taken from a first pass of the same stimulus at the
+// reset deadline, and the deadline of the second pass is placed from it. Returns the charged count
+// and the age.
 task automatic heavy_figures(string name, longint close, output int count, output int age);
   int w = engine_window_closed_at(0, close);
   count = 0;
@@ -146,9 +147,10 @@ task automatic heavy_figures(string name, longint close, output int count, outpu
     error($sformatf("%s: the heavy window closed at %0d never reached the engine", name, close));
     return;
   end
-  count = engine_windows[0][w].count;
+  count = charged_count(engine_windows[0][w]);
   age   = int'(engine_windows[0][w].start - engine_windows[0][w].close);
-  $display("FIGURE %s: heavy window count %0d, age %0d, status %0d", name, count, age,
+  $display("FIGURE %s: heavy window count %0d, touched %0d, charged count %0d, age %0d, status %0d",
+           name, engine_windows[0][w].count, engine_windows[0][w].touched, count, age,
            first_status_closed(0, close));
   if (first_status_closed(0, close) != STATUS_OK)
     error($sformatf("%s: the heavy window failed in the calibration pass", name));
@@ -330,9 +332,9 @@ endtask
 // QUIET WINDOW BEHIND A HEAVY WINDOW
 
 // The quiet window of patch 1 (d = 3, no predecoder) closes right behind the heavy window of patch 0.
-// The second pass places the deadline 20 cycles above the heavy window's count, so the heavy window
-// commits and the peel and clear of its touched list decide whether the quiet window keeps its
-// budget.
+// The second pass places the deadline 20 cycles above the heavy window's charged count, so the heavy
+// window commits and the peel and clear of its touched list decide whether the quiet window keeps
+// its budget.
 task automatic quiet_after_heavy_pass(int plaquettes, output longint heavy_close,
                                       output longint quiet_close);
   rk_syn_packet closing;
@@ -392,11 +394,22 @@ function automatic string waiting_closes(int s);
   return text;
 endfunction
 
-// With +BUDGET_TRACE every engine start, queued change and overrun of a lane is printed with the
-// design's count and limit and the windows that the ports show waiting.
+// With +BUDGET_TRACE every engine start, change of the waiting windows, overrun and peel of a lane
+// is printed with the design's count, charge and limit and the windows that the ports show waiting.
+function automatic int listed_behind(int s);
+  return int'(dut.u_power.used_r[s]) - int'(|dut.u_power.engine_r[s]);
+endfunction
+
+function automatic bit peel_active(int s);
+  return (s == 0) ? dut.g_lane[0].u_lane.u_backend.peel_active :
+      dut.g_lane[1].u_lane.u_backend.peel_active;
+endfunction
+
 task automatic trace_budget();
-  int queued[NUM_TYPES] = '{0, 0};
+  int behind[NUM_TYPES] = '{0, 0};
   bit overrun[NUM_TYPES] = '{0, 0};
+  bit peeling[NUM_TYPES] = '{0, 0};
+  longint peel_from[NUM_TYPES];
 `ifdef RK_GATE_LEVEL
   error("the budget trace reads inside the design, which the netlist does not keep");
 `else
@@ -406,18 +419,25 @@ task automatic trace_budget();
     for (int s = 0; s < NUM_TYPES; s++) begin
       if (!rst_n) continue;
       if (dut.u_power.i_job_start[s])
-        $display("[%0d] BUDGET lane %0d start, age %0d, queued %0d, waiting%s", cycle, s,
-                 stamp_t'(dut.u_power.o_now - dut.u_power.i_job_close_time[s]),
-                 dut.u_power.i_queued[s], waiting_closes(s));
-      if (int'(dut.u_power.i_queued[s]) != queued[s]) begin
-        queued[s] = int'(dut.u_power.i_queued[s]);
-        $display("[%0d] BUDGET lane %0d queued %0d, count %0d limit %0d, waiting%s", cycle, s,
-                 queued[s], dut.u_power.count_r[s], dut.u_power.limit_r[s], waiting_closes(s));
+        $display("[%0d] BUDGET lane %0d start, age %0d, behind %0d, waiting%s", cycle, s,
+                 stamp_t'(dut.u_power.o_now - dut.u_power.i_job_close_time[s]), listed_behind(s),
+                 waiting_closes(s));
+      if (listed_behind(s) != behind[s]) begin
+        behind[s] = listed_behind(s);
+        $display("[%0d] BUDGET lane %0d behind %0d, count %0d charge %0d limit %0d, waiting%s",
+                 cycle, s, behind[s], dut.u_power.count_r[s], dut.u_power.charge_r[s],
+                 dut.u_power.limit_r[s], waiting_closes(s));
       end
       if (dut.u_power.o_overrun[s] && !overrun[s])
-        $display("[%0d] BUDGET lane %0d overrun, count %0d limit %0d, waiting%s", cycle, s,
-                 dut.u_power.count_r[s], dut.u_power.limit_r[s], waiting_closes(s));
+        $display("[%0d] BUDGET lane %0d overrun, count %0d charge %0d limit %0d, waiting%s", cycle,
+                 s, dut.u_power.count_r[s], dut.u_power.charge_r[s], dut.u_power.limit_r[s],
+                 waiting_closes(s));
       overrun[s] = dut.u_power.o_overrun[s];
+      if (peel_active(s) && !peeling[s]) peel_from[s] = cycle;
+      if (!peel_active(s) && peeling[s])
+        $display("[%0d] BUDGET lane %0d peel and clear %0d cycles, %0d touched, charge %0d", cycle,
+                 s, cycle - peel_from[s], dut.u_power.i_touched[s], dut.u_power.charge_r[s]);
+      peeling[s] = peel_active(s);
     end
   end
 `endif

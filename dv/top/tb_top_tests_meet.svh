@@ -853,8 +853,8 @@ endtask
 
 // HELD WINDOWS
 
-// The queued count at the power controller is the lane's held windows (o_held of the lane) plus
-// the window manager's job list. It is compared with the model every cycle. The design may take
+// The waiting count is the length of the lane's stamp list in the power controller, less the entry
+// of the engine's own window. It is compared with the model every cycle. The design may take
 // the count up to two cycles late, so it must not exceed the model's count of the last three
 // cycles. Inside a measured interval the exact count is known.
 bit held_watch;
@@ -885,7 +885,8 @@ initial begin : held_monitor
       int queued;
       int bound;
       int n;
-      queued = (s == 0) ? int'(dut.u_power.i_queued[0]) : int'(dut.u_power.i_queued[1]);
+      queued = (s == 0) ? int'(dut.u_power.used_r[0]) - int'(|dut.u_power.engine_r[0]) :
+          int'(dut.u_power.used_r[1]) - int'(|dut.u_power.engine_r[1]);
       bound = model.held_windows(s, cycle);
       n = held_model[s].size();
       held_design[s].push_back(queued);
@@ -894,12 +895,10 @@ initial begin : held_monitor
       if (held_model[s][n-k] > bound) bound = held_model[s][n-k];
       if (queued > bound && held_limit_errors++ < 8)
         error($sformatf(
-              "cycle %0d lane %0d: queued %0d (lane %0d, job list %0d), but only %0d windows closed and waiting",
+              "cycle %0d lane %0d: %0d windows listed behind the engine, but only %0d closed and waiting",
               cycle,
               s,
               queued,
-              (s == 0) ? int'(dut.g_lane[0].u_lane.o_held) : int'(dut.g_lane[1].u_lane.o_held),
-              (s == 0) ? int'(dut.u_window.o_queued[0]) : int'(dut.u_window.o_queued[1]),
               bound
               ));
     end

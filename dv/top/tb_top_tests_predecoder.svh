@@ -458,14 +458,21 @@ task automatic wait_update_started(int p, int seq_closed, int limit = 20000);
 endtask
 
 // ENGINE WINDOWS
-// The count and the engine start are not at the ports, so they are read from the power and deadline
-// controller's inputs. The close is found from the age, which needs no offset between the clocks.
+// The count, the touched list and the engine start are not at the ports, so they are read from the
+// power and deadline controller's inputs. The close is found from the age, which needs no offset
+// between the clocks.
 typedef struct {
   longint start;
   longint close;
   int count;
   longint finish;  // last cycle in which the count moved
+  int touched;  // touched-list length in that cycle
 } engine_window_t;
+
+// Charged count: the count plus 45/16 cycles per touched entry, rounded down
+function automatic int charged_count(engine_window_t window);
+  return window.count + window.touched * 45 / 16;
+endfunction
 
 engine_window_t engine_windows[NUM_TYPES][$];
 
@@ -481,10 +488,11 @@ task automatic watch_engine_windows();
       if (!rst_n) continue;
       if (dut.u_power.i_job_start[s]) begin
         stamp_t age = dut.u_power.o_now - dut.u_power.i_job_close_time[s];
-        engine_windows[s].push_back('{cycle, cycle - longint'(age), 0, cycle});
+        engine_windows[s].push_back('{cycle, cycle - longint'(age), 0, cycle, 0});
       end else if (size > 0 && dut.u_power.i_budget_run[s]) begin
         engine_windows[s][size-1].count++;
         engine_windows[s][size-1].finish = cycle;
+        engine_windows[s][size-1].touched = int'(dut.u_power.i_touched[s]);
       end
     end
   end
@@ -523,7 +531,7 @@ function automatic longint least_port_limit(int s, engine_window_t window, longi
   return least;
 endfunction
 
-// Every failed window must have run past the least limit the ports allow.
+// Every failed window must have run its charged count past the least limit the ports allow.
 task automatic check_failures_against_limit();
   bit [31:0] budget[NUM_TYPES];
   read_reg(REG_BUDGET_X, budget[0]);
@@ -544,11 +552,13 @@ task automatic check_failures_against_limit();
       continue;
     end
     least = least_port_limit(s, engine_windows[s][found], update_tlast, budget[s]);
-    $display("FIGURE patch %0d type %0d header %h failed at count %0d, least port limit %0d", p, s,
-             frame_check.header_log[p][s][k], engine_windows[s][found].count, least);
-    if (engine_windows[s][found].count <= least)
-      error($sformatf("patch %0d type %0d header %h failed at count %0d within the limit %0d", p, s,
-                      frame_check.header_log[p][s][k], engine_windows[s][found].count, least));
+    $display("FIGURE patch %0d type %0d header %h failed at count %0d, charged %0d, least port limit %0d",
+             p, s, frame_check.header_log[p][s][k], engine_windows[s][found].count,
+             charged_count(engine_windows[s][found]), least);
+    if (charged_count(engine_windows[s][found]) <= least)
+      error($sformatf("patch %0d type %0d header %h failed at charged count %0d within the limit %0d",
+                      p, s, frame_check.header_log[p][s][k],
+                      charged_count(engine_windows[s][found]), least));
   end
 endtask
 
@@ -647,7 +657,7 @@ endtask
 
 // LONG RUN
 
-int least_margin[NUM_TYPES] = '{65535, 65535};  // limit less count, least seen
+int least_margin[NUM_TYPES] = '{65535, 65535};  // limit less charged count, least seen
 
 task automatic watch_limit_margin();
 `ifdef RK_GATE_LEVEL
@@ -658,8 +668,8 @@ task automatic watch_limit_margin();
     sample_point();
     for (int s = 0; s < NUM_TYPES; s++)
     if (rst_n && dut.u_power.limit_valid_r[s] &&
-        int'(dut.u_power.limit_r[s]) - int'(dut.u_power.count_r[s]) < least_margin[s])
-      least_margin[s] = int'(dut.u_power.limit_r[s]) - int'(dut.u_power.count_r[s]);
+        int'(dut.u_power.limit_r[s]) - int'(dut.u_power.spent[s]) < least_margin[s])
+      least_margin[s] = int'(dut.u_power.limit_r[s]) - int'(dut.u_power.spent[s]);
   end
 `endif
 endtask
@@ -669,6 +679,7 @@ endtask
 task automatic test_four_patch_long();
   bit [31:0] engine[NUM_TYPES];
   int largest_count[NUM_TYPES] = '{0, 0};
+  int largest_charged[NUM_TYPES] = '{0, 0};
   bit [31:0] total;
   bit [31:0] counter;
   int failed[NUM_TYPES];
@@ -713,12 +724,16 @@ task automatic test_four_patch_long();
         if (frame_check.status_log[p][s][k] == STATUS_FAILED) failed[s]++;
         if (frame_check.status_log[p][s][k] == STATUS_DISCARDED) discarded[s]++;
       end
-    foreach (engine_windows[s][w])
-    if (engine_windows[s][w].count > largest_count[s]) largest_count[s] = engine_windows[s][w].count;
+    foreach (engine_windows[s][w]) begin
+      if (engine_windows[s][w].count > largest_count[s]) largest_count[s] = engine_windows[s][w].count;
+      if (charged_count(engine_windows[s][w]) > largest_charged[s])
+        largest_charged[s] = charged_count(engine_windows[s][w]);
+    end
     $display("FIGURE lane %s: %0d failed (overrun) windows, %0d discarded windows", lane_name[s],
              failed[s], discarded[s]);
-    $display("FIGURE lane %s: %0d engine windows, largest count %0d, least margin to the limit %0d",
-             lane_name[s], engine_windows[s].size(), largest_count[s], least_margin[s]);
+    $display("FIGURE lane %s: %0d engine windows, largest count %0d, largest charged count %0d, least margin to the limit %0d",
+             lane_name[s], engine_windows[s].size(), largest_count[s], largest_charged[s],
+             least_margin[s]);
     if (failed[s] != 0 || discarded[s] != 0)
       error($sformatf("lane %s: %0d failed and %0d discarded windows on a quiet chip", lane_name[s],
                       failed[s], discarded[s]));

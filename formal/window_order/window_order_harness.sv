@@ -79,7 +79,9 @@ module window_order_harness
   logic       [  NUM_TYPES-1:0]            cut_valid_r;
   logic       [  NUM_TYPES-1:0]            cut_ready;
   cut_t       [  NUM_TYPES-1:0]            cut_r;
-  logic       [  NUM_TYPES-1:0][PATCH_W:0] queued;
+  logic                                    stamp_valid;
+  window_id_t                              stamp_id;
+  stamp_t                                  stamp_time;
   logic                                    ring_overflow;
   logic                                    busy;
 
@@ -106,7 +108,9 @@ module window_order_harness
       .i_cut_valid       (cut_valid_r),
       .o_cut_ready       (cut_ready),
       .i_cut             (cut_r),
-      .o_queued          (queued),
+      .o_stamp_valid     (stamp_valid),
+      .o_stamp_id        (stamp_id),
+      .o_stamp_time      (stamp_time),
       .o_ev_ring_overflow(ring_overflow),
       .o_busy            (busy)
   );

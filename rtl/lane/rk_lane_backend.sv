@@ -10,8 +10,7 @@ module rk_lane_backend
     input  logic                        i_engine_en,
     input  logic                        i_peel_en,
     input  logic                        i_rst_n,
-    // Jobs taken by the lane
-    input  logic                        i_job_taken,
+    // Lane ready for jobs
     output logic                        o_lane_ready,
     // Predecoder hand-off
     input  logic                        i_pre_job_valid,
@@ -40,10 +39,13 @@ module rk_lane_backend
     input  logic       [RAM_DATA_W-1:0] i_wt_rd_data,
     // Budget
     output logic                        o_job_start,
+    output window_id_t                  o_job_id,
     output stamp_t                      o_job_close_time,
     output logic                        o_budget_run,
+    output logic       [   COUNT_W-1:0] o_touched,
     input  logic                        i_overrun,
-    output logic       [     PATCH_W:0] o_held,
+    output logic                        o_commit_start,
+    output window_id_t                  o_commit_id,
     // Status
     output logic                        o_ready,
     output logic                        o_ev_escalation,
@@ -120,8 +122,10 @@ module rk_lane_backend
       .i_peel_done           (peel_done),
       .o_peel_active         (peel_active),
       .o_job_start           (o_job_start),
+      .o_job_id              (o_job_id),
       .o_job_close_time      (o_job_close_time),
       .o_budget_run          (o_budget_run),
+      .o_touched             (o_touched),
       .i_overrun             (i_overrun),
       .o_ready               (o_ready),
       .o_ev_escalation       (o_ev_escalation),
@@ -183,9 +187,6 @@ module rk_lane_backend
       .i_pre_en           (i_pre_en),
       .i_peel_en          (i_peel_en),
       .i_rst_n            (i_rst_n),
-      .i_job_taken        (i_job_taken),
-      .i_engine_job_valid (i_pre_job_valid),
-      .i_engine_job_ready (o_pre_job_ready),
       .i_engine_ready     (o_ready),
       .o_lane_ready       (o_lane_ready),
       .i_order_valid      (i_order_valid),
@@ -206,7 +207,8 @@ module rk_lane_backend
       .o_cut_valid        (o_cut_valid),
       .i_cut_ready        (i_cut_ready),
       .o_cut              (o_cut),
-      .o_held             (o_held),
+      .o_commit_start     (o_commit_start),
+      .o_commit_id        (o_commit_id),
       .o_busy             (o_pre_busy)
   );
 

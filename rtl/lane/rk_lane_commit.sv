@@ -1,4 +1,4 @@
-// Commit side of the lane backend: the commit merge, the held-job count and the lane ready.
+// Commit side of the lane backend: the commit merge, the commit start and the lane ready.
 module rk_lane_commit
   import rk_pkg::*;
 (
@@ -7,10 +7,7 @@ module rk_lane_commit
     input  logic                   i_pre_en,
     input  logic                   i_peel_en,
     input  logic                   i_rst_n,
-    // Jobs taken by the lane and by the engine
-    input  logic                   i_job_taken,
-    input  logic                   i_engine_job_valid,
-    input  logic                   i_engine_job_ready,
+    // Lane ready
     input  logic                   i_engine_ready,
     output logic                   o_lane_ready,
     // Predecoder order records and corrections
@@ -35,8 +32,9 @@ module rk_lane_commit
     output logic                   o_cut_valid,
     input  logic                   i_cut_ready,
     output cut_t                   o_cut,
-    // Held jobs and clock enable request
-    output logic       [PATCH_W:0] o_held,
+    // Commit start for the budget and clock enable request
+    output logic                   o_commit_start,
+    output window_id_t             o_commit_id,
     output logic                   o_busy
 );
 
@@ -70,7 +68,7 @@ module rk_lane_commit
   // predecoder's, so both sides see the same handshake.
   logic merge_busy;
   logic merge_job_commit;
-  logic merge_job_engine;
+  window_id_t merge_job_id;
   logic merge_commit_ready;
   logic merge_cut_ready;
 
@@ -93,7 +91,7 @@ module rk_lane_commit
       .o_peel_cut_ready   (merge_cut_ready),
       .i_peel_cut         (i_peel_cut),
       .o_job_commit       (merge_job_commit),
-      .o_job_engine       (merge_job_engine),
+      .o_job_id           (merge_job_id),
       .o_commit_valid     (o_commit_valid),
       .i_commit_ready     (i_commit_ready),
       .o_commit           (o_commit),
@@ -103,38 +101,11 @@ module rk_lane_commit
       .o_busy             (merge_busy)
   );
 
-  // HELD JOBS
-  // Jobs taken from the window manager whose header has not gone to commit, less the engine's own
-  // job, which stays counted as the engine's until its header leaves the merge. The engine takes a
-  // job only after its previous header has left, so it holds at most one.
-  localparam int HELD_W = PATCH_W + 1;
-
-  logic engine_taken;
-  logic engine_commit;
-  logic [HELD_W-1:0] held_r;
-  logic [HELD_W-1:0] held_nxt;
-  logic engine_held_r;
-  logic engine_held_nxt;
-  logic [HELD_W-1:0] waiting_r;
-
-  assign engine_taken = i_engine_job_valid && i_engine_job_ready;
-  assign engine_commit = merge_job_commit && merge_job_engine;
-  assign held_nxt = held_r + HELD_W'(i_job_taken) - HELD_W'(merge_job_commit);
-  assign engine_held_nxt = engine_taken || (engine_held_r && !engine_commit);
-
-  always_ff @(posedge pre_clk) begin
-    if (!i_rst_n) begin
-      held_r <= '0;
-      engine_held_r <= 1'b0;
-      waiting_r <= '0;
-    end else begin
-      held_r <= held_nxt;
-      engine_held_r <= engine_held_nxt;
-      waiting_r <= held_nxt - HELD_W'(engine_held_nxt);
-    end
-  end
-
-  assign o_held = waiting_r;
+  // COMMIT START
+  // The header's handshake leaves unregistered, so the budget drops the window in the cycle its
+  // commit starts.
+  assign o_commit_start = merge_job_commit;
+  assign o_commit_id = merge_job_id;
 
   // CLOCK ENABLE REQUEST
   assign o_busy = merge_busy || (lane_ready_r != i_engine_ready);
@@ -151,20 +122,6 @@ module rk_lane_commit
       o_cut_valid && !i_cut_ready |=> o_cut_valid && $stable(
       o_cut
   ));
-
-  // Held jobs
-  a_held_no_underflow :
-  assert property (@(posedge pre_clk) disable iff (!i_rst_n)
-      merge_job_commit && !i_job_taken |-> held_r != '0);
-  a_held_no_overflow :
-  assert property (@(posedge pre_clk) disable iff (!i_rst_n)
-      i_job_taken && !merge_job_commit |-> held_r != '1);
-  a_one_engine_job :
-  assert property (@(posedge pre_clk) disable iff (!i_rst_n) engine_taken |-> !engine_held_r);
-  a_engine_commit_held :
-  assert property (@(posedge pre_clk) disable iff (!i_rst_n) engine_commit |-> engine_held_r);
-  a_engine_within_held :
-  assert property (@(posedge pre_clk) disable iff (!i_rst_n) engine_held_r |-> held_r != '0);
 `endif
 
 endmodule

@@ -49,8 +49,10 @@ module rk_lane_engine
     output logic                                          o_peel_active,
     // Budget
     output logic                                          o_job_start,
+    output window_id_t                                    o_job_id,
     output stamp_t                                        o_job_close_time,
     output logic                                          o_budget_run,
+    output logic    [       COUNT_W-1:0]                  o_touched,
     input  logic                                          i_overrun,
     // Status
     output logic                                          o_ready,
@@ -165,7 +167,9 @@ module rk_lane_engine
   assign unused_peel_start = engine_peel_start;
 
   // The close time is held in the engine's job register from the cycle before the start.
-  assign o_job_close_time  = o_peel_job.close_time;
+  assign o_job_close_time = o_peel_job.close_time;
+  assign o_job_id = '{patch: o_peel_job.patch, seq: o_peel_job.seq};
+  assign o_touched = o_touched_count;
 
   // TOUCHED LIST
   // The peel unit owns the read port while the engine is in its commit state. Four list entries

@@ -20,7 +20,7 @@ module rk_lane_merge
     input  cut_t       i_peel_cut,
     // Commit start of the current job
     output logic       o_job_commit,
-    output logic       o_job_engine,
+    output window_id_t o_job_id,
     // Lane streams
     output logic       o_commit_valid,
     input  logic       i_commit_ready,
@@ -170,7 +170,7 @@ module rk_lane_merge
   assign cut_done_fire = cut_push && cut_room && (cut_word.kind == CUT_DONE);
   assign job_done = (phase_r == M_WAIT) && (cut_done_r || cut_done_fire);
   assign o_job_commit = job_valid_r && (phase_r == M_HEAD) && commit_fire;
-  assign o_job_engine = engine_r;
+  assign o_job_id = '{patch: head_r.patch, seq: head_r.seq};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

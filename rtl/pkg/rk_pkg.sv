@@ -107,6 +107,12 @@ package rk_pkg;
     stamp_t close_time;  // ingress TLAST handshake of the closing round
   } job_t;
 
+  // A window as the budget tracks it
+  typedef struct packed {
+    patch_t patch;
+    seq_t seq;
+  } window_id_t;
+
   // WINDOW LOAD STREAM (window manager to lane)
   typedef enum logic [1:0] {
     LOAD_DEFECT = 2'd0,

@@ -1,31 +1,42 @@
 // Unit enables from busy and wake, the cycle stamp, and per-window lane budgets with overrun.
 module rk_power_ctrl
   import rk_pkg::*;
-(
-    input  logic                               i_clk,
-    input  logic                               i_rst_n,
+#(
+    parameter int STAMP_DEPTH = 13  // windows of a lane between close and commit start
+) (
+    input  logic                                    i_clk,
+    input  logic                                    i_rst_n,
     // Unit enables
-    input  logic   [NUM_UNITS-1:0]             i_busy,
-    input  logic   [NUM_UNITS-1:0]             i_wake,
-    output logic   [NUM_UNITS-1:0]             o_unit_en,
+    input  logic       [NUM_UNITS-1:0]              i_busy,
+    input  logic       [NUM_UNITS-1:0]              i_wake,
+    output logic       [NUM_UNITS-1:0]              o_unit_en,
+    // Window closes, for both lanes
+    input  logic                                    i_close_valid,
+    input  window_id_t                              i_close_id,
+    input  stamp_t                                  i_close_time,
     // Lane budgets, index TYPE_X and TYPE_Z
-    input  logic   [NUM_TYPES-1:0]             i_job_start,
-    input  stamp_t [NUM_TYPES-1:0]             i_job_close_time,
-    input  logic   [NUM_TYPES-1:0]             i_budget_run,
-    input  logic   [NUM_TYPES-1:0][ PATCH_W:0] i_queued,
-    input  logic   [NUM_TYPES-1:0][TIME_W-1:0] i_budget,
-    input  logic   [   TIME_W-1:0]             i_deadline,
-    output logic   [NUM_TYPES-1:0]             o_overrun,
+    input  logic       [NUM_TYPES-1:0]              i_job_start,
+    input  window_id_t [NUM_TYPES-1:0]              i_job_id,
+    input  stamp_t     [NUM_TYPES-1:0]              i_job_close_time,
+    input  logic       [NUM_TYPES-1:0]              i_budget_run,
+    input  logic       [NUM_TYPES-1:0][COUNT_W-1:0] i_touched,
+    input  logic       [NUM_TYPES-1:0]              i_commit_start,
+    input  window_id_t [NUM_TYPES-1:0]              i_commit_id,
+    input  logic       [NUM_TYPES-1:0][ TIME_W-1:0] i_budget,
+    input  logic       [   TIME_W-1:0]              i_deadline,
+    output logic       [NUM_TYPES-1:0]              o_overrun,
     // Time
-    output stamp_t                             o_now
+    output stamp_t                                  o_now
 );
 
   localparam int SLACK_W = TIME_W + 5;  // signed, holds deadline - age - 80 - 7 x budget
   localparam int IO_RESERVE = 80;  // ingress and egress share of the deadline
-  localparam int QUEUED_W = PATCH_W + 1;
-  localparam int QUEUE_DEPTH = (1 << QUEUED_W) - 1;
-  localparam int STAMP_LAG = 13;  // stamp is 12 cycles before the queued count rose
+  localparam int BEHIND = 7;  // waiting windows that the limit counts
+  localparam int POS_W = $clog2(STAMP_DEPTH + 1);
   localparam int LIMIT_DELAY = 4;  // job start to the first valid limit
+  localparam int CHARGE_NUM = 45;  // 45 / 16 = 2.8125 cycles per touched entry
+  localparam int CHARGE_SHIFT = 4;
+  localparam int SPENT_W = TIME_W + 1;
 
   // UNIT ENABLES
   // Enables reset to ones so that every unit sees the reset and the first cycle after it.
@@ -55,65 +66,112 @@ module rk_power_ctrl
   assign o_now = now_r;
 
   // LANE BUDGETS
-  // Every window behind the engine keeps a stamp, pushed when the queued count rises and dropped
-  // from the oldest end when it falls. The limit is the tightest of the engine window's own deadline
-  // and, for the k-th window behind it, that window's deadline less k budgets. The stamp is moved
-  // back toward the closing TLAST, which is at least 15 cycles before the count rises, so it never
-  // falls before the TLAST.
-  logic [NUM_TYPES-1:0][QUEUED_W-1:0] queued_r;
-  logic [NUM_TYPES-1:0][QUEUED_W-1:0] entries_r;
-  stamp_t stamp_r[NUM_TYPES][1:QUEUE_DEPTH];
+  // Every closed window waits in the list of each lane, oldest close first, from its close until
+  // its commit starts in that lane. The engine's own window is marked at its start and skipped.
+  // The limit is the tightest of the engine window's own deadline and, for the k-th of the seven
+  // oldest windows behind it, that window's deadline less k budgets.
+  logic [NUM_TYPES-1:0][POS_W-1:0] used_r;
+  window_id_t id_r[NUM_TYPES][STAMP_DEPTH];
+  stamp_t stamp_r[NUM_TYPES][STAMP_DEPTH];
+  logic [NUM_TYPES-1:0][STAMP_DEPTH-1:0] engine_r;  // the entry of the engine's window
   stamp_t [NUM_TYPES-1:0] close_r;
   logic [NUM_TYPES-1:0][SLACK_W-1:0] base_r;  // deadline - age - 80
   logic [NUM_TYPES-1:0][TIME_W-1:0] floor_r;
-  logic [SLACK_W-1:0] multiple_r[NUM_TYPES][1:QUEUE_DEPTH];  // k x budget
-  logic signed [SLACK_W-1:0] term_r[NUM_TYPES][1:QUEUE_DEPTH];
+  logic [SLACK_W-1:0] multiple_r[NUM_TYPES][1:BEHIND];  // k x budget
+  logic signed [SLACK_W-1:0] term_r[NUM_TYPES][1:BEHIND];
   logic signed [SLACK_W-1:0] tightest_r[NUM_TYPES];
   logic [NUM_TYPES-1:0][LIMIT_DELAY-2:0] pending_r;
   logic [NUM_TYPES-1:0][TIME_W-1:0] limit_r;
   logic [NUM_TYPES-1:0] limit_valid_r;
   logic [NUM_TYPES-1:0][TIME_W-1:0] count_r;
+  logic [NUM_TYPES-1:0][TIME_W-1:0] charge_r;
+  logic [NUM_TYPES-1:0][SPENT_W-1:0] spent;  // count and charge
   logic [NUM_TYPES-1:0] overrun_r;
 
   for (genvar lane = 0; lane < NUM_TYPES; lane++) begin : g_lane
     stamp_t age;
     logic [SLACK_W-1:0] base_nxt;
-    stamp_t stamp_nxt[1:QUEUE_DEPTH];
-    logic [QUEUED_W-1:0] drop;
-    logic signed [SLACK_W-1:0] term_nxt[1:QUEUE_DEPTH];
+    logic [STAMP_DEPTH-1:0] listed;
+    logic [STAMP_DEPTH-1:0] leaving;
+    logic [STAMP_DEPTH-1:0] starting;
+    logic [STAMP_DEPTH-1:0] shifted;  // takes the entry above, a leaving entry lies at or below
+    logic [STAMP_DEPTH-1:0] engine_mark;
+    logic [POS_W-1:0] kept;
+    logic list_load;
+    window_id_t id_nxt[STAMP_DEPTH];
+    stamp_t stamp_nxt[STAMP_DEPTH];
+    logic [STAMP_DEPTH-1:0] engine_nxt;
+    logic [POS_W-1:0] used_nxt;
+    stamp_t behind_stamp[1:BEHIND];
+    logic [BEHIND:1] behind_valid;
+    logic signed [SLACK_W-1:0] term_nxt[1:BEHIND];
     logic signed [SLACK_W-1:0] pair_min[4];
     logic signed [SLACK_W-1:0] quad_min[2];
     logic signed [SLACK_W-1:0] tightest_nxt;
     logic signed [SLACK_W-1:0] slack;
     logic above_floor;
     logic [TIME_W-1:0] limit_nxt;
+    logic [TIME_W-1:0] charge_nxt;
 
     // Job start
     assign age = now_r - i_job_close_time[lane];
     assign base_nxt = SLACK_W'(i_deadline) - SLACK_W'(age) - SLACK_W'(IO_RESERVE);
 
-    // Stamp queue
-    assign drop = entries_r[lane] - queued_r[lane];
-
+    // Waiting list
     always_comb begin
-      for (int k = 1; k <= QUEUE_DEPTH; k++) begin
+      logic below;
+      below = 1'b0;
+      for (int k = 0; k < STAMP_DEPTH; k++) begin
+        listed[k] = POS_W'(k) < used_r[lane];
+        leaving[k] = listed[k] && i_commit_start[lane] && (id_r[lane][k] == i_commit_id[lane]);
+        starting[k] = listed[k] && i_job_start[lane] && (id_r[lane][k] == i_job_id[lane]);
+        below = below || leaving[k];
+        shifted[k] = below;
+      end
+      engine_mark = i_job_start[lane] ? starting : engine_r[lane];
+      kept = used_r[lane] - POS_W'(|leaving);
+      used_nxt = kept + POS_W'(i_close_valid);
+      list_load = i_close_valid || i_commit_start[lane] || i_job_start[lane];
+
+      for (int k = 0; k < STAMP_DEPTH; k++) begin
+        id_nxt[k] = id_r[lane][k];
         stamp_nxt[k] = stamp_r[lane][k];
-        if (queued_r[lane] < entries_r[lane]) begin
-          if (k + int'(drop) <= QUEUE_DEPTH) stamp_nxt[k] = stamp_r[lane][k+int'(drop)];
-        end else if (k > int'(entries_r[lane]) && k <= int'(queued_r[lane])) begin
-          stamp_nxt[k] = now_r - TIME_W'(STAMP_LAG);
+        engine_nxt[k] = engine_mark[k];
+      end
+      for (int k = 0; k < STAMP_DEPTH - 1; k++) begin
+        if (shifted[k]) begin
+          id_nxt[k] = id_r[lane][k+1];
+          stamp_nxt[k] = stamp_r[lane][k+1];
+          engine_nxt[k] = engine_mark[k+1];
         end
+      end
+      for (int k = 0; k < STAMP_DEPTH; k++) begin
+        if (i_close_valid && (POS_W'(k) == kept)) begin
+          id_nxt[k] = i_close_id;
+          stamp_nxt[k] = i_close_time;
+          engine_nxt[k] = 1'b0;
+        end
+      end
+    end
+
+    // The seven oldest windows behind the engine's own
+    always_comb begin
+      logic skip;
+      skip = 1'b0;
+      for (int k = 1; k <= BEHIND; k++) begin
+        skip = skip || engine_r[lane][k-1];
+        behind_stamp[k] = skip ? stamp_r[lane][k] : stamp_r[lane][k-1];
+        behind_valid[k] = (POS_W'(k) + POS_W'(skip)) <= used_r[lane];
       end
     end
 
     // Deadline terms of the windows behind
     always_comb begin
-      for (int k = 1; k <= QUEUE_DEPTH; k++) begin
+      for (int k = 1; k <= BEHIND; k++) begin
         stamp_t gap;
-        gap = stamp_r[lane][k] - close_r[lane];
+        gap = behind_stamp[k] - close_r[lane];
         term_nxt[k] = '0;
-        if (k <= int'(entries_r[lane]))
-          term_nxt[k] = SLACK_W'(signed'(gap)) - signed'(multiple_r[lane][k]);
+        if (behind_valid[k]) term_nxt[k] = SLACK_W'(signed'(gap)) - signed'(multiple_r[lane][k]);
       end
     end
 
@@ -122,7 +180,7 @@ module rk_power_ctrl
       for (int k = 0; k < 3; k++)
       pair_min[k] = (term_r[lane][2*k+1] < term_r[lane][2*k+2]) ? term_r[lane][2*k+1] :
           term_r[lane][2*k+2];
-      pair_min[3] = (term_r[lane][QUEUE_DEPTH] < 0) ? term_r[lane][QUEUE_DEPTH] : '0;
+      pair_min[3] = (term_r[lane][BEHIND] < 0) ? term_r[lane][BEHIND] : '0;
       for (int k = 0; k < 2; k++)
       quad_min[k] = (pair_min[2*k] < pair_min[2*k+1]) ? pair_min[2*k] : pair_min[2*k+1];
       tightest_nxt = (quad_min[0] < quad_min[1]) ? quad_min[0] : quad_min[1];
@@ -133,16 +191,27 @@ module rk_power_ctrl
     assign above_floor = slack > signed'(SLACK_W'(floor_r[lane]));
     assign limit_nxt = above_floor ? slack[TIME_W-1:0] : floor_r[lane];
 
+    // Charge of the peel and clear that follow the count
+    assign charge_nxt = TIME_W'((32'(i_touched[lane]) * CHARGE_NUM) >> CHARGE_SHIFT);
+    assign spent[lane] = SPENT_W'(count_r[lane]) + SPENT_W'(charge_r[lane]);
+
+    // The list, terms and least term load only while the lane holds a window. Every window that
+    // the engine counts is listed from its close until its commit starts, so the terms of an empty
+    // list are never read.
     always_ff @(posedge i_clk) begin
-      queued_r[lane] <= i_queued[lane];
-      stamp_r[lane] <= stamp_nxt;
-      term_r[lane] <= term_nxt;
-      tightest_r[lane] <= tightest_nxt;
+      if (list_load) begin
+        id_r[lane] <= id_nxt;
+        stamp_r[lane] <= stamp_nxt;
+      end
+      if (used_r[lane] != '0) begin
+        term_r[lane] <= term_nxt;
+        tightest_r[lane] <= tightest_nxt;
+      end
       if (i_job_start[lane]) begin
         close_r[lane] <= i_job_close_time[lane];
         base_r[lane]  <= base_nxt;
         floor_r[lane] <= i_budget[lane];
-        for (int k = 1; k <= QUEUE_DEPTH; k++)
+        for (int k = 1; k <= BEHIND; k++)
         multiple_r[lane][k] <= SLACK_W'(k) * SLACK_W'(i_budget[lane]);
       end
       if ((|pending_r[lane]) || i_budget_run[lane]) begin
@@ -152,13 +221,18 @@ module rk_power_ctrl
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
-        entries_r[lane] <= '0;
+        used_r[lane] <= '0;
+        engine_r[lane] <= '0;
         pending_r[lane] <= '0;
         limit_valid_r[lane] <= 1'b0;
         count_r[lane] <= '0;
+        charge_r[lane] <= '0;
         overrun_r[lane] <= 1'b0;
       end else begin
-        entries_r[lane] <= queued_r[lane];
+        if (list_load) begin
+          used_r[lane]   <= used_nxt;
+          engine_r[lane] <= engine_nxt;
+        end
         pending_r[lane] <= {pending_r[lane][LIMIT_DELAY-3:0], i_job_start[lane]};
         if (i_job_start[lane]) begin
           limit_valid_r[lane] <= 1'b0;
@@ -167,14 +241,16 @@ module rk_power_ctrl
         end
 
         if (i_job_start[lane]) begin
-          count_r[lane] <= '0;
-        end else if (i_budget_run[lane] && (count_r[lane] != '1)) begin
-          count_r[lane] <= count_r[lane] + TIME_W'(1);
+          count_r[lane]  <= '0;
+          charge_r[lane] <= '0;
+        end else if (i_budget_run[lane]) begin
+          if (count_r[lane] != '1) count_r[lane] <= count_r[lane] + TIME_W'(1);
+          charge_r[lane] <= charge_nxt;
         end
 
         if (i_job_start[lane]) begin
           overrun_r[lane] <= 1'b0;
-        end else if (limit_valid_r[lane] && (count_r[lane] > limit_r[lane])) begin
+        end else if (limit_valid_r[lane] && (spent[lane] > SPENT_W'(limit_r[lane]))) begin
           overrun_r[lane] <= 1'b1;
         end
       end
@@ -209,7 +285,7 @@ module rk_power_ctrl
     a_overrun_rises_past_limit :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         !o_overrun[lane] ##1 o_overrun[lane] |-> $past(
-        limit_valid_r[lane] && (count_r[lane] > limit_r[lane])
+        limit_valid_r[lane] && (spent[lane] > SPENT_W'(limit_r[lane]))
     ));
     a_limit_at_least_budget :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -218,23 +294,27 @@ module rk_power_ctrl
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         !i_budget_run[lane] && !i_job_start[lane] |=> $stable(
         count_r[lane]
+    ) && $stable(
+        charge_r[lane]
     ));
     a_limit_frozen_when_idle :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         !i_budget_run[lane] && !(|pending_r[lane]) |=> $stable(
         limit_r[lane]
     ));
-    a_entries_follow_queued :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-        i_rst_n
-    ) |-> entries_r[lane] == $past(
-        i_queued[lane], 2
-    ));
+    a_list_room :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_close_valid |-> (used_r[lane] < POS_W'(STAMP_DEPTH)) || i_commit_start[lane]);
+    a_one_engine_entry :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(engine_r[lane]));
+    a_engine_entry_listed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (engine_r[lane] >> used_r[lane]) == '0);
   end
 
   a_inputs_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
-      {i_busy, i_wake, i_job_start, i_budget_run}
+      {i_busy, i_wake, i_close_valid, i_job_start, i_budget_run, i_commit_start}
   ));
 `endif
 

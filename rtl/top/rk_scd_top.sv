@@ -160,7 +160,9 @@ module rk_scd_top
   logic [NUM_TYPES-1:0] cut_valid;
   logic [NUM_TYPES-1:0] cut_ready_raw;
   cut_t [NUM_TYPES-1:0] cut;
-  logic [NUM_TYPES-1:0][PATCH_W:0] queued;
+  logic stamp_valid;
+  window_id_t stamp_id;
+  stamp_t stamp_time;
   logic ev_ring_overflow;
 
   rk_window_manager u_window (
@@ -186,7 +188,9 @@ module rk_scd_top
       .i_cut_valid       (cut_valid),
       .o_cut_ready       (cut_ready_raw),
       .i_cut             (cut),
-      .o_queued          (queued),
+      .o_stamp_valid     (stamp_valid),
+      .o_stamp_id        (stamp_id),
+      .o_stamp_time      (stamp_time),
       .o_ev_ring_overflow(ev_ring_overflow),
       .o_busy            (unit_busy[UNIT_WINDOW])
   );
@@ -204,10 +208,13 @@ module rk_scd_top
   logic [NUM_TYPES-1:0] apply_done;
   dist_mask_t [NUM_TYPES-1:0] wt_uniform;
   logic [NUM_TYPES-1:0] job_start;
+  window_id_t [NUM_TYPES-1:0] job_id;
   stamp_t [NUM_TYPES-1:0] job_close_time;
   logic [NUM_TYPES-1:0] budget_run;
+  logic [NUM_TYPES-1:0][COUNT_W-1:0] touched;
   logic [NUM_TYPES-1:0] overrun;
-  logic [NUM_TYPES-1:0][PATCH_W:0] lane_held;
+  logic [NUM_TYPES-1:0] commit_start;
+  window_id_t [NUM_TYPES-1:0] commit_id;
   logic [NUM_TYPES-1:0] lane_ready;
   logic [NUM_TYPES-1:0] ev_escalation;
   logic [NUM_TYPES-1:0] ev_overrun;
@@ -248,10 +255,13 @@ module rk_scd_top
         .i_wt_apply_done (apply_done[lane]),
         .i_wt_uniform    (wt_uniform[lane]),
         .o_job_start     (job_start[lane]),
+        .o_job_id        (job_id[lane]),
         .o_job_close_time(job_close_time[lane]),
         .o_budget_run    (budget_run[lane]),
+        .o_touched       (touched[lane]),
         .i_overrun       (overrun[lane]),
-        .o_held          (lane_held[lane]),
+        .o_commit_start  (commit_start[lane]),
+        .o_commit_id     (commit_id[lane]),
         .o_ready         (lane_ready[lane]),
         .o_ev_escalation (ev_escalation[lane]),
         .o_ev_overrun    (ev_overrun[lane]),
@@ -438,29 +448,27 @@ module rk_scd_top
         unit_busy[UNIT_ENGINE_X] || unit_busy[UNIT_ENGINE_Z];
   end
 
-  // Windows waiting behind the engine
-  localparam int QUEUED_MAX = (1 << (PATCH_W + 1)) - 1;
-  logic [NUM_TYPES-1:0][PATCH_W:0] budget_queued;
-
-  always_comb begin
-    for (int t = 0; t < NUM_TYPES; t++) begin
-      int waiting;
-      waiting = int'(queued[t]) + int'(lane_held[t]);
-      budget_queued[t] = (waiting > QUEUED_MAX) ? (PATCH_W + 1)'(QUEUED_MAX) :
-          (PATCH_W + 1)'(waiting);
-    end
-  end
-
-  rk_power_ctrl u_power (
+  // A window waits for the budget from the job list insert of its close to the merge's commit
+  // start. At most LIST_DEPTH wait in the job list, one is on offer and one per patch is held in
+  // the lane, so the stamp list never fills.
+  rk_power_ctrl #(
+      .STAMP_DEPTH(rk_window_pkg::LIST_DEPTH + 1 + NUM_PATCHES)
+  ) u_power (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_busy          (unit_busy),
       .i_wake          (unit_wake),
       .o_unit_en       (unit_en),
+      .i_close_valid   (stamp_valid && unit_en[UNIT_WINDOW]),
+      .i_close_id      (stamp_id),
+      .i_close_time    (stamp_time),
       .i_job_start     (job_start & unit_en[UNIT_ENGINE_Z:UNIT_ENGINE_X]),
+      .i_job_id        (job_id),
       .i_job_close_time(job_close_time),
       .i_budget_run    (budget_run & unit_en[UNIT_ENGINE_Z:UNIT_ENGINE_X]),
-      .i_queued        (budget_queued),
+      .i_touched       (touched),
+      .i_commit_start  (commit_start & unit_en[UNIT_PRE_Z:UNIT_PRE_X]),
+      .i_commit_id     (commit_id),
       .i_budget        (budget),
       .i_deadline      (deadline),
       .o_overrun       (overrun),

@@ -2,9 +2,8 @@
 module rk_window_jobs
   import rk_pkg::*;
 #(
-    parameter  int DATA_W = 8,
-    parameter  int DEPTH  = 8,
-    localparam int NUM_W  = $clog2(DEPTH + 1)
+    parameter int DATA_W = 8,
+    parameter int DEPTH  = 8
 ) (
     input  logic                                    i_clk,
     input  logic                                    i_rst_n,
@@ -18,7 +17,6 @@ module rk_window_jobs
     input  logic   [NUM_TYPES-1:0][NUM_PATCHES-1:0] i_blocked,
     output logic   [NUM_TYPES-1:0]                  o_pick_valid,
     output logic   [NUM_TYPES-1:0][     DATA_W-1:0] o_pick_data,
-    output logic   [NUM_TYPES-1:0][      NUM_W-1:0] o_pending,
     output logic                                    o_empty
 );
 
@@ -64,10 +62,6 @@ module rk_window_jobs
       o_pick_data[t] = '0;
       for (int n = 0; n < DEPTH; n++) begin
         if (oldest[t][n]) o_pick_data[t] = o_pick_data[t] | data_r[n];
-      end
-      o_pending[t] = '0;
-      for (int n = 0; n < DEPTH; n++) begin
-        o_pending[t] = o_pending[t] + NUM_W'(pending_r[t][n]);
       end
     end
   end

@@ -28,7 +28,10 @@ module rk_window_manager
     input  logic       [  NUM_TYPES-1:0]            i_cut_valid,
     output logic       [  NUM_TYPES-1:0]            o_cut_ready,
     input  cut_t       [  NUM_TYPES-1:0]            i_cut,
-    output logic       [  NUM_TYPES-1:0][PATCH_W:0] o_queued,
+    // Closed windows for the lane budgets, discards left out
+    output logic                                    o_stamp_valid,
+    output window_id_t                              o_stamp_id,
+    output stamp_t                                  o_stamp_time,
     // Statistics
     output logic                                    o_ev_ring_overflow,
     output logic                                    o_busy
@@ -51,7 +54,6 @@ module rk_window_manager
   logic [NUM_TYPES-1:0] list_take;
   logic [NUM_TYPES-1:0] list_pick;
   logic [NUM_TYPES-1:0][ENTRY_BITS-1:0] list_pick_data;
-  logic [NUM_TYPES-1:0][LIST_COUNT_W-1:0] list_pending;
   entry_t pick_entry[NUM_TYPES];
 
   always_comb begin
@@ -74,7 +76,6 @@ module rk_window_manager
       .i_blocked     (blocked),
       .o_pick_valid  (list_pick),
       .o_pick_data   (list_pick_data),
-      .o_pending     (list_pending),
       .o_empty       (list_empty)
   );
 
@@ -322,13 +323,9 @@ module rk_window_manager
   // OUTPUTS
   assign o_ev_ring_overflow = overflow;
 
-  always_comb begin
-    for (int t = 0; t < NUM_TYPES; t++) begin
-      int waiting;
-      waiting = int'(list_pending[t]) + int'(offer_valid_r[t]);
-      o_queued[t] = (waiting > QUEUED_MAX) ? (PATCH_W + 1)'(QUEUED_MAX) : (PATCH_W + 1)'(waiting);
-    end
-  end
+  assign o_stamp_valid = list_insert && !list_insert_entry.job.discard;
+  assign o_stamp_id = '{patch: list_insert_entry.job.patch, seq: list_insert_entry.job.seq};
+  assign o_stamp_time = list_insert_entry.job.close_time;
 
   assign o_busy = intake_busy || !list_empty || (|offer_valid_r) || !(&loader_idle) || commit_busy;
 

@@ -16,8 +16,6 @@ package rk_window_pkg;
   localparam int CUT_W = 1 << STAB_W;
   localparam int EPOCH_W = 4;
   localparam int LIST_DEPTH = 8;
-  localparam int LIST_COUNT_W = $clog2(LIST_DEPTH + 1);
-  localparam int QUEUED_MAX = (1 << (PATCH_W + 1)) - 1;
 
   typedef logic [DPTR_W-1:0] dptr_t;
   typedef logic [EPTR_W-1:0] eptr_t;

@@ -3,12 +3,15 @@ module tb_power_ctrl;
   import rk_pkg::*;
 
   int seed = 11;  // +seed=N overrides
-  localparam int WATCHDOG = 1_000_000;
+  localparam int WATCHDOG = 2_000_000;
   localparam int JOBS = 2000;  // per lane
   localparam int IO_RESERVE = 80;
-  localparam int STAMP_BACK = 12;  // a stamp is this many cycles before the queued count rose
-  localparam int QUEUE_MAX = 7;
+  localparam int BEHIND = 7;  // waiting windows that the limit counts
+  localparam int LIST_DELAY = 4;  // list inputs to the limit that the count is compared with
   localparam int FIRST_LIMIT = 4;  // cycles from the job start to the first limit
+  localparam int STAMP_DEPTH = 13;
+  localparam int CHARGE_NUM = 45;  // cycles per touched entry, times 16
+  localparam int CHARGE_DEN = 16;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -19,25 +22,39 @@ module tb_power_ctrl;
   logic [NUM_UNITS-1:0] busy = '0;
   logic [NUM_UNITS-1:0] wake = '0;
   logic [NUM_UNITS-1:0] unit_en;
+  logic close_valid = 1'b0;
+  window_id_t close_id = '0;
+  stamp_t close_time = '0;
   logic [NUM_TYPES-1:0] job_start = '0;
+  window_id_t [NUM_TYPES-1:0] job_id = '0;
   stamp_t [NUM_TYPES-1:0] job_close_time = '0;
   logic [NUM_TYPES-1:0] budget_run = '0;
-  logic [NUM_TYPES-1:0][PATCH_W:0] queued = '0;
+  logic [NUM_TYPES-1:0][COUNT_W-1:0] touched = '0;
+  logic [NUM_TYPES-1:0] commit_start = '0;
+  window_id_t [NUM_TYPES-1:0] commit_id = '0;
   logic [NUM_TYPES-1:0][TIME_W-1:0] budget = '0;
   logic [TIME_W-1:0] deadline = 16'd1440;
   logic [NUM_TYPES-1:0] overrun;
   stamp_t now;
 
-  rk_power_ctrl u_dut (
+  rk_power_ctrl #(
+      .STAMP_DEPTH(STAMP_DEPTH)
+  ) u_dut (
       .i_clk           (clk),
       .i_rst_n         (rst_n),
       .i_busy          (busy),
       .i_wake          (wake),
       .o_unit_en       (unit_en),
+      .i_close_valid   (close_valid),
+      .i_close_id      (close_id),
+      .i_close_time    (close_time),
       .i_job_start     (job_start),
+      .i_job_id        (job_id),
       .i_job_close_time(job_close_time),
       .i_budget_run    (budget_run),
-      .i_queued        (queued),
+      .i_touched       (touched),
+      .i_commit_start  (commit_start),
+      .i_commit_id     (commit_id),
       .i_budget        (budget),
       .i_deadline      (deadline),
       .o_overrun       (overrun),
@@ -45,22 +62,27 @@ module tb_power_ctrl;
   );
 
   // MODEL
+  typedef struct {
+    int id;
+    int stamp;
+    bit engine;
+  } entry_t;
+
   int errors = 0;
   int cycles = 0;
   int since_reset = 0;
   logic [NUM_UNITS-1:0] expect_en = '1;
+  entry_t listed[NUM_TYPES][$];  // waiting windows, oldest close first
+  int snapshots[NUM_TYPES][$];  // stamps behind the engine, one group per cycle, size first
   int limit[NUM_TYPES];
   int first_limit[NUM_TYPES];
   int age[NUM_TYPES];
   int count[NUM_TYPES];
+  int charge[NUM_TYPES];
   int close_at_start[NUM_TYPES];
   int since_start[NUM_TYPES];
   bit limit_held[NUM_TYPES];  // a limit has been taken for the window
-  int queued_seen[NUM_TYPES][$];  // i_queued of the last cycles, newest last
-  int stamps[NUM_TYPES][$];  // windows behind the engine, oldest first
-  int stamps_seen[NUM_TYPES][$];  // one snapshot per cycle, newest last, entries then stamps
   bit ran_last[NUM_TYPES];  // the count moved in the cycle before
-  bit reset_last[NUM_TYPES];
   bit expect_overrun[NUM_TYPES];
   bit job_seen[NUM_TYPES];
   bit first_eval[NUM_TYPES];
@@ -70,8 +92,12 @@ module tb_power_ctrl;
   int floor_wins = 0;
   int formula_wins = 0;
   int future_close = 0;
-  int queue_overruns = 0;  // raised by a queued rise, not by the count
-  int rescued = 0;  // ran past the limit it started with, saved by a queued fall
+  int queue_overruns = 0;  // raised by a close, not by the count
+  int rescued = 0;  // ran past the limit it started with, saved by a commit start
+  int charge_overruns = 0;  // the count alone was within the limit
+  int out_of_order = 0;  // commit starts of a window behind an older waiting one
+  int full_lists = 0;
+  int beyond_seven = 0;  // limits taken with more than seven windows behind
   int gated_cycles = 0;
   int unit_low[NUM_UNITS];
   int unit_high[NUM_UNITS];
@@ -83,53 +109,77 @@ module tb_power_ctrl;
     if (errors > 10) $fatal(1, "TEST FAILED: too many errors");
   endtask
 
-  // Budget rule written out in plain integers. The stamps are those of the windows queued five
-  // cycles before, as the limit sees them.
+  function automatic int wrap(int value);
+    value &= 16'hffff;
+    return (value > 32767) ? value - 65536 : value;
+  endfunction
+
+  function automatic int charge_of(int entries);
+    return entries * CHARGE_NUM / CHARGE_DEN;
+  endfunction
+
+  // Budget rule written out in plain integers, with the stamps of the windows behind oldest first
   function automatic int budget_limit(int lane, int window_age, int close, int behind[$]);
     int tightest = 0;
     int slack;
     foreach (behind[k]) begin
-      int gap = (behind[k] - close) & 16'hffff;
-      if (gap > 32767) gap -= 65536;
-      if (gap - (k + 1) * int'(budget[lane]) < tightest)
-        tightest = gap - (k + 1) * int'(budget[lane]);
+      int term = wrap(behind[k] - close) - (k + 1) * int'(budget[lane]);
+      if (term < tightest) tightest = term;
     end
     slack = int'(deadline) - window_age - IO_RESERVE + tightest;
     return (slack > int'(budget[lane])) ? slack : int'(budget[lane]);
   endfunction
 
-  // Queued count of two cycles before against the stamps: a fall drops the oldest stamps, a rise
-  // adds stamps of that cycle less 12.
-  task automatic track_queued(int lane, bit in_reset);
+  function automatic void behind_now(int lane, output int behind[$]);
+    behind.delete();
+    foreach (listed[lane][k])
+    if (!listed[lane][k].engine && behind.size() < BEHIND) behind.push_back(listed[lane][k].stamp);
+  endfunction
+
+  function automatic int find_listed(int lane, int id);
+    foreach (listed[lane][k]) if (listed[lane][k].id == id) return k;
+    return -1;
+  endfunction
+
+  // The list inputs of this cycle: the engine mark and the commit start on the entries already
+  // listed, then the close at the end.
+  task automatic track_list(int lane);
     int behind[$];
-    queued_seen[lane].push_back(int'(queued[lane]));
-    if (queued_seen[lane].size() > 3) void'(queued_seen[lane].pop_front());
-    if (in_reset) stamps[lane].delete();
-    else if (queued_seen[lane].size() == 3) begin
-      int target = queued_seen[lane][0];
-      while (stamps[lane].size() > target) void'(stamps[lane].pop_front());
-      while (stamps[lane].size() < target)
-        stamps[lane].push_back((since_reset - 2 - STAMP_BACK) & 16'hffff);
+    if (job_start[lane]) begin
+      int at = find_listed(lane, int'(job_id[lane]));
+      foreach (listed[lane][k]) listed[lane][k].engine = (k == at);
     end
-    stamps_seen[lane].push_back(stamps[lane].size());
-    foreach (stamps[lane][k]) stamps_seen[lane].push_back(stamps[lane][k]);
+    if (commit_start[lane]) begin
+      int at = find_listed(lane, int'(commit_id[lane]));
+      if (at >= 0) begin
+        for (int k = 0; k < at; k++) if (!listed[lane][k].engine) out_of_order++;
+        listed[lane].delete(at);
+      end
+    end
+    if (close_valid) begin
+      listed[lane].push_back('{int'(close_id), int'(close_time), 1'b0});
+      if (listed[lane].size() > STAMP_DEPTH) fail($sformatf("lane %0d list overfilled", lane));
+      if (listed[lane].size() == STAMP_DEPTH) full_lists++;
+    end
+    behind_now(lane, behind);
+    snapshots[lane].push_back(behind.size());
+    foreach (behind[k]) snapshots[lane].push_back(behind[k]);
   endtask
 
-  // Stamps as they stood three cycles before
-  function automatic void stamps_behind(int lane, output int behind[$]);
-    int snapshot = 0;
+  // Stamps behind the engine as the list stood LIST_DELAY cycles before
+  function automatic void behind_seen(int lane, output int behind[$]);
     int at = 0;
     int starts[$];
-    while (at < stamps_seen[lane].size()) begin
+    while (at < snapshots[lane].size()) begin
       starts.push_back(at);
-      at += 1 + stamps_seen[lane][at];
+      at += 1 + snapshots[lane][at];
     end
     behind.delete();
-    if (starts.size() < 4) return;
-    snapshot = starts[starts.size()-4];
-    for (int k = 1; k <= stamps_seen[lane][snapshot]; k++)
-      behind.push_back(stamps_seen[lane][snapshot+k]);
-    if (starts.size() > 6) stamps_seen[lane] = stamps_seen[lane][starts[starts.size()-6]:$];
+    if (starts.size() <= LIST_DELAY) return;
+    at = starts[starts.size()-1-LIST_DELAY];
+    for (int k = 1; k <= snapshots[lane][at]; k++) behind.push_back(snapshots[lane][at+k]);
+    if (starts.size() > 2 * LIST_DELAY)
+      snapshots[lane] = snapshots[lane][starts[starts.size()-1-LIST_DELAY]:$];
   endfunction
 
   function automatic int age_now(int lane);
@@ -140,7 +190,8 @@ module tb_power_ctrl;
     if (!job_seen[lane]) return;
     if (took_floor[lane]) floor_wins++;
     if (took_formula[lane]) formula_wins++;
-    if (!expect_overrun[lane] && !first_eval[lane] && count[lane] > first_limit[lane]) rescued++;
+    if (!expect_overrun[lane] && !first_eval[lane] && count[lane] + charge[lane] > first_limit[lane])
+      rescued++;
   endtask
 
   always @(posedge clk) begin
@@ -156,11 +207,12 @@ module tb_power_ctrl;
       foreach (count[l]) begin
         close_window(l);
         count[l] = 0;
+        charge[l] = 0;
         expect_overrun[l] = 1'b0;
         job_seen[l] = 1'b0;
         ran_last[l] = 1'b0;
-        track_queued(l, 1'b1);
-        reset_last[l] = 1'b1;
+        listed[l].delete();
+        snapshots[l].delete();
       end
     end else begin
       if (unit_en !== expect_en) fail($sformatf("enables %b, expected %b", unit_en, expect_en));
@@ -168,11 +220,12 @@ module tb_power_ctrl;
       for (int lane = 0; lane < NUM_TYPES; lane++) begin
         if (overrun[lane] !== expect_overrun[lane])
           fail($sformatf(
-               "lane %0d overrun %0d, expected %0d (count %0d limit %0d)",
+               "lane %0d overrun %0d, expected %0d (count %0d charge %0d limit %0d)",
                lane,
                overrun[lane],
                expect_overrun[lane],
                count[lane],
+               charge[lane],
                limit[lane]
                ));
       end
@@ -189,9 +242,8 @@ module tb_power_ctrl;
 
       for (int lane = 0; lane < NUM_TYPES; lane++) begin
         int behind[$];
-        track_queued(lane, reset_last[lane]);
-        reset_last[lane] = 1'b0;
-        stamps_behind(lane, behind);
+        track_list(lane);
+        behind_seen(lane, behind);
         if (job_start[lane]) begin
           close_window(lane);
           age[lane] = age_now(lane);
@@ -205,6 +257,7 @@ module tb_power_ctrl;
           took_formula[lane] = 1'b0;
           expect_overrun[lane] = 1'b0;
           count[lane] = 0;
+          charge[lane] = 0;
         end else if (job_seen[lane]) begin
           since_start[lane]++;
 
@@ -217,17 +270,22 @@ module tb_power_ctrl;
               if (limit[lane] == int'(budget[lane])) took_floor[lane] = 1'b1;
               else took_formula[lane] = 1'b1;
             end
-            if (count[lane] > limit[lane] && !expect_overrun[lane]) begin
+            if (count[lane] + charge[lane] > limit[lane] && !expect_overrun[lane]) begin
               expect_overrun[lane] = 1'b1;
               overruns[lane]++;
-              if (!first_eval[lane] && count[lane] <= last_limit) queue_overruns++;
+              if (count[lane] <= limit[lane]) charge_overruns++;
+              if (!first_eval[lane] && count[lane] + charge[lane] <= last_limit) queue_overruns++;
             end
             first_eval[lane] = 1'b0;
             limit_held[lane] = 1'b1;
           end
-          if (budget_run[lane] && count[lane] < 65535) count[lane]++;
+          if (budget_run[lane]) begin
+            if (count[lane] < 65535) count[lane]++;
+            charge[lane] = charge_of(int'(touched[lane]));
+          end
         end
         ran_last[lane] = job_seen[lane] && !job_start[lane] && budget_run[lane];
+        if (listed[lane].size() > BEHIND + 1) beyond_seven++;
       end
       expect_en = busy | wake;
       since_reset++;
@@ -237,26 +295,69 @@ module tb_power_ctrl;
 
   // STIMULUS
   int jobs_done[NUM_TYPES] = '{0, 0};
-  bit traffic = 1'b1;
+  int next_window = 0;
 
   always @(negedge clk) begin
     busy = NUM_UNITS'($urandom()) & NUM_UNITS'($urandom());
     wake = NUM_UNITS'($urandom()) & NUM_UNITS'($urandom()) & NUM_UNITS'($urandom());
   end
 
+  function automatic window_id_t new_id();
+    window_id_t id;
+    id.patch = patch_t'(next_window % NUM_PATCHES);
+    id.seq = seq_t'(next_window / NUM_PATCHES);
+    next_window++;
+    return id;
+  endfunction
+
+  // Closes one window in the next cycle with the given stamp
+  task automatic close_at(stamp_t stamp, output window_id_t id);
+    @(negedge clk);
+    id = new_id();
+    close_valid = 1'b1;
+    close_id = id;
+    close_time = stamp;
+    @(negedge clk);
+    close_valid = 1'b0;
+  endtask
+
+  task automatic commit_one(int lane, window_id_t id);
+    @(negedge clk);
+    commit_start[lane] = 1'b1;
+    commit_id[lane] = id;
+    @(negedge clk);
+    commit_start[lane] = 1'b0;
+  endtask
+
+  // Commit starts every listed window of both lanes
+  task automatic empty_lists();
+    for (int lane = 0; lane < NUM_TYPES; lane++) begin
+      while (listed[lane].size() != 0) commit_one(lane, window_id_t'(listed[lane][0].id));
+    end
+    repeat (LIST_DELAY + 2) @(negedge clk);
+  endtask
+
   // DIRECTED CASES
   int directed_checks = 0;
   bit directed_done = 1'b0;
 
-  task automatic start_window(int lane, int window_budget, int window_age, int waiting);
-
-    // Empty the stamp queue first, so that the waiting windows are stamped in the start cycle
+  // Lists the engine window at position engine_at among windows closed at its close plus the
+  // given offsets, and starts it window_age cycles after its close.
+  task automatic start_window(int lane, int window_budget, int window_age, int offsets[$],
+                              int engine_at, output window_id_t engine);
+    window_id_t other;
+    stamp_t close;
+    empty_lists();
+    close = now + stamp_t'(2 * offsets.size() + 3) - stamp_t'(window_age);
+    for (int k = 0; k <= offsets.size(); k++) begin
+      if (k == engine_at) close_at(close, engine);
+      else close_at(close + stamp_t'(offsets[(k < engine_at) ? k : k - 1]), other);
+    end
     @(negedge clk);
-    queued[lane] = '0;
-    repeat (3) @(negedge clk);
     budget[lane] = 16'(window_budget);
-    queued[lane] = 3'(waiting);
-    job_close_time[lane] = now - stamp_t'(window_age);
+    touched[lane] = '0;
+    job_id[lane] = engine;
+    job_close_time[lane] = close;
     job_start[lane] = 1'b1;
     budget_run[lane] = 1'b0;
     @(negedge clk);
@@ -278,21 +379,22 @@ module tb_power_ctrl;
   endtask
 
   // The deadline register stays at 1440 throughout, so a window alone with age 300 gets
-  // 1440 - 300 - 80 = 1060 cycles. Windows waiting at the start are stamped 12 cycles after their
-  // close time, and a rise during the window is stamped about age + count - 12 after the close.
-  // Queued is changed only while the count runs or before it resumes, because once i_budget_run
-  // stays low the commit may have started and no overrun is due.
+  // 1440 - 300 - 80 = 1060 cycles. List changes are made only while the count runs or before it
+  // resumes, because once i_budget_run stays low the commit may have started and no overrun is due.
   task automatic directed_cases(int lane);
+    window_id_t engine;
+    window_id_t late;
+
     // Alone, at the limit and one past
-    start_window(lane, 100, 300, 0);
+    start_window(lane, 100, 300, '{}, 0, engine);
     run_for(lane, 1060);
     expect_overrun_flag(lane, 1'b0, "alone at the limit");
-    start_window(lane, 100, 300, 0);
+    start_window(lane, 100, 300, '{}, 0, engine);
     run_for(lane, 1061);
     expect_overrun_flag(lane, 1'b1, "alone one past the limit");
 
     // Stall holds the count
-    start_window(lane, 100, 300, 0);
+    start_window(lane, 100, 300, '{}, 0, engine);
     run_for(lane, 500);
     repeat (700) @(negedge clk);
     run_for(lane, 560);
@@ -302,95 +404,150 @@ module tb_power_ctrl;
     expect_overrun_flag(lane, 1'b1, "one past the limit after a stall");
 
     // Commit start stops the count
-    start_window(lane, 100, 300, 0);
+    start_window(lane, 100, 300, '{}, 0, engine);
     run_for(lane, 1000);
     repeat (1200) @(negedge clk);
     expect_overrun_flag(lane, 1'b0, "long after commit start");
 
-    // Waiting at the start, stamped 288 after the close: 1060 + 288 - 4 x 100 = 948
-    start_window(lane, 100, 300, 4);
+    // Four waiting at the start, closed 288 after the engine window: 1060 + 288 - 4 x 100 = 948
+    start_window(lane, 100, 300, '{288, 288, 288, 288}, 0, engine);
     run_for(lane, 948);
     expect_overrun_flag(lane, 1'b0, "waiting at the start, at the limit");
     run_for(lane, 1);
     expect_overrun_flag(lane, 1'b1, "waiting at the start, one past the limit");
 
+    // Touched entries are charged: 160 entries take 450 of the 1060
+    start_window(lane, 100, 300, '{}, 0, engine);
+    touched[lane] = 13'd160;
+    run_for(lane, 610);
+    expect_overrun_flag(lane, 1'b0, "charged, at the limit");
+    run_for(lane, 1);
+    expect_overrun_flag(lane, 1'b1, "charged, one past the limit");
+
+    // A window listed long after its close keeps its close as stamp: 1440 - 100 - 80 + 50 - 200
+    start_window(lane, 200, 100, '{}, 0, engine);
+    run_for(lane, 300);
+    budget_run[lane] = 1'b1;
+    close_at(job_close_time[lane] + stamp_t'(50), late);
+    run_for(lane, 808);
+    expect_overrun_flag(lane, 1'b0, "listed late, at the limit");
+    run_for(lane, 1);
+    expect_overrun_flag(lane, 1'b1, "listed late, one past the limit");
+
+    // The window behind that commits first leaves, and the older one keeps its term: the first
+    // closes with the engine window (0 - 100), the second 110 later (110 - 200), so the limit
+    // stays 960 when the second leaves.
+    start_window(lane, 100, 300, '{0}, 0, engine);
+    run_for(lane, 100);
+    budget_run[lane] = 1'b1;
+    close_at(job_close_time[lane] + stamp_t'(110), late);
+    commit_one(lane, late);
+    run_for(lane, 856);
+    expect_overrun_flag(lane, 1'b0, "later window leaves first, at the limit");
+    run_for(lane, 1);
+    expect_overrun_flag(lane, 1'b1, "later window leaves first, one past the limit");
+
+    // The engine window need not be the oldest. It is skipped, and the two listed before it count:
+    // 1060 + min(-100 - 100, -50 - 200) = 810
+    start_window(lane, 100, 300, '{-100, -50}, 2, engine);
+    run_for(lane, 810);
+    expect_overrun_flag(lane, 1'b0, "engine behind older windows, at the limit");
+    run_for(lane, 1);
+    expect_overrun_flag(lane, 1'b1, "engine behind older windows, one past the limit");
+
+    // Only the seven oldest count: eight wait 1000 after the close with a budget of 200, so the
+    // seventh gives 1000 - 1400 and the eighth, which would give 1000 - 1600, is left out.
+    start_window(lane, 200, 300, '{1000, 1000, 1000, 1000, 1000, 1000, 1000, 1000}, 0, engine);
+    run_for(lane, 660);
+    expect_overrun_flag(lane, 1'b0, "eight waiting, at the limit");
+    run_for(lane, 1);
+    expect_overrun_flag(lane, 1'b1, "eight waiting, one past the limit");
+
     // Rise down to the register
-    start_window(lane, 200, 100, 0);
+    start_window(lane, 200, 100, '{}, 0, engine);
     run_for(lane, 200);
-    queued[lane] = 3'd7;  // about 1260 + 289 - 7 x 200, below 200
+    for (int k = 0; k < BEHIND; k++) close_at(now, late);  // about 1260 + 300 - 7 x 200
     repeat (20) @(negedge clk);
     expect_overrun_flag(lane, 1'b0, "at the register after a rise");
     run_for(lane, 1);
     expect_overrun_flag(lane, 1'b1, "one past the register after a rise");
 
-    // Rise during the window
-    start_window(lane, 400, 200, 0);
-    run_for(lane, 400);
-    queued[lane] = 3'd3;  // about 1160 + 589 - 3 x 400 = 549
-    run_for(lane, 100);
-    expect_overrun_flag(lane, 1'b0, "queued rise during the window, under the limit");
-    run_for(lane, 100);
-    expect_overrun_flag(lane, 1'b1, "queued rise during the window");
-
-    // A late close leaves the own deadline in force
-    start_window(lane, 300, 300, 0);
-    run_for(lane, 300);
-    queued[lane] = 3'd1;  // about 589 - 300, above zero
-    run_for(lane, 760);
-    expect_overrun_flag(lane, 1'b0, "late close, at the limit");
-    run_for(lane, 1);
-    expect_overrun_flag(lane, 1'b1, "late close, one past the limit");
-
     // Fall during the window
-    start_window(lane, 100, 300, 4);  // 948 at the start
+    start_window(lane, 100, 300, '{288, 288, 288, 288}, 0, engine);  // 948 at the start
     run_for(lane, 600);
-    queued[lane] = 3'd1;  // 1060
-    run_for(lane, 300);
-    expect_overrun_flag(lane, 1'b0, "queued fall during the window");
-    run_for(lane, 160);
-    expect_overrun_flag(lane, 1'b0, "at the limit after a fall");
-    run_for(lane, 1);
-    expect_overrun_flag(lane, 1'b1, "one past the limit after a fall");
-
-    // Rise for a single cycle
-    start_window(lane, 200, 300, 0);
-    run_for(lane, 500);
     budget_run[lane] = 1'b1;
-    queued[lane] = 3'd7;  // about 1060 + 789 - 7 x 200 = 449
-    @(negedge clk);
-    queued[lane] = 3'd0;
-    run_for(lane, 8);
-    expect_overrun_flag(lane, 1'b1, "queued rise for one cycle");
-
-    // Fall just before the count reaches the old limit
-    start_window(lane, 100, 300, 4);  // 948 at the start
-    run_for(lane, 938);
-    queued[lane] = 3'd1;
-    run_for(lane, 20);
-    expect_overrun_flag(lane, 1'b0, "queued fall before the old limit");
-    queued[lane] = 3'd0;
+    for (int k = 0; k < 3; k++) commit_one(lane, window_id_t'(listed[lane][1].id));  // 1060
+    run_for(lane, 294);
+    expect_overrun_flag(lane, 1'b0, "commit starts during the window");
+    run_for(lane, 160);
+    expect_overrun_flag(lane, 1'b0, "at the limit after commit starts");
+    run_for(lane, 1);
+    expect_overrun_flag(lane, 1'b1, "one past the limit after commit starts");
+    empty_lists();
   endtask
 
 
   // RANDOM TRAFFIC
-  localparam int QUEUED_MAX = 2 ** (PATCH_W + 1) - 1;
   localparam int DEADLINE_EVERY = 8;  // jobs per lane between deadline changes
   int barrier[NUM_TYPES] = '{0, 0};
   logic [TIME_W-1:0] next_deadline;
+  window_id_t fresh[NUM_TYPES][$];  // listed and not yet started or committed in the lane
+  bit traffic_on = 1'b0;
 
-  // Queued stays, drifts or steps while a window runs and is held once its commit starts. The
-  // deadline is written only in a cycle where both lanes start a job, because the rule does not say
-  // whether a running window follows a register write.
+  // Windows close at random, stamped before their listing and now and then after it, while
+  // both lists have room. Every close reaches both lanes.
+  initial begin : closer
+    window_id_t closed[$];
+    wait (directed_done);
+    traffic_on = 1'b1;
+    while (jobs_done[0] < JOBS || jobs_done[1] < JOBS) begin
+      @(negedge clk);
+      close_valid = 1'b0;
+
+      // A lane may take a window once the list holds it
+      foreach (closed[k]) for (int lane = 0; lane < NUM_TYPES; lane++) fresh[lane].push_back(closed[k]);
+      closed.delete();
+      if (!rst_n) continue;
+
+      if (listed[0].size() < STAMP_DEPTH - 1 && listed[1].size() < STAMP_DEPTH - 1 &&
+          $urandom_range(0, 299) == 0) begin
+        closed.push_back(new_id());
+        close_valid = 1'b1;
+        close_id = closed[0];
+        close_time = now - stamp_t'($urandom_range(15, 600));
+        if ($urandom_range(0, 99) > 95) close_time = now + stamp_t'($urandom_range(1, 500));
+      end
+
+      // Bursts fill the lists up to the last entry
+      if (!close_valid && $urandom_range(0, 19999) == 0) begin
+        while (listed[0].size() < STAMP_DEPTH && listed[1].size() < STAMP_DEPTH) begin
+          closed.push_back(new_id());
+          close_valid = 1'b1;
+          close_id = closed[$];
+          close_time = now - stamp_t'($urandom_range(15, 100));
+          @(negedge clk);
+        end
+        close_valid = 1'b0;
+      end
+    end
+    close_valid = 1'b0;
+  end
+
+  // A lane takes the oldest fresh window, or now and then a later one, and commits others
+  // without the engine while its count runs. The engine window commits after the run. The
+  // deadline is written only in a cycle where both lanes start a job, because the rule does not
+  // say whether a running window follows a register write.
   for (genvar lane = 0; lane < NUM_TYPES; lane++) begin : g_lane
     initial begin
-      wait (directed_done);
+      wait (traffic_on);
       while (jobs_done[lane] < JOBS) begin
         automatic int pick = $urandom_range(0, 99);
         automatic int shape = $urandom_range(0, 9);
         automatic int length;
-        automatic int step_at;
-        automatic bit stepped = 1'b0;
+        automatic int at;
         automatic int expected_limit;
+        automatic int behind[$];
+        automatic window_id_t engine;
 
         if (jobs_done[lane] % DEADLINE_EVERY == 0) begin
           barrier[lane]++;
@@ -404,43 +561,60 @@ module tb_power_ctrl;
         end else begin
           @(negedge clk);
         end
+        while (fresh[lane].size() == 0) @(negedge clk);
+
+        at = 0;
+        if (fresh[lane].size() > 1 && $urandom_range(0, 3) == 0)
+          at = $urandom_range(1, fresh[lane].size() - 1);
+        engine = fresh[lane][at];
+        fresh[lane].delete(at);
 
         budget[lane] = (pick < 20) ? 16'd340 : 16'($urandom_range(0, 150));
-        queued[lane] = 3'($urandom_range(0, NUM_PATCHES));
-        job_close_time[lane] = now - stamp_t'($urandom_range(0, 800));
-        if (pick > 95) job_close_time[lane] = now + stamp_t'($urandom_range(1, 500));
         if (pick > 90 && pick <= 95) budget[lane] = 16'($urandom_range(0, 2));
         if (jobs_done[lane] == JOBS - 1) begin
           // Largest load: 4 x budget alone exceeds 2^17, so the slack needs its full width.
           budget[lane] = 16'($urandom_range(33000, 40000));
-          queued[lane] = 3'(NUM_PATCHES);
           shape = 0;
         end
-        job_start[lane]  = 1'b1;
+        touched[lane] = '0;
+        job_id[lane] = engine;
+        at = find_listed(lane, int'(engine));
+        job_close_time[lane] = stamp_t'(listed[lane][at].stamp);
+        job_start[lane] = 1'b1;
         budget_run[lane] = logic'($urandom_range(0, 1));
-        expected_limit   = budget_limit(lane, age_now(lane), int'(job_close_time[lane]), stamps[lane]);
+        foreach (listed[lane][k])
+        if (k != at && behind.size() < BEHIND) behind.push_back(listed[lane][k].stamp);
+        expected_limit = budget_limit(lane, age_now(lane), int'(job_close_time[lane]), behind);
         @(negedge clk);
         job_start[lane] = 1'b0;
 
         length = expected_limit + $urandom_range(0, 12) - 6;
+        if (shape >= 5) length -= $urandom_range(0, 200);
         if (length < 1) length = 1;
         if (jobs_done[lane] == JOBS - 1) length = expected_limit + 20;
-        step_at = $urandom_range(1, length);
         while (length > 0) begin
           budget_run[lane] = ($urandom_range(0, 9) != 0);
-          if (budget_run[lane]) length--;
-          if (shape >= 4 && shape <= 6 && $urandom_range(0, 31) == 0) begin
-            if (queued[lane] == 0) queued[lane]++;
-            else if (int'(queued[lane]) == QUEUED_MAX || $urandom_range(0, 1) == 0) queued[lane]--;
-            else queued[lane]++;
+          if (budget_run[lane]) begin
+            length--;
+            if (shape >= 3 && $urandom_range(0, 2) == 0 && touched[lane] < 13'd4000)
+              touched[lane] = touched[lane] + 1'b1;
           end
-          if (shape >= 7 && !stepped && length <= step_at) begin
-            queued[lane] = 3'($urandom_range(0, QUEUED_MAX));
-            stepped = 1'b1;
+          commit_start[lane] = 1'b0;
+          if (shape >= 4 && fresh[lane].size() != 0 && $urandom_range(0, 63) == 0) begin
+            at = $urandom_range(0, fresh[lane].size() - 1);
+            commit_start[lane] = 1'b1;
+            commit_id[lane] = fresh[lane][at];
+            fresh[lane].delete(at);
           end
           @(negedge clk);
         end
+        commit_start[lane] = 1'b0;
         budget_run[lane] = 1'b0;
+        repeat ($urandom_range(0, 12)) @(negedge clk);
+        commit_start[lane] = 1'b1;
+        commit_id[lane] = engine;
+        @(negedge clk);
+        commit_start[lane] = 1'b0;
         repeat ($urandom_range(0, 4)) @(negedge clk);
         jobs_done[lane]++;
       end
@@ -462,11 +636,12 @@ module tb_power_ctrl;
     for (int lane = 0; lane < NUM_TYPES; lane++) directed_cases(lane);
     directed_done = 1'b1;
 
-    // Reset in mid-traffic
+    // Reset in mid-traffic. The lanes' fresh windows are lost with the lists, as at the top.
     wait (jobs_done[0] >= JOBS / 2);
     @(negedge clk);
     rst_n = 1'b0;
     repeat (4) @(negedge clk);
+    for (int lane = 0; lane < NUM_TYPES; lane++) fresh[lane].delete();
     rst_n = 1'b1;
 
     wait (jobs_done[0] >= JOBS && jobs_done[1] >= JOBS);
@@ -474,12 +649,15 @@ module tb_power_ctrl;
 
     $display("overruns X %0d Z %0d, budget floor taken %0d, formula taken %0d, future close %0d",
              overruns[0], overruns[1], floor_wins, formula_wins, future_close);
-    $display("overruns raised by a queued rise %0d, windows saved by a queued fall %0d",
-             queue_overruns, rescued);
+    $display("overruns raised by a close %0d, by the charge %0d, windows saved by a commit start %0d",
+             queue_overruns, charge_overruns, rescued);
+    $display("commit starts behind an older waiting window %0d, full lists %0d, cycles with more than seven behind %0d",
+             out_of_order, full_lists, beyond_seven);
     $display("directed checks %0d", directed_checks);
     $display("gated unit-cycles %0d of %0d", gated_cycles, cycles * NUM_UNITS);
     if (overruns[0] == 0 || overruns[1] == 0 || floor_wins == 0 || formula_wins == 0 ||
-        future_close == 0 || queue_overruns == 0 || rescued == 0)
+        future_close == 0 || queue_overruns == 0 || rescued == 0 || charge_overruns == 0 ||
+        out_of_order == 0 || full_lists == 0 || beyond_seven == 0)
       fail("coverage goal missed");
     for (int unit = 0; unit < NUM_UNITS; unit++) begin
       unit_e name = unit_e'(unit);

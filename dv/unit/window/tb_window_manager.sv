@@ -31,7 +31,9 @@ module tb_window_manager;
   logic [NUM_TYPES-1:0] cut_valid;
   logic [NUM_TYPES-1:0] cut_ready;
   cut_t [NUM_TYPES-1:0] cut;
-  logic [NUM_TYPES-1:0][PATCH_W:0] queued;
+  logic stamp_valid;
+  window_id_t stamp_id;
+  stamp_t stamp_time;
   logic ring_overflow;
   logic busy;
 
@@ -58,7 +60,9 @@ module tb_window_manager;
       .i_cut_valid       (cut_valid),
       .o_cut_ready       (cut_ready),
       .i_cut             (cut),
-      .o_queued          (queued),
+      .o_stamp_valid     (stamp_valid),
+      .o_stamp_id        (stamp_id),
+      .o_stamp_time      (stamp_time),
       .o_ev_ring_overflow(ring_overflow),
       .o_busy            (busy)
   );
@@ -75,6 +79,7 @@ module tb_window_manager;
   int errors = 0;
   int cycle = 0;
   int checked_jobs = 0;
+  int stamped_windows = 0;
   int checked_loads = 0;
   int discard_jobs = 0;
   int flush_jobs = 0;
@@ -104,6 +109,7 @@ module tb_window_manager;
     int epoch;
     bit end_stream;
     bit taken[NUM_TYPES];
+    bit stamped;
     bit committed[NUM_TYPES];
     bit tail[NUM_TYPES];
     bit buffer_released[NUM_TYPES];
@@ -483,6 +489,8 @@ module tb_window_manager;
     if (got !== w.job) begin
       fail($sformatf("lane %0d job mismatch\n  got %p\n  exp %p", t, got, w.job));
     end
+    if (!w.job.discard && !w.stamped)
+      fail($sformatf("lane %0d: patch %0d seq %0d offered before its stamp", t, p, got.seq));
     checked_jobs++;
     if (w.job.discard) discard_jobs++;
     if (w.job.flush) flush_jobs++;
@@ -640,14 +648,28 @@ module tb_window_manager;
   // MONITOR AND MODEL UPDATE
   always @(posedge clk) begin
     if (rst_n) begin
-      for (int t = 0; t < NUM_TYPES; t++) begin
-        int waiting;
-        waiting = 0;
-        for (int p = 0; p < NUM_PATCHES; p++) begin
-          foreach (m_jobs[p][k]) if (!m_jobs[p][k].taken[t]) waiting++;
+      // A closed window is stamped once, with its close time, before either lane takes it
+      if (stamp_valid) begin
+        window_rec w = null;
+        foreach (m_jobs[stamp_id.patch][k]) begin
+          if (!m_jobs[stamp_id.patch][k].job.discard && !m_jobs[stamp_id.patch][k].stamped &&
+              (m_jobs[stamp_id.patch][k].job.seq == stamp_id.seq)) begin
+            w = m_jobs[stamp_id.patch][k];
+            break;
+          end
         end
-        if (int'(queued[t]) > waiting) begin
-          fail($sformatf("lane %0d: queued %0d, model holds %0d", t, queued[t], waiting));
+        if (w == null) begin
+          fail($sformatf("stamp of patch %0d seq %0d, which no closed window waits for",
+                         stamp_id.patch, stamp_id.seq));
+        end else begin
+          if (w.job.close_time != stamp_time)
+            fail($sformatf("stamp of patch %0d seq %0d at %0d, closed at %0d", stamp_id.patch,
+                           stamp_id.seq, stamp_time, w.job.close_time));
+          if (w.taken[TYPE_X] || w.taken[TYPE_Z])
+            fail($sformatf("stamp of patch %0d seq %0d after a lane took it", stamp_id.patch,
+                           stamp_id.seq));
+          w.stamped = 1;
+          stamped_windows++;
         end
       end
 
@@ -880,10 +902,10 @@ module tb_window_manager;
     drain("after_reset");
 
     $display(
-        "jobs %0d loads %0d discards %0d flushes %0d folds %0d resyncs %0d overflows %0d cancels %0d",
+        "jobs %0d loads %0d discards %0d flushes %0d folds %0d resyncs %0d overflows %0d cancels %0d stamps %0d",
         checked_jobs, checked_loads, discard_jobs, flush_jobs, folds, resyncs, overflows,
-        merges_cancelled);
-    if (errors == 0 && discard_jobs > 0 && folds > 0 && flush_jobs > 0) begin
+        merges_cancelled, stamped_windows);
+    if (errors == 0 && discard_jobs > 0 && folds > 0 && flush_jobs > 0 && stamped_windows > 0) begin
       $display("TEST PASSED");
       $finish;
     end else begin
