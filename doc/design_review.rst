@@ -6,8 +6,8 @@ reported faults they could show. Each row below is one such case, the change it 
 run that covers it now. A second reading of the plan, done later on the same terms, added the rows from
 R2-1 on, and a third reading of the predecoder, the split lane enables, the registered RAM writes and
 the frame read path added the rows from R3-1 on. A fourth reading of the predecoder's reach rule and
-of the per-window deadlines in the lane budget added the rows from R4-1 on. Rows R4-2 to R4-4 are
-open and stand in the README's known issues.
+of the per-window deadlines in the lane budget added the rows from R4-1 on. Rows R4-5 and R4-6 were
+found on the fix of R4-2 to R4-4.
 
 .. list-table::
    :header-rows: 1
@@ -222,20 +222,42 @@ open and stand in the README's known issues.
        loses its stamp when a later window of patch 1 commits without the engine, and is left 48
        cycles of engine time where 340 were meant.
      - medium
-     - Open. The fix is to tie each stamp to its own window and drop that one.
-     - top ``flush_behind_heavy_d15``. The overruns of the earlier two-patch
+     - Every window is listed in each lane with its patch and sequence number, and the commit start
+       of the lane's merge names the window that leaves. The engine's own window is marked at its
+       start and skipped.
+     - top ``flush_behind_heavy_d15``, ``tb_power_ctrl`` (the later window leaves first, random
+       commit starts in any order). The overruns of the earlier two-patch
        ``make predecoder-compare`` were not this case but windows cut by the formula itself.
    * - R4-3
      - A stamp is taken when the window is first counted as queued, less 12 cycles, which can be long
        after its closing TLAST when packets wait in the round buffer. Behind 15 buffered packets a
        window is left 232 cycles instead of 340.
      - medium
-     - Open. The fix is to stamp each window with its close time, which the controller already has.
-     - top ``close_behind_buffer_d15``
+     - The stamp is the close time of the job list entry, the TLAST handshake of the closing round,
+       however late the window is listed.
+     - top ``close_behind_buffer_d15``, ``tb_power_ctrl`` (a window listed long after its close)
    * - R4-4
      - The per-window deadlines do not count the clear and commit that follow the count. A heavy window
        with 300 touched nodes leaves a quiet window behind it 300 cycles instead of 340.
      - low
-     - Open. Either charge the touched-list length against the count or state the reserve for clear
-       and commit beside the 80 cycles.
-     - top ``quiet_after_touched_d15``
+     - The touched list is charged at 45/16 cycles per entry on top of the count, against a measured
+       2.8. One cycle per entry was tried first and left the quiet window short.
+     - top ``quiet_after_touched_d15``, ``tb_power_ctrl`` (charged cases)
+   * - R4-5
+     - A window is listed when its closing round reaches the window manager. If the window ahead stops
+       counting between that window's closing TLAST and its listing, as it can behind a full round
+       buffer, the limit never counted it, and it may be left less than its budget.
+     - low
+     - None in the design. The ingress does not know which round closes a window. The specification
+       states it, and the bound from the ports counts the window from its TLAST, so it stays below
+       the design's limit.
+     - ``close_behind_buffer_d15`` lists the window while the heavy one counts. The case after the
+       count is not tested.
+   * - R4-6
+     - Only the seven oldest waiting windows are counted. An eighth closed with a small budget
+       register can be left short.
+     - low
+     - None. With the reset registers the seventh term holds the limit at the budget register unless
+       the seventh window closed more than 1,360 cycles after the engine's. Every waiting window
+       keeps its stamp, so the eighth counts as soon as one ahead leaves.
+     - ``tb_power_ctrl`` (eight waiting)

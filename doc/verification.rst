@@ -289,8 +289,8 @@ T + 36, inside the free ranges, and counted the overrun up to H = T + 444.
   rise in t + 4 for k <= -1 and in H + 5 for k >= 0. The sweep runs twice, once with a LOGICAL_RESP
   read whose AR handshake is in the cycle before that, which must return the response, and once
   with the read two cycles before, which must return busy.
-- ``held_count`` compares the queued count at the power controller (the lanes' ``o_held`` plus the
-  window manager's job list) with the model in every cycle. It may not exceed the model's count of
+- ``held_count`` compares the number of windows in the power controller's list of a lane, less the
+  engine's own, with the model in every cycle. It may not exceed the model's count of
   the last three cycles, and it must be exactly 3 while a heavy d = 15 window is in the X engine
   and three other patches' windows wait, with egress free and with egress held. No port shows when
   a commit starts, so the count is checked from below only inside that interval.
@@ -485,7 +485,7 @@ rounds. It is checked against the model exactly as at RTL. The RTL's own asserti
 netlist and are not checked there. Verilator has no X, so X propagation is covered by the reset run
 only.
 
-Three checks of the top-level testbench read signals inside the design: the held-window count of
+Three checks of the top-level testbench read signals inside the design: the waiting-window count of
 ``held_count``, and the engine-window and budget-margin monitors of ``predecoder_switch`` and the long
 run. The netlist does not keep those signals, so with ``RK_GATE_LEVEL`` each of them reports an error
 instead. Those tests cannot pass on the netlist. ``gap_late_short`` and ``four_patch_d15`` use none

@@ -198,7 +198,9 @@ module tb_power_ctrl;
     int last_limit;
 
     cycles++;
-    if (cycles > WATCHDOG) $fatal(1, "TEST FAILED: watchdog at %0d cycles", cycles);
+    if (cycles > WATCHDOG)
+      $fatal(1, "TEST FAILED: watchdog at %0d cycles, jobs %0d and %0d", cycles, jobs_done[0],
+             jobs_done[1]);
 
     if (!rst_n) begin
       if (unit_en !== '1) fail("enables low in reset");
@@ -292,6 +294,35 @@ module tb_power_ctrl;
     end
   end
 
+
+  // QUIET LANE
+  // A lane with no window listed leaves its stamp, term and least-term registers still.
+  int quiet_checks = 0;
+  bit quiet_last[NUM_TYPES] = '{0, 0};
+  longint held_tightest[NUM_TYPES];
+  longint held_terms[NUM_TYPES][BEHIND];
+  longint held_stamps[NUM_TYPES][STAMP_DEPTH];
+
+  always @(posedge clk) begin
+    for (int lane = 0; lane < NUM_TYPES; lane++) begin
+      bit quiet;
+      bit moved;
+      quiet = rst_n && (u_dut.used_r[lane] == '0);
+      if (quiet && quiet_last[lane]) begin
+        moved = (held_tightest[lane] != longint'(u_dut.tightest_r[lane]));
+        for (int k = 0; k < BEHIND; k++)
+        moved |= held_terms[lane][k] != longint'(u_dut.term_r[lane][k+1]);
+        for (int k = 0; k < STAMP_DEPTH; k++)
+        moved |= held_stamps[lane][k] != longint'(u_dut.stamp_r[lane][k]);
+        if (moved) fail($sformatf("lane %0d: budget registers moved with no window listed", lane));
+        quiet_checks++;
+      end
+      held_tightest[lane] = longint'(u_dut.tightest_r[lane]);
+      for (int k = 0; k < BEHIND; k++) held_terms[lane][k] = longint'(u_dut.term_r[lane][k+1]);
+      for (int k = 0; k < STAMP_DEPTH; k++) held_stamps[lane][k] = longint'(u_dut.stamp_r[lane][k]);
+      quiet_last[lane] = quiet;
+    end
+  end
 
   // STIMULUS
   int jobs_done[NUM_TYPES] = '{0, 0};
@@ -510,7 +541,7 @@ module tb_power_ctrl;
       if (!rst_n) continue;
 
       if (listed[0].size() < STAMP_DEPTH - 1 && listed[1].size() < STAMP_DEPTH - 1 &&
-          $urandom_range(0, 299) == 0) begin
+          $urandom_range(0, (listed[0].size() < 4 || listed[1].size() < 4) ? 59 : 299) == 0) begin
         closed.push_back(new_id());
         close_valid = 1'b1;
         close_id = closed[0];
@@ -555,7 +586,16 @@ module tb_power_ctrl;
             if (pick < 15) next_deadline = 16'($urandom_range(0, 100));
             else next_deadline = 16'($urandom_range(200, 1440));
           end
-          wait (barrier[0] == barrier[1]);
+          // A lane that waits commits windows without the engine, so that the closes go on
+          while (barrier[0] != barrier[1]) begin
+            commit_start[lane] = 1'b0;
+            if (fresh[lane].size() != 0 && $urandom_range(0, 15) == 0) begin
+              commit_start[lane] = 1'b1;
+              commit_id[lane] = fresh[lane].pop_front();
+            end
+            @(negedge clk);
+          end
+          commit_start[lane] = 1'b0;
           @(negedge clk);
           deadline = next_deadline;
         end else begin
@@ -600,7 +640,7 @@ module tb_power_ctrl;
               touched[lane] = touched[lane] + 1'b1;
           end
           commit_start[lane] = 1'b0;
-          if (shape >= 4 && fresh[lane].size() != 0 && $urandom_range(0, 63) == 0) begin
+          if (shape >= 4 && fresh[lane].size() != 0 && $urandom_range(0, 255) == 0) begin
             at = $urandom_range(0, fresh[lane].size() - 1);
             commit_start[lane] = 1'b1;
             commit_id[lane] = fresh[lane][at];
@@ -653,11 +693,11 @@ module tb_power_ctrl;
              queue_overruns, charge_overruns, rescued);
     $display("commit starts behind an older waiting window %0d, full lists %0d, cycles with more than seven behind %0d",
              out_of_order, full_lists, beyond_seven);
-    $display("directed checks %0d", directed_checks);
+    $display("directed checks %0d, quiet-lane cycles checked %0d", directed_checks, quiet_checks);
     $display("gated unit-cycles %0d of %0d", gated_cycles, cycles * NUM_UNITS);
     if (overruns[0] == 0 || overruns[1] == 0 || floor_wins == 0 || formula_wins == 0 ||
         future_close == 0 || queue_overruns == 0 || rescued == 0 || charge_overruns == 0 ||
-        out_of_order == 0 || full_lists == 0 || beyond_seven == 0)
+        out_of_order == 0 || full_lists == 0 || beyond_seven == 0 || quiet_checks == 0)
       fail("coverage goal missed");
     for (int unit = 0; unit < NUM_UNITS; unit++) begin
       unit_e name = unit_e'(unit);

@@ -19,3 +19,4 @@ in `waivers.txt` with a reason, at most two in all.
 | 3 | lane 1, replacing row 24, which did not build | 31 | lane-redraw |
 | 4 | predecoder 4 | 32 to 35 | predecoder |
 | 5 | power 1, replacing row 21, whose line the budget rewrite removed | 36 | power-redraw |
+| 6 | window 1, replacing row 8, whose line went with the queued count | 37 | window-redraw |
