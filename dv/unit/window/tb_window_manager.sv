@@ -648,31 +648,6 @@ module tb_window_manager;
   // MONITOR AND MODEL UPDATE
   always @(posedge clk) begin
     if (rst_n) begin
-      // A closed window is stamped once, with its close time, before either lane takes it
-      if (stamp_valid) begin
-        window_rec w = null;
-        foreach (m_jobs[stamp_id.patch][k]) begin
-          if (!m_jobs[stamp_id.patch][k].job.discard && !m_jobs[stamp_id.patch][k].stamped &&
-              (m_jobs[stamp_id.patch][k].job.seq == stamp_id.seq)) begin
-            w = m_jobs[stamp_id.patch][k];
-            break;
-          end
-        end
-        if (w == null) begin
-          fail($sformatf("stamp of patch %0d seq %0d, which no closed window waits for",
-                         stamp_id.patch, stamp_id.seq));
-        end else begin
-          if (w.job.close_time != stamp_time)
-            fail($sformatf("stamp of patch %0d seq %0d at %0d, closed at %0d", stamp_id.patch,
-                           stamp_id.seq, stamp_time, w.job.close_time));
-          if (w.taken[TYPE_X] || w.taken[TYPE_Z])
-            fail($sformatf("stamp of patch %0d seq %0d after a lane took it", stamp_id.patch,
-                           stamp_id.seq));
-          w.stamped = 1;
-          stamped_windows++;
-        end
-      end
-
       for (int p = 0; p < NUM_PATCHES; p++) begin
         if (stream_idle[p] == m_open[p]) begin
           fail($sformatf("patch %0d: stream idle %0d, model open %0d", p, stream_idle[p], m_open[p]
@@ -695,6 +670,34 @@ module tb_window_manager;
           model_resync(p, m_count[p], m_last_stamp);
         end
       end
+
+      // A closed window is stamped once, with its close time, before either lane takes it. The
+      // model holds the window from the event that closes it, which the stamp never precedes.
+      if (stamp_valid) begin
+        window_rec w;
+        w = null;
+        foreach (m_jobs[stamp_id.patch][k]) begin
+          if (!m_jobs[stamp_id.patch][k].job.discard && !m_jobs[stamp_id.patch][k].stamped &&
+              (m_jobs[stamp_id.patch][k].job.seq == stamp_id.seq)) begin
+            w = m_jobs[stamp_id.patch][k];
+            break;
+          end
+        end
+        if (w == null) begin
+          fail($sformatf("stamp of patch %0d seq %0d, which no closed window waits for",
+                         stamp_id.patch, stamp_id.seq));
+        end else begin
+          if (w.job.close_time != stamp_time)
+            fail($sformatf("stamp of patch %0d seq %0d at %0d, closed at %0d", stamp_id.patch,
+                           stamp_id.seq, stamp_time, w.job.close_time));
+          if (w.taken[TYPE_X] || w.taken[TYPE_Z])
+            fail($sformatf("stamp of patch %0d seq %0d after a lane took it", stamp_id.patch,
+                           stamp_id.seq));
+          w.stamped = 1;
+          stamped_windows++;
+        end
+      end
+
 
       for (int t = 0; t < NUM_TYPES; t++) begin
         if (load_valid[t] && load_ready[t]) begin

@@ -233,13 +233,10 @@ The rest of the list is here.
   layouts repair hold after clock-tree synthesis (the predecoder and the lane backend both reached
   +20 ps with the flow's 20 ps margin).
 - The lane budget gives every window behind the engine its own deadline (interface specification,
-  Budget). The earlier rule failed a quiet-chip window on seed 104 of the long run and then
-  resynchronised the patch. Three review findings against the new rule are open (R4-2 to R4-4 in the
-  design review): stamps leave oldest first while windows can start commit out of close order, a
-  stamp can trail its closing TLAST, and the clear and commit after the count are not charged. Each
-  can leave a window behind a heavy one fewer than 340 engine cycles. `flush_behind_heavy_d15`,
-  `close_behind_buffer_d15` and `quiet_after_touched_d15` cover them and fail (see
-  `dv/known_issues.txt`).
+  Budget). A window counts from the cycle the window manager lists its close, so a window whose
+  closing round is still in the round buffer when the count of the window ahead stops is not
+  protected by it, and only the seven oldest waiting windows count (R4-5 and R4-6 in the design
+  review).
 - Under backpressure a correctable window can still fail by overrun, but only as stated under
   Failures under backpressure in the interface specification, and `predecoder_switch` checks every
   failed window against that bound.
@@ -260,7 +257,7 @@ The rest of the list is here.
 - The tests of STATS_CLEAR, FRAME_CLEAR and LOGICAL_REQ against a commit or a counted event still
   sweep the write over a range of cycles, but every offset must now give the outcome that the
   interface specification states under Host registers, and either outcome is accepted only between
-  the two bounds it gives. The commit start shows at no port, so the lane's held-window count is
+  the two bounds it gives. The commit start shows at no port, so the lane's waiting-window count is
   checked against the model from below only.
 - A discard has no closing round and takes no engine time, so it is not among the windows that wait
   behind the engine. The lane budget still counts a discard that waits in the X lane behind a heavy
