@@ -335,8 +335,7 @@ Budget
     after its closing round has passed the round buffer and the defect compressor, until its commit
     starts in that lane, wherever it is held meanwhile (the window manager's job list, the
     predecoder or the commit merge). Its commit starts when its header enters the lane's commit
-    queue. Windows leave in that order, which need not be the order of their closes, and each takes
-    only its own stamp with it. The stamp of a window is its close (the cycle of its closing TLAST
+    queue. Windows can leave out of close order, and each takes only its own stamp with it. The stamp of a window is its close (the cycle of its closing TLAST
     handshake), however late it is listed. A discard never waits, because it takes no engine time.
 
     With C the close of the window in the engine, A its age (from C to the engine's start), B the
@@ -351,10 +350,11 @@ Budget
     Windows behind the seventh are not counted. The limit never falls below B.
 
     The first limit is taken 4 cycles after the engine's start, and then in every cycle after a
-    cycle in which the count moved. A limit uses the waiting windows as they stood 4 cycles before.
-    The window overruns in the cycle after its charged count passes the limit, and a limit that
-    falls while the count stands still is compared when the count moves again. A window that is
-    listed after the count of the window ahead has stopped does not shorten that window.
+    cycle in which the count moved. The limit compared in a cycle counts the list changes made up to
+    4 cycles earlier. The window overruns in the cycle after its charged count passes the limit,
+    and a limit that falls while the count stands still is compared when the count moves again. A
+    window that is listed after the count of the window ahead has stopped does not shorten that
+    window.
 
 Failures under backpressure
     A window that the model corrects can still fail by overrun when windows wait behind it, for
