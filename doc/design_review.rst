@@ -6,8 +6,8 @@ reported faults they could show. Each row below is one such case, the change it 
 run that covers it now. A second reading of the plan, done later on the same terms, added the rows from
 R2-1 on, and a third reading of the predecoder, the split lane enables, the registered RAM writes and
 the frame read path added the rows from R3-1 on. A fourth reading of the predecoder's reach rule and
-of the per-window deadlines in the lane budget added the rows from R4-1 on. Rows R4-5 and R4-6 were
-found on the fix of R4-2 to R4-4.
+of the per-window deadlines in the lane budget added the rows from R4-1 on. Rows R4-5 to R4-8 were
+found on the fix of R4-2 to R4-4, and R4-7 and R4-8 are open.
 
 .. list-table::
    :header-rows: 1
@@ -94,7 +94,7 @@ found on the fix of R4-2 to R4-4.
      - medium
      - Budget register with reset value 340. See R2-3, R3-1 and R4-2 to R4-4 for how a window's budget
        is now set.
-     - ``tb_power_ctrl`` (budget formula), top ``burst_beside_quiet_d15`` (quiet patches at most 1,153
+     - ``tb_power_ctrl`` (budget formula), top ``burst_beside_quiet_d15`` (quiet patches at most 784
        cycles)
    * - DR-13
      - Weight tables in flops cost about 37,000 cells with two read sets per lane.
@@ -240,8 +240,9 @@ found on the fix of R4-2 to R4-4.
      - The per-window deadlines do not count the clear and commit that follow the count. A heavy window
        with 300 touched nodes leaves a quiet window behind it 300 cycles instead of 340.
      - low
-     - The touched list is charged at 45/16 cycles per entry on top of the count, against a measured
-       2.8. One cycle per entry was tried first and left the quiet window short.
+     - The touched list is charged at 45/16 cycles per entry on top of the count. One cycle per entry
+       was tried first and left the quiet window short. The peel and clear measured about 12 cycles
+       per window plus 2.2 to 3.1 per entry, and the quiet window is now left 403 of its 340.
      - top ``quiet_after_touched_d15``, ``tb_power_ctrl`` (charged cases)
    * - R4-5
      - A window is listed when its closing round reaches the window manager. If the window ahead stops
@@ -261,3 +262,21 @@ found on the fix of R4-2 to R4-4.
        the seventh window closed more than 1,360 cycles after the engine's. Every waiting window
        keeps its stamp, so the eighth counts as soon as one ahead leaves.
      - ``tb_power_ctrl`` (eight waiting)
+   * - R4-7
+     - The charge also counts against the window's own deadline. At d = 7 (``predecoder_d7``, seed
+       107) an X window of patch 1 starts 630 cycles after its close, behind the same errors on patch
+       0, and overruns at count 536 and charge 196 against its limit of 730 with no window behind it.
+       Past its own deadline it would only have been late, so it fails where it used to commit.
+     - medium
+     - Open. Compare the count alone with max(B, D - A - 80) and the charged count with the terms of
+       the windows behind only. That keeps every overrun of the rule before the charge and adds only
+       those that protect a window behind. Not built yet.
+     - ``predecoder_d7_seed107`` fails (known issues)
+   * - R4-8
+     - The heavy window of the budget tests took 251 cycles of peel and clear for 80 touched entries,
+       3.1 per entry and 26 more than charged. The 80-cycle reserve covered it, but a window with a
+       few hundred entries of that shape would leave the window behind short.
+     - low
+     - Open. Charge about 3.25 cycles per entry, or add a fixed term per window, after measuring the
+       peel of heavier windows.
+     - ``quiet_after_touched_d15`` at ``+HEAVY=40``. Heavier windows fail the test's first pass.

@@ -213,21 +213,22 @@ so that window is slow in the X engine. A later X window closes while it works:
 - ``quiet_after_touched_d15``: the closing round of a quiet patch 1 window (d = 3, no predecoder)
   follows the heavy closing round at once.
 
-The first pass runs at the reset deadline and measures the heavy window's count and age. The second
-pass writes a deadline from them. In the first two tests the heavy window's formula, with the later
-window counted from its close, then falls short of its count (by 170 cycles in the first and by 106
-in the second), so the heavy window must fail. In the second the heavy window must still work when
-the late round reaches the window manager, which it does at ``+HEAVY=40`` (count 470 of 727). In the
-third the formula lies 20 cycles above the count, so the heavy window commits. A failed window must
-have run past the least limit that the ports allow.
+The first pass runs at the reset deadline and measures the heavy window's charged count (its count
+plus 45/16 cycles per touched entry) and its age. The second pass writes a deadline from them. In
+the first two tests the heavy window's formula, with the later window counted from its close, then
+falls short of its charged count, so the heavy window must fail. In the second the heavy window must
+still work when the late round reaches the window manager, which it does at ``+HEAVY=40``. In the
+third the formula lies 20 cycles above the charged count, so the heavy window commits, and its peel
+and clear must fit in the charge. A failed window must have run its charged count past the least
+limit that the ports allow.
 
 The Budget paragraph of the interface specification also says that the limit leaves each waiting
 window a full budget within its deadline. We check that for the later window, as the time it was
 left: the deadline less its latency, plus its own count. It must be at least the budget register.
 This holds only while the limit of the window ahead is its formula and not the floor, so the test
 fails as not built when the formula, with the later window counted from the ports, falls under the
-budget register. The count and the window ahead are read from the power and deadline controller's
-inputs, as described under Failures under backpressure.
+budget register. The count, the touched list and the window ahead are read from the power and
+deadline controller's inputs, as described under Failures under backpressure.
 
 ``discard_behind_heavy_d15`` runs the same heavy window, and the packet right behind its closing
 round skips a round of patch 1 (d = 3, no predecoder), whose stream has closed no window yet. The
@@ -241,16 +242,24 @@ heavy window's count, or when the formula with the discard would not have fallen
 It fails on the current budget, which counts the discard. The heavy window failed at count 579,
 where the least formula without the discard is 897, and the test is listed as a known issue.
 
-The three tests fail on the current budget and are listed as known issues. In
+The three tests failed on the earlier budget rule (R4-2 to R4-4 in the design review). In
 ``flush_behind_heavy_d15`` the window of patch 1 stays queued behind the heavy window until that
-window ends, so the out-of-order commit of R4-2 does not arise there, and the test fails because the
-clear after the overrun is not charged. With the touched list charged to the count the first two
-pass, and ``quiet_after_touched_d15`` still fails. Over heavy windows of 48 to 96 touched nodes
-its shortfall grows by about two cycles per touched node, so the peel and clear after the count take
-about three cycles per entry where the count charges one.
+window ends, so the out-of-order commit of R4-2 does not arise there. ``tb_power_ctrl`` covers it
+with a later window that commits first and with random commit starts in any order. With one cycle
+charged per touched entry ``quiet_after_touched_d15`` still failed, because the peel and clear take
+about three cycles per entry.
 
-``+BUDGET_TRACE`` prints every engine start, queued change and overrun of both lanes with the
-controller's count and limit and the windows that the ports show waiting.
+With the charge of 45/16 cycles per entry all three pass at ``+HEAVY=40``. The heavy window counts
+727 with 80 touched entries (charged count 952). In ``quiet_after_touched_d15`` it commits, its peel
+and clear take 251 cycles where 225 are charged, and the quiet window is left 403 of its 340. In
+the other two it fails at its formula, and the later window is left 523 (flush) and 537 (behind the
+buffer). Over the windows of ``four_patch_d15`` the peel and clear took about 12 cycles plus 2.2 to
+2.8 per entry. The charge also counts against the engine window's own deadline, which made
+``predecoder_d7_seed107`` fail (R4-7 in the design review).
+
+``+BUDGET_TRACE`` prints every engine start, change of the waiting windows and overrun of both lanes
+with the controller's count, charge and limit and the windows that the ports show waiting, and the
+length of every peel and clear with its touched list.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~

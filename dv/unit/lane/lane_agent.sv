@@ -36,8 +36,12 @@ module lane_agent
   logic wt_apply_done;
   dist_mask_t wt_uniform;
   logic job_start;
+  window_id_t job_id;
   stamp_t job_close_time;
   logic budget_run;
+  logic commit_start;
+  window_id_t commit_id;
+  window_id_t commit_starts[$];  // commit starts whose header has not left
   logic overrun;
   logic lane_ready;
   logic ev_escalation;
@@ -91,9 +95,13 @@ module lane_agent
       .i_wt_apply_done (wt_apply_done),
       .i_wt_uniform    (wt_uniform),
       .o_job_start     (job_start),
+      .o_job_id        (job_id),
       .o_job_close_time(job_close_time),
       .o_budget_run    (budget_run),
+      .o_touched       (),
       .i_overrun       (overrun),
+      .o_commit_start  (commit_start),
+      .o_commit_id     (commit_id),
       .o_ready         (lane_ready),
       .o_ev_escalation (ev_escalation),
       .o_ev_overrun    (ev_overrun),
@@ -252,13 +260,16 @@ module lane_agent
       wait_ready_from <= -1;
       starts_seen <= 0;
       accepts_seen <= 0;
+      commit_starts.delete();
       if (job_ready && reset_cycles > 0) fail("o_job_ready high in reset");
       if (load_ready && reset_cycles > 0) fail("o_load_ready high in reset");
     end else begin
       if (job_start && engine_clocked) begin
         starts_seen <= starts_seen + 1;
         if (job_close_time != job.close_time) fail("o_job_close_time differs from the job");
+        if (job_id != '{patch: job.patch, seq: job.seq}) fail("o_job_id differs from the job");
       end
+      if (commit_start && clocked) commit_starts.push_back(commit_id);
       if (job_ready && !lane_ready) fail("o_job_ready before o_ready");
 
       // clear time of the previous window
@@ -525,6 +536,9 @@ module lane_agent
         header_cycle  = cycle;
         header_status = word.status;
         if (budget_run) fail("o_budget_run still high at COMMIT_HEADER");
+        if (commit_starts.size() == 0) fail("COMMIT_HEADER without a commit start");
+        else if (commit_starts.pop_front() != '{patch: word.patch, seq: word.seq})
+          fail("o_commit_id differs from the header");
         if (word.patch != current.job.patch || word.seq != current.job.seq ||
             word.first_round != current.job.first_round ||
             word.commit_len != current.job.commit_len || word.flush != current.job.flush ||

@@ -64,11 +64,11 @@ The long run and the top-level figures were measured with the predecoder on, as 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | 99.9th-percentile latency, four d = 15 patches, p = 0.1%, 2,000 rounds | <= 1,440 cycles | 678 cycles (mean 276, max 714, 1,064 windows), seed 104: 708 (mean 273, max 776) | `make long` (`four_patch_d15_long`, `four_patch_d15_long_seed104`) |
-| Failed windows, overruns, ring overflows, dropped packets, lost rounds, same runs | none | none in either lane, largest engine count 235 (X) and 227 (Z), least margin to the limit 316 cycles (seed 104: 350 and 205) | `make long` |
+| Failed windows, overruns, ring overflows, dropped packets, lost rounds, same runs | none | none in either lane, largest engine count 235 (X) and 227 (Z), largest charged count 358 and 370, least margin of the limit over the charged count 188 and 329 cycles (seed 104: counts 247 and 350, charged 393 and 490, margins 371 and 59) | `make long` |
 | Windows started more than one window late, same run | none | none | `make long` |
 | Growth-engine enable duty, same run | <= 25% | 8.7% (X), 8.6% (Z), seed 104: 8.5%, 8.6% (8.6% and 8.4% on seed 6 before the reach rule) | `make long` |
 | Defects passed to the engine per detection event, same run (a defect lies in two windows, so at most 2) | | 1.53 (X), 1.49 (Z), seed 104: 1.47, 1.48 (not measured before the reach rule) | `make long` |
-| Latency of three quiet d = 15 patches beside a burst on a fourth | <= 1,440 cycles | 966, 1,042 and 1,153 cycles at most | `make top-burst_beside_quiet_d15` |
+| Latency of three quiet d = 15 patches beside a burst on a fourth | <= 1,440 cycles | 582, 657 and 784 cycles at most | `make top-burst_beside_quiet_d15` |
 | Committed windows matching the model bit for bit | all | all, in every top-level test | `make test` |
 | Residual syndrome after corrections (NumPy) | zero | 72 checks, 0 mismatches, 0 logical flips | `make residual` |
 | d = 5 single-round, every X and Z error of weight <= 2 | corrected | corrected, with and without the predecoder | `make top-single_round_d5_exhaustive`, `make top-single_round_d5_exhaustive_predecoder` |
@@ -237,6 +237,12 @@ The rest of the list is here.
   closing round is still in the round buffer when the count of the window ahead stops is not
   protected by it, and only the seven oldest waiting windows count (R4-5 and R4-6 in the design
   review).
+- The touched-list charge of the budget also counts against a window's own deadline, so
+  `predecoder_d7_seed107` now fails: an X window that waited 630 cycles behind the same errors on
+  another patch overruns with no window behind it (R4-7, see `dv/known_issues.txt`). The fix,
+  charging only against the windows behind, is stated in the design review and not yet built. The
+  charge of 45/16 cycles per touched entry is also below the 3.1 measured on the heavy window of
+  the budget tests, which the 80-cycle reserve covered there (R4-8).
 - Under backpressure a correctable window can still fail by overrun, but only as stated under
   Failures under backpressure in the interface specification, and `predecoder_switch` checks every
   failed window against that bound.
