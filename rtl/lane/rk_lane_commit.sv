@@ -3,39 +3,39 @@ module rk_lane_commit
   import rk_pkg::*;
 (
     // Clock and unit enables
-    input  logic                   i_clk,
-    input  logic                   i_pre_en,
-    input  logic                   i_peel_en,
-    input  logic                   i_rst_n,
+    input  logic       i_clk,
+    input  logic       i_pre_en,
+    input  logic       i_peel_en,
+    input  logic       i_rst_n,
     // Lane ready
-    input  logic                   i_engine_ready,
-    output logic                   o_lane_ready,
+    input  logic       i_engine_ready,
+    output logic       o_lane_ready,
     // Predecoder order records and corrections
-    input  logic                   i_order_valid,
-    output logic                   o_order_ready,
-    input  pre_order_t             i_order,
-    input  logic                   i_corr_valid,
-    output logic                   o_corr_ready,
-    input  pre_corr_t              i_corr,
+    input  logic       i_order_valid,
+    output logic       o_order_ready,
+    input  pre_order_t i_order,
+    input  logic       i_corr_valid,
+    output logic       o_corr_ready,
+    input  pre_corr_t  i_corr,
     // Peeler streams
-    input  logic                   i_peel_commit_valid,
-    output logic                   o_peel_commit_ready,
-    input  commit_t                i_peel_commit,
-    input  logic                   i_peel_cut_valid,
-    output logic                   o_peel_cut_ready,
-    input  cut_t                   i_peel_cut,
+    input  logic       i_peel_commit_valid,
+    output logic       o_peel_commit_ready,
+    input  commit_t    i_peel_commit,
+    input  logic       i_peel_cut_valid,
+    output logic       o_peel_cut_ready,
+    input  cut_t       i_peel_cut,
     // Commit to the Pauli frame
-    output logic                   o_commit_valid,
-    input  logic                   i_commit_ready,
-    output commit_t                o_commit,
+    output logic       o_commit_valid,
+    input  logic       i_commit_ready,
+    output commit_t    o_commit,
     // Cut toggles and done to the window manager
-    output logic                   o_cut_valid,
-    input  logic                   i_cut_ready,
-    output cut_t                   o_cut,
+    output logic       o_cut_valid,
+    input  logic       i_cut_ready,
+    output cut_t       o_cut,
     // Commit start for the budget and clock enable request
-    output logic                   o_commit_start,
-    output window_id_t             o_commit_id,
-    output logic                   o_busy
+    output logic       o_commit_start,
+    output window_id_t o_commit_id,
+    output logic       o_busy
 );
 
   // CLOCK GATE

@@ -110,7 +110,7 @@ package rk_pkg;
   // A window as the budget tracks it
   typedef struct packed {
     patch_t patch;
-    seq_t seq;
+    seq_t   seq;
   } window_id_t;
 
   // WINDOW LOAD STREAM (window manager to lane)
