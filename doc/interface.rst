@@ -325,7 +325,7 @@ Budget
     which the lane works on the window. The count stops when commit starts, so a commit is never cut
     short. A window that is committed without the engine has no budget and cannot overrun.
 
-    The peel and clear that follow the count take about 2.8 cycles for every entry of the window's
+    The peel and clear that follow the count take 2 to 3 cycles for every entry of the window's
     touched list (the nodes its growth reached), and the next window of the lane waits for them. They
     are charged in advance. The charged count is the count plus 45/16 cycles per touched entry,
     rounded down, with the touched-list length of the window's last counted cycle.
