@@ -102,7 +102,8 @@ The lane backend is split along its own structure:
 - the engine unit (`rk_lane_engine`), the growth engine with the union-find tracker and the touched
   list,
 - the peel unit (`rk_lane_peel`), the peeler, the clear behind it, the node RAM and the edge banks,
-- the commit unit (`rk_lane_commit`), the commit merge, the held-job count and the lane ready.
+- the commit unit (`rk_lane_commit`), the commit merge, the commit start for the budget and the
+  lane ready.
 
 The node RAM and the edge banks sit with the peeler, because its walk runs from the RAM output to
 the next read address in the same cycle through more logic than the engine's root lookups. The
