@@ -37,6 +37,7 @@ module rk_power_ctrl
   localparam int CHARGE_NUM = 45;  // 45 / 16 = 2.8125 cycles per touched entry
   localparam int CHARGE_SHIFT = 4;
   localparam int SPENT_W = TIME_W + 1;
+  localparam int NO_TERM = 1 << (SLACK_W - 2);  // term of an empty place behind, above any limit
 
   // UNIT ENABLES
   // Enables reset to ones so that every unit sees the reset and the first cycle after it.
@@ -68,8 +69,9 @@ module rk_power_ctrl
   // LANE BUDGETS
   // Every closed window waits in the list of each lane, oldest close first, from its close until
   // its commit starts in that lane. The engine's own window is marked at its start and skipped.
-  // The limit is the tightest of the engine window's own deadline and, for the k-th of the seven
-  // oldest windows behind it, that window's deadline less k budgets.
+  // The count alone is held to the engine window's own deadline. The count with the touched-list
+  // charge is held to the tightest term of the seven oldest windows behind, where the k-th term is
+  // that window's deadline less k budgets.
   logic [NUM_TYPES-1:0][POS_W-1:0] used_r;
   window_id_t id_r[NUM_TYPES][STAMP_DEPTH];
   stamp_t stamp_r[NUM_TYPES][STAMP_DEPTH];
@@ -80,12 +82,18 @@ module rk_power_ctrl
   logic [SLACK_W-1:0] multiple_r[NUM_TYPES][1:BEHIND];  // k x budget
   logic signed [SLACK_W-1:0] term_r[NUM_TYPES][1:BEHIND];
   logic signed [SLACK_W-1:0] tightest_r[NUM_TYPES];
+  logic [NUM_TYPES-1:0] term_behind_r;  // a window behind in the terms
+  logic [NUM_TYPES-1:0] tightest_behind_r;
   logic [NUM_TYPES-1:0][LIMIT_DELAY-2:0] pending_r;
-  logic [NUM_TYPES-1:0][TIME_W-1:0] limit_r;
+  logic [NUM_TYPES-1:0][TIME_W-1:0] own_limit_r;
+  logic [NUM_TYPES-1:0][TIME_W-1:0] limit_r;  // of the windows behind
+  logic [NUM_TYPES-1:0] limit_behind_r;
   logic [NUM_TYPES-1:0] limit_valid_r;
   logic [NUM_TYPES-1:0][TIME_W-1:0] count_r;
   logic [NUM_TYPES-1:0][TIME_W-1:0] charge_r;
   logic [NUM_TYPES-1:0][SPENT_W-1:0] spent;  // count and charge
+  logic [NUM_TYPES-1:0] past_own;
+  logic [NUM_TYPES-1:0] past_behind;
   logic [NUM_TYPES-1:0] overrun_r;
 
   for (genvar lane = 0; lane < NUM_TYPES; lane++) begin : g_lane
@@ -110,7 +118,9 @@ module rk_power_ctrl
     logic signed [SLACK_W-1:0] tightest_nxt;
     logic signed [SLACK_W-1:0] slack;
     logic above_floor;
+    logic above_range;
     logic [TIME_W-1:0] limit_nxt;
+    logic [TIME_W-1:0] own_limit_nxt;
     logic [TIME_W-1:0] charge_nxt;
 
     // Job start
@@ -170,30 +180,36 @@ module rk_power_ctrl
       for (int k = 1; k <= BEHIND; k++) begin
         stamp_t gap;
         gap = behind_stamp[k] - close_r[lane];
-        term_nxt[k] = '0;
+        term_nxt[k] = SLACK_W'(NO_TERM);
         if (behind_valid[k]) term_nxt[k] = SLACK_W'(signed'(gap)) - signed'(multiple_r[lane][k]);
       end
     end
 
-    // Least term as a tree of pairs, with the zero of the own deadline in the spare leaf
+    // Least term as a tree of pairs
     always_comb begin
       for (int k = 0; k < 3; k++)
       pair_min[k] = (term_r[lane][2*k+1] < term_r[lane][2*k+2]) ? term_r[lane][2*k+1] :
           term_r[lane][2*k+2];
-      pair_min[3] = (term_r[lane][BEHIND] < 0) ? term_r[lane][BEHIND] : '0;
+      pair_min[3] = term_r[lane][BEHIND];
       for (int k = 0; k < 2; k++)
       quad_min[k] = (pair_min[2*k] < pair_min[2*k+1]) ? pair_min[2*k] : pair_min[2*k+1];
       tightest_nxt = (quad_min[0] < quad_min[1]) ? quad_min[0] : quad_min[1];
     end
 
-    // Limit
+    // Limits
+    // A term can be positive, so the limit of the windows behind is held at the largest count.
+    assign own_limit_nxt = (signed'(base_r[lane]) > signed'(SLACK_W'(floor_r[lane]))) ?
+        base_r[lane][TIME_W-1:0] : floor_r[lane];
     assign slack = signed'(base_r[lane]) + tightest_r[lane];
     assign above_floor = slack > signed'(SLACK_W'(floor_r[lane]));
-    assign limit_nxt = above_floor ? slack[TIME_W-1:0] : floor_r[lane];
+    assign above_range = slack > signed'(SLACK_W'({TIME_W{1'b1}}));
+    assign limit_nxt = above_range ? '1 : above_floor ? slack[TIME_W-1:0] : floor_r[lane];
 
     // Charge of the peel and clear that follow the count
     assign charge_nxt = TIME_W'((32'(i_touched[lane]) * CHARGE_NUM) >> CHARGE_SHIFT);
     assign spent[lane] = SPENT_W'(count_r[lane]) + SPENT_W'(charge_r[lane]);
+    assign past_own[lane] = count_r[lane] > own_limit_r[lane];
+    assign past_behind[lane] = limit_behind_r[lane] && (spent[lane] > SPENT_W'(limit_r[lane]));
 
     // The list, terms and least term load only while the lane holds a window. Every window that
     // the engine counts is listed from its close until its commit starts, so the terms of an empty
@@ -215,6 +231,7 @@ module rk_power_ctrl
         multiple_r[lane][k] <= SLACK_W'(k) * SLACK_W'(i_budget[lane]);
       end
       if ((|pending_r[lane]) || i_budget_run[lane]) begin
+        own_limit_r[lane] <= own_limit_nxt;
         limit_r[lane] <= limit_nxt;
       end
     end
@@ -223,6 +240,9 @@ module rk_power_ctrl
       if (!i_rst_n) begin
         used_r[lane] <= '0;
         engine_r[lane] <= '0;
+        term_behind_r[lane] <= 1'b0;
+        tightest_behind_r[lane] <= 1'b0;
+        limit_behind_r[lane] <= 1'b0;
         pending_r[lane] <= '0;
         limit_valid_r[lane] <= 1'b0;
         count_r[lane] <= '0;
@@ -232,6 +252,13 @@ module rk_power_ctrl
         if (list_load) begin
           used_r[lane]   <= used_nxt;
           engine_r[lane] <= engine_nxt;
+        end
+        if (used_r[lane] != '0) begin
+          term_behind_r[lane] <= behind_valid[1];
+          tightest_behind_r[lane] <= term_behind_r[lane];
+        end
+        if ((|pending_r[lane]) || i_budget_run[lane]) begin
+          limit_behind_r[lane] <= tightest_behind_r[lane];
         end
         pending_r[lane] <= {pending_r[lane][LIMIT_DELAY-3:0], i_job_start[lane]};
         if (i_job_start[lane]) begin
@@ -250,7 +277,7 @@ module rk_power_ctrl
 
         if (i_job_start[lane]) begin
           overrun_r[lane] <= 1'b0;
-        end else if (limit_valid_r[lane] && (spent[lane] > SPENT_W'(limit_r[lane]))) begin
+        end else if (limit_valid_r[lane] && (past_own[lane] || past_behind[lane])) begin
           overrun_r[lane] <= 1'b1;
         end
       end
@@ -285,11 +312,12 @@ module rk_power_ctrl
     a_overrun_rises_past_limit :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         !o_overrun[lane] ##1 o_overrun[lane] |-> $past(
-        limit_valid_r[lane] && (spent[lane] > SPENT_W'(limit_r[lane]))
+        limit_valid_r[lane] && (past_own[lane] || past_behind[lane])
     ));
     a_limit_at_least_budget :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        limit_valid_r[lane] |-> limit_r[lane] >= floor_r[lane]);
+        limit_valid_r[lane] |-> (limit_r[lane] >= floor_r[lane]) &&
+        (own_limit_r[lane] >= floor_r[lane]));
     a_count_frozen_when_idle :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         !i_budget_run[lane] && !i_job_start[lane] |=> $stable(
@@ -301,6 +329,8 @@ module rk_power_ctrl
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         !i_budget_run[lane] && !(|pending_r[lane]) |=> $stable(
         limit_r[lane]
+    ) && $stable(
+        own_limit_r[lane]
     ));
     a_list_room :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -12,6 +12,8 @@ module tb_power_ctrl;
   localparam int STAMP_DEPTH = 13;
   localparam int CHARGE_NUM = 45;  // cycles per touched entry, times 16
   localparam int CHARGE_DEN = 16;
+  localparam int LIMIT_MAX = 65535;  // the limit of the windows behind is held here
+  localparam int NO_LIMIT = 1 << 30;  // no window behind
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -74,7 +76,8 @@ module tb_power_ctrl;
   logic [NUM_UNITS-1:0] expect_en = '1;
   entry_t listed[NUM_TYPES][$];  // waiting windows, oldest close first
   int snapshots[NUM_TYPES][$];  // stamps behind the engine, one group per cycle, size first
-  int limit[NUM_TYPES];
+  int own[NUM_TYPES];  // own deadline, for the count alone
+  int limit[NUM_TYPES];  // windows behind, for the charged count
   int first_limit[NUM_TYPES];
   int age[NUM_TYPES];
   int count[NUM_TYPES];
@@ -94,7 +97,8 @@ module tb_power_ctrl;
   int future_close = 0;
   int queue_overruns = 0;  // raised by a close, not by the count
   int rescued = 0;  // ran past the limit it started with, saved by a commit start
-  int charge_overruns = 0;  // the count alone was within the limit
+  int charge_overruns = 0;  // the count alone was within the own deadline
+  int charge_spared = 0;  // the charged count passed the own deadline with no window behind
   int out_of_order = 0;  // commit starts of a window behind an older waiting one
   int full_lists = 0;
   int beyond_seven = 0;  // limits taken with more than seven windows behind
@@ -118,16 +122,28 @@ module tb_power_ctrl;
     return entries * CHARGE_NUM / CHARGE_DEN;
   endfunction
 
-  // Budget rule written out in plain integers, with the stamps of the windows behind oldest first
+  // Budget rule written out in plain integers. The count alone is held to the own deadline.
+  function automatic int own_limit(int lane, int window_age);
+    int slack = int'(deadline) - window_age - IO_RESERVE;
+    return (slack > int'(budget[lane])) ? slack : int'(budget[lane]);
+  endfunction
+
+  // The charged count is held to the terms of the windows behind, their stamps oldest first
   function automatic int budget_limit(int lane, int window_age, int close, int behind[$]);
-    int tightest = 0;
+    int tightest = NO_LIMIT;
     int slack;
+    if (behind.size() == 0) return NO_LIMIT;
     foreach (behind[k]) begin
       int term = wrap(behind[k] - close) - (k + 1) * int'(budget[lane]);
       if (term < tightest) tightest = term;
     end
     slack = int'(deadline) - window_age - IO_RESERVE + tightest;
+    if (slack > LIMIT_MAX) slack = LIMIT_MAX;
     return (slack > int'(budget[lane])) ? slack : int'(budget[lane]);
+  endfunction
+
+  function automatic bit past_limits(int lane, int own_at, int limit_at);
+    return count[lane] > own_at || count[lane] + charge[lane] > limit_at;
   endfunction
 
   function automatic void behind_now(int lane, output int behind[$]);
@@ -190,7 +206,7 @@ module tb_power_ctrl;
     if (!job_seen[lane]) return;
     if (took_floor[lane]) floor_wins++;
     if (took_formula[lane]) formula_wins++;
-    if (!expect_overrun[lane] && !first_eval[lane] && count[lane] + charge[lane] > first_limit[lane])
+    if (!expect_overrun[lane] && !first_eval[lane] && past_limits(lane, own[lane], first_limit[lane]))
       rescued++;
   endtask
 
@@ -222,12 +238,13 @@ module tb_power_ctrl;
       for (int lane = 0; lane < NUM_TYPES; lane++) begin
         if (overrun[lane] !== expect_overrun[lane])
           fail($sformatf(
-               "lane %0d overrun %0d, expected %0d (count %0d charge %0d limit %0d)",
+               "lane %0d overrun %0d, expected %0d (count %0d charge %0d own %0d limit %0d)",
                lane,
                overrun[lane],
                expect_overrun[lane],
                count[lane],
                charge[lane],
+               own[lane],
                limit[lane]
                ));
       end
@@ -266,18 +283,23 @@ module tb_power_ctrl;
           // The limit is taken once at the fourth cycle and then whenever the count has moved
           if (since_start[lane] >= FIRST_LIMIT && (ran_last[lane] || !limit_held[lane])) begin
             last_limit  = limit[lane];
+            own[lane]   = own_limit(lane, age[lane]);
             limit[lane] = budget_limit(lane, age[lane], close_at_start[lane], behind);
             if (first_eval[lane]) first_limit[lane] = limit[lane];
             if (budget_run[lane]) begin
-              if (limit[lane] == int'(budget[lane])) took_floor[lane] = 1'b1;
+              if (own[lane] == int'(budget[lane]) || limit[lane] == int'(budget[lane]))
+                took_floor[lane] = 1'b1;
               else took_formula[lane] = 1'b1;
             end
-            if (count[lane] + charge[lane] > limit[lane] && !expect_overrun[lane]) begin
+            if (past_limits(lane, own[lane], limit[lane]) && !expect_overrun[lane]) begin
               expect_overrun[lane] = 1'b1;
               overruns[lane]++;
-              if (count[lane] <= limit[lane]) charge_overruns++;
-              if (!first_eval[lane] && count[lane] + charge[lane] <= last_limit) queue_overruns++;
+              if (count[lane] <= own[lane]) charge_overruns++;
+              if (!first_eval[lane] && !past_limits(lane, own[lane], last_limit)) queue_overruns++;
             end
+            if (limit[lane] == NO_LIMIT && count[lane] <= own[lane] &&
+                count[lane] + charge[lane] > own[lane])
+              charge_spared++;
             first_eval[lane] = 1'b0;
             limit_held[lane] = 1'b1;
           end
@@ -447,13 +469,31 @@ module tb_power_ctrl;
     run_for(lane, 1);
     expect_overrun_flag(lane, 1'b1, "waiting at the start, one past the limit");
 
-    // Touched entries are charged: 160 entries take 450 of the 1060
+    // Touched entries are not charged against the own deadline: 160 entries (450 cycles) alone
     start_window(lane, 100, 300, '{}, 0, engine);
     touched[lane] = 13'd160;
-    run_for(lane, 610);
-    expect_overrun_flag(lane, 1'b0, "charged, at the limit");
+    run_for(lane, 1060);
+    expect_overrun_flag(lane, 1'b0, "charged alone, at the limit");
     run_for(lane, 1);
-    expect_overrun_flag(lane, 1'b1, "charged, one past the limit");
+    expect_overrun_flag(lane, 1'b1, "charged alone, one past the limit");
+
+    // They are charged against a window behind: one closed with the engine window leaves
+    // 1060 - 100 = 960 for the count and its 450
+    start_window(lane, 100, 300, '{0}, 0, engine);
+    touched[lane] = 13'd160;
+    run_for(lane, 510);
+    expect_overrun_flag(lane, 1'b0, "charged behind, at the limit");
+    run_for(lane, 1);
+    expect_overrun_flag(lane, 1'b1, "charged behind, one past the limit");
+
+    // A window behind that closed 400 later gives 1060 + 300 = 1360, above the own 1060, and the
+    // charged count still meets it first
+    start_window(lane, 100, 300, '{400}, 0, engine);
+    touched[lane] = 13'd160;
+    run_for(lane, 910);
+    expect_overrun_flag(lane, 1'b0, "charged behind a later window, at the limit");
+    run_for(lane, 1);
+    expect_overrun_flag(lane, 1'b1, "charged behind a later window, one past the limit");
 
     // A window listed long after its close keeps its close as stamp: 1440 - 100 - 80 + 50 - 200
     start_window(lane, 200, 100, '{}, 0, engine);
@@ -625,6 +665,8 @@ module tb_power_ctrl;
         foreach (listed[lane][k])
         if (k != at && behind.size() < BEHIND) behind.push_back(listed[lane][k].stamp);
         expected_limit = budget_limit(lane, age_now(lane), int'(job_close_time[lane]), behind);
+        if (own_limit(lane, age_now(lane)) < expected_limit)
+          expected_limit = own_limit(lane, age_now(lane));
         @(negedge clk);
         job_start[lane] = 1'b0;
 
@@ -658,6 +700,18 @@ module tb_power_ctrl;
         repeat ($urandom_range(0, 4)) @(negedge clk);
         jobs_done[lane]++;
       end
+
+      // A lane that has finished commits its windows without the engine until the other finishes,
+      // because its full list would stop the closes that the other lane waits for
+      while (jobs_done[0] < JOBS || jobs_done[1] < JOBS) begin
+        commit_start[lane] = 1'b0;
+        if (fresh[lane].size() != 0 && $urandom_range(0, 15) == 0) begin
+          commit_start[lane] = 1'b1;
+          commit_id[lane] = fresh[lane].pop_front();
+        end
+        @(negedge clk);
+      end
+      commit_start[lane] = 1'b0;
     end
   end
 
@@ -691,12 +745,14 @@ module tb_power_ctrl;
              overruns[0], overruns[1], floor_wins, formula_wins, future_close);
     $display("overruns raised by a close %0d, by the charge %0d, windows saved by a commit start %0d",
              queue_overruns, charge_overruns, rescued);
+    $display("charged counts past the own deadline with no window behind %0d", charge_spared);
     $display("commit starts behind an older waiting window %0d, full lists %0d, cycles with more than seven behind %0d",
              out_of_order, full_lists, beyond_seven);
     $display("directed checks %0d, quiet-lane cycles checked %0d", directed_checks, quiet_checks);
     $display("gated unit-cycles %0d of %0d", gated_cycles, cycles * NUM_UNITS);
     if (overruns[0] == 0 || overruns[1] == 0 || floor_wins == 0 || formula_wins == 0 ||
         future_close == 0 || queue_overruns == 0 || rescued == 0 || charge_overruns == 0 ||
+        charge_spared == 0 ||
         out_of_order == 0 || full_lists == 0 || beyond_seven == 0 || quiet_checks == 0)
       fail("coverage goal missed");
     for (int unit = 0; unit < NUM_UNITS; unit++) begin
