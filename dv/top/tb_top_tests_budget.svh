@@ -424,14 +424,14 @@ task automatic trace_budget();
                  waiting_closes(s));
       if (listed_behind(s) != behind[s]) begin
         behind[s] = listed_behind(s);
-        $display("[%0d] BUDGET lane %0d behind %0d, count %0d charge %0d limit %0d, waiting%s",
+        $display("[%0d] BUDGET lane %0d behind %0d, count %0d charge %0d own %0d limit %0d, waiting%s",
                  cycle, s, behind[s], dut.u_power.count_r[s], dut.u_power.charge_r[s],
-                 dut.u_power.limit_r[s], waiting_closes(s));
+                 dut.u_power.own_limit_r[s], dut.u_power.limit_r[s], waiting_closes(s));
       end
       if (dut.u_power.o_overrun[s] && !overrun[s])
-        $display("[%0d] BUDGET lane %0d overrun, count %0d charge %0d limit %0d, waiting%s", cycle,
-                 s, dut.u_power.count_r[s], dut.u_power.charge_r[s], dut.u_power.limit_r[s],
-                 waiting_closes(s));
+        $display("[%0d] BUDGET lane %0d overrun, count %0d charge %0d own %0d limit %0d, waiting%s",
+                 cycle, s, dut.u_power.count_r[s], dut.u_power.charge_r[s],
+                 dut.u_power.own_limit_r[s], dut.u_power.limit_r[s], waiting_closes(s));
       overrun[s] = dut.u_power.o_overrun[s];
       if (peel_active(s) && !peeling[s]) peel_from[s] = cycle;
       if (!peel_active(s) && peeling[s])

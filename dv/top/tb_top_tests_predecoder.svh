@@ -499,11 +499,12 @@ task automatic watch_engine_windows();
 `endif
 endtask
 
-// A window's limit before the floor of the budget register, with the lane's other windows that the
-// ports show waiting at cycle t (closed and their update packet not finished), oldest first.
+// A window's limit for the charged count before the floor of the budget register, with the lane's
+// other windows that the ports show waiting at cycle t (closed and their update packet not
+// finished), oldest first. With none waiting there is no such limit.
 function automatic longint port_formula(int s, engine_window_t window, longint t, int budget);
   longint queued[$];
-  longint tightest = 0;
+  longint tightest = longint'(1) << 40;
   for (int p = 0; p < NUM_PATCHES; p++)
   foreach (frame_check.cycle_log[p][s][k]) begin
     longint latency = frame_check.latency_log[p][s][k];
@@ -512,6 +513,7 @@ function automatic longint port_formula(int s, engine_window_t window, longint t
     if (close <= t && frame_check.cycle_log[p][s][k] > t) queued.push_back(close);
   end
   queued.sort();
+  if (queued.size() == 0) return tightest;
   foreach (queued[k]) begin
     longint term = queued[k] - window.close - (k + 1) * budget;
     if (term < tightest) tightest = term;
@@ -519,7 +521,13 @@ function automatic longint port_formula(int s, engine_window_t window, longint t
   return frame_check.deadline - (window.start - window.close) - 80 + tightest;
 endfunction
 
-// Least limit the ports allow over the window's time
+// Limit of the count alone, the window's own deadline
+function automatic longint own_port_limit(engine_window_t window, int budget);
+  longint limit = frame_check.deadline - (window.start - window.close) - 80;
+  return (limit < budget) ? budget : limit;
+endfunction
+
+// Least limit of the charged count that the ports allow over the window's time
 function automatic longint least_port_limit(int s, engine_window_t window, longint update_tlast,
                                             int budget);
   longint least = longint'(1) << 40;
@@ -531,7 +539,8 @@ function automatic longint least_port_limit(int s, engine_window_t window, longi
   return least;
 endfunction
 
-// Every failed window must have run its charged count past the least limit the ports allow.
+// Every failed window must have run its count past its own deadline, or its charged count past
+// the least limit of the windows behind that the ports allow.
 task automatic check_failures_against_limit();
   bit [31:0] budget[NUM_TYPES];
   read_reg(REG_BUDGET_X, budget[0]);
@@ -543,6 +552,7 @@ task automatic check_failures_against_limit();
     longint close = update_tlast - frame_check.latency_log[p][s][k];
     int found = -1;
     longint least;
+    longint own;
     if (frame_check.status_log[p][s][k] != STATUS_FAILED) continue;
     foreach (engine_windows[s][w])
       if (engine_windows[s][w].close >= close - 1 && engine_windows[s][w].close <= close + 1) found = w;
@@ -552,13 +562,14 @@ task automatic check_failures_against_limit();
       continue;
     end
     least = least_port_limit(s, engine_windows[s][found], update_tlast, budget[s]);
-    $display("FIGURE patch %0d type %0d header %h failed at count %0d, charged %0d, least port limit %0d",
+    own = own_port_limit(engine_windows[s][found], budget[s]);
+    $display("FIGURE patch %0d type %0d header %h failed at count %0d, charged %0d, own limit %0d, least port limit %0d",
              p, s, frame_check.header_log[p][s][k], engine_windows[s][found].count,
-             charged_count(engine_windows[s][found]), least);
-    if (charged_count(engine_windows[s][found]) <= least)
-      error($sformatf("patch %0d type %0d header %h failed at charged count %0d within the limit %0d",
-                      p, s, frame_check.header_log[p][s][k],
-                      charged_count(engine_windows[s][found]), least));
+             charged_count(engine_windows[s][found]), own, least);
+    if (engine_windows[s][found].count <= own && charged_count(engine_windows[s][found]) <= least)
+      error($sformatf("patch %0d type %0d header %h failed at count %0d and charged count %0d within the limits %0d and %0d",
+                      p, s, frame_check.header_log[p][s][k], engine_windows[s][found].count,
+                      charged_count(engine_windows[s][found]), own, least));
   end
 endtask
 
@@ -657,7 +668,7 @@ endtask
 
 // LONG RUN
 
-int least_margin[NUM_TYPES] = '{65535, 65535};  // limit less charged count, least seen
+int least_margin[NUM_TYPES] = '{65535, 65535};  // least of the two limits less their counts
 
 task automatic watch_limit_margin();
 `ifdef RK_GATE_LEVEL
@@ -667,9 +678,13 @@ task automatic watch_limit_margin();
     @(posedge clk);
     sample_point();
     for (int s = 0; s < NUM_TYPES; s++)
-    if (rst_n && dut.u_power.limit_valid_r[s] &&
-        int'(dut.u_power.limit_r[s]) - int'(dut.u_power.spent[s]) < least_margin[s])
-      least_margin[s] = int'(dut.u_power.limit_r[s]) - int'(dut.u_power.spent[s]);
+    if (rst_n && dut.u_power.limit_valid_r[s]) begin
+      int margin = int'(dut.u_power.own_limit_r[s]) - int'(dut.u_power.count_r[s]);
+      if (dut.u_power.limit_behind_r[s] &&
+          int'(dut.u_power.limit_r[s]) - int'(dut.u_power.spent[s]) < margin)
+        margin = int'(dut.u_power.limit_r[s]) - int'(dut.u_power.spent[s]);
+      if (margin < least_margin[s]) least_margin[s] = margin;
+    end
   end
 `endif
 endtask
