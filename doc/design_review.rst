@@ -7,7 +7,7 @@ run that covers it now. A second reading of the plan, done later on the same ter
 R2-1 on, and a third reading of the predecoder, the split lane enables, the registered RAM writes and
 the frame read path added the rows from R3-1 on. A fourth reading of the predecoder's reach rule and
 of the per-window deadlines in the lane budget added the rows from R4-1 on. Rows R4-5 to R4-8 were
-found on the fix of R4-2 to R4-4, and R4-7 and R4-8 are open.
+found on the fix of R4-2 to R4-4, and R4-8 is open.
 
 .. list-table::
    :header-rows: 1
@@ -240,9 +240,10 @@ found on the fix of R4-2 to R4-4, and R4-7 and R4-8 are open.
      - The per-window deadlines do not count the clear and commit that follow the count. A heavy window
        with 300 touched nodes leaves a quiet window behind it 300 cycles instead of 340.
      - low
-     - The touched list is charged at 45/16 cycles per entry on top of the count. One cycle per entry
-       was tried first and left the quiet window short. The peel and clear measured about 12 cycles
-       per window plus 2.2 to 3.1 per entry, and the quiet window is now left 403 of its 340.
+     - The touched list is charged at 45/16 cycles per entry on top of the count, in the limit of the
+       windows behind only (R4-7). One cycle per entry was tried first and left the quiet window
+       short. The peel and clear measured about 12 cycles per window plus 2.2 to 3.1 per entry, and
+       the quiet window is now left 403 of its 340.
      - top ``quiet_after_touched_d15``, ``tb_power_ctrl`` (charged cases)
    * - R4-5
      - A window is listed when its closing round reaches the window manager. If the window ahead stops
@@ -268,10 +269,12 @@ found on the fix of R4-2 to R4-4, and R4-7 and R4-8 are open.
        0, and overruns at count 536 and charge 196 against its limit of 730 with no window behind it.
        Past its own deadline it would only have been late, so it fails where it used to commit.
      - medium
-     - Open. Compare the count alone with max(B, D - A - 80) and the charged count with the terms of
-       the windows behind only. That keeps every overrun of the rule before the charge and adds only
-       those that protect a window behind. Not built yet.
-     - ``predecoder_d7_seed107`` fails (known issues)
+     - The count alone is compared with max(B, D - A - 80), and the charged count with max(B,
+       D - A - 80 + min(...)) over the terms of the windows behind only, and only while one waits.
+       That keeps every overrun of the rule before the charge and adds only those that protect a
+       window behind.
+     - top ``predecoder_d7_seed107``, ``tb_power_ctrl`` (charged alone and behind, random traffic
+       with charged counts past the own deadline and no window behind)
    * - R4-8
      - The heavy window of the budget tests took 251 cycles of peel and clear for 80 touched entries,
        3.1 per entry and 26 more than charged. The 80-cycle reserve covered it, but a window with a

@@ -327,46 +327,55 @@ Budget
 
     The peel and clear that follow the count take 2 to 3 cycles for every entry of the window's
     touched list (the nodes its growth reached), and the next window of the lane waits for them. They
-    are charged in advance. The charged count is the count plus 45/16 cycles per touched entry,
-    rounded down, with the touched-list length of the window's last counted cycle.
+    are charged in advance to the windows behind. The charged count is the count plus 45/16 cycles
+    per touched entry, rounded down, with the touched-list length of the window's last counted cycle.
 
     The limit leaves every window waiting behind the engine enough time for its own deadline. A
     window waits in its lane from the cycle in which the window manager lists its close, which is
     after its closing round has passed the round buffer and the defect compressor, until its commit
     starts in that lane, wherever it is held meanwhile (the window manager's job list, the
     predecoder or the commit merge). Its commit starts when its header enters the lane's commit
-    queue. Windows can leave out of close order, and each takes only its own stamp with it. The stamp of a window is its close (the cycle of its closing TLAST
-    handshake), however late it is listed. A discard never waits, because it takes no engine time.
+    queue. Windows can leave out of close order, and each takes only its own stamp with it. The
+    stamp of a window is its close (the cycle of its closing TLAST handshake), however late it is
+    listed. A discard never waits, because it takes no engine time.
 
     With C the close of the window in the engine, A its age (from C to the engine's start), B the
     lane's budget register, D the deadline register and S1 to Sq the stamps of the q oldest other
-    waiting windows, oldest first, where q is at most 7, the limit is
+    waiting windows, oldest first, where q is at most 7, the window has two limits. The count alone
+    is held to its own deadline,
 
-    ``max(B, D - A - 80 + min(0, S1 - C - B, S2 - C - 2B, ..., Sq - C - qB))``
+    ``L0 = max(B, D - A - 80)``
+
+    and, while at least one other window waits (q >= 1), the charged count is held to
+
+    ``L = max(B, D - A - 80 + min(S1 - C - B, S2 - C - 2B, ..., Sq - C - qB))``
 
     The k-th term is the latest charged count at which the first k windows behind can each still
-    take B charged cycles and meet their own deadlines. A window alone keeps the time left to its
-    deadline, and windows that close later leave it more time than windows that closed with it.
-    Windows behind the seventh are not counted. The limit never falls below B.
+    take B charged cycles and meet their own deadlines. The peel and clear only delay the windows
+    behind, so a window alone is held to L0 with its count alone, and its charge never makes it
+    fail. Windows that close later leave it more time than windows that closed with it. Windows
+    behind the seventh are not counted. L is held at 65,535 and never falls below B, and L0 never
+    falls below B.
 
-    The first limit is taken 4 cycles after the engine's start, and then in every cycle after a
-    cycle in which the count moved. The limit compared in a cycle counts the list changes made up to
-    4 cycles earlier. The window overruns in the cycle after its charged count passes the limit,
-    and a limit that falls while the count stands still is compared when the count moves again. A
-    window that is listed after the count of the window ahead has stopped does not shorten that
-    window.
+    The first limits are taken 4 cycles after the engine's start, and then in every cycle after a
+    cycle in which the count moved. The limits compared in a cycle count the list changes made up
+    to 4 cycles earlier. The window overruns in the cycle after its count passes L0 or its charged
+    count passes L, and a limit that falls while the count stands still is compared when the count
+    moves again. A window that is listed after the count of the window ahead has stopped does not
+    shorten that window.
 
 Failures under backpressure
     A window that the model corrects can still fail by overrun when windows wait behind it, for
     example while egress stalls hold their commits. A testbench can bound the limit from the ports.
     For a cycle t, take the lane's other windows, discards left out, whose closing TLAST handshake
     came at or before t and whose update packet's TLAST handshake had not come by t. Let T1 to Tq be
-    their closing TLAST cycles from the oldest, and L(t) the limit formula above with Tk in place of
-    Sk and every such window counted, not only seven. The ports see every window close no later and
-    commit no earlier than the limit does, and a further term only lowers the formula, so L(t - 5)
-    is never above the design's limit at t. A correctable window may therefore fail only when its
-    final charged count is larger than the least L(t) over the cycles from 5 before its engine start
-    to the TLAST handshake of its own update packet.
+    their closing TLAST cycles from the oldest, and L(t) the formula of L above with Tk in place of
+    Sk and every such window counted, not only seven, taken only at cycles with q >= 1. The ports
+    see every window close no later and commit no earlier than the limit does, and a further term
+    only lowers the formula, so L(t - 5) is never above the design's L at t. A correctable window may
+    therefore fail only when its final count is larger than L0, or its final charged count is larger
+    than the least L(t) over the cycles from 5 before its engine start to the TLAST handshake of its
+    own update packet.
 
     The count, the touched list and the engine's start are not seen at the ports. A testbench reads
     them from the power and deadline controller's lane inputs: the job start, the close time of the

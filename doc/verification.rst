@@ -219,8 +219,8 @@ the first two tests the heavy window's formula, with the later window counted fr
 falls short of its charged count, so the heavy window must fail. In the second the heavy window must
 still work when the late round reaches the window manager, which it does at ``+HEAVY=40``. In the
 third the formula lies 20 cycles above the charged count, so the heavy window commits, and its peel
-and clear must fit in the charge. A failed window must have run its charged count past the least
-limit that the ports allow.
+and clear must fit in the charge. A failed window must have run its count past its own deadline,
+or its charged count past the least limit of the windows behind that the ports allow.
 
 The Budget paragraph of the interface specification also says that the limit leaves each waiting
 window a full budget within its deadline. We check that for the later window, as the time it was
@@ -254,8 +254,9 @@ With the charge of 45/16 cycles per entry all three pass at ``+HEAVY=40``. The h
 and clear take 251 cycles where 225 are charged, and the quiet window is left 403 of its 340. In
 the other two it fails at its formula, and the later window is left 523 (flush) and 537 (behind the
 buffer). Over the windows of ``four_patch_d15`` the peel and clear took about 12 cycles plus 2.2 to
-2.8 per entry. The charge also counts against the engine window's own deadline, which made
-``predecoder_d7_seed107`` fail (R4-7 in the design review).
+2.8 per entry. The charge first counted against the engine window's own deadline as well, which
+made ``predecoder_d7_seed107`` fail (R4-7 in the design review). It now counts only in the limit of
+the windows behind.
 
 ``+BUDGET_TRACE`` prints every engine start, change of the waiting windows and overrun of both lanes
 with the controller's count, charge and limit and the windows that the ports show waiting, and the

@@ -238,12 +238,8 @@ The rest of the list is here.
   closing round is still in the round buffer when the count of the window ahead stops is not
   protected by it, and only the seven oldest waiting windows count (R4-5 and R4-6 in the design
   review).
-- The touched-list charge of the budget also counts against a window's own deadline, so
-  `predecoder_d7_seed107` now fails: an X window that waited 630 cycles behind the same errors on
-  another patch overruns with no window behind it (R4-7, see `dv/known_issues.txt`). The fix,
-  charging only against the windows behind, is stated in the design review and not yet built. The
-  charge of 45/16 cycles per touched entry is also below the 3.1 measured on the heavy window of
-  the budget tests, which the 80-cycle reserve covered there (R4-8).
+- The touched-list charge of 45/16 cycles per entry is below the 3.1 measured on the heavy window
+  of the budget tests, which the 80-cycle reserve covered there (R4-8).
 - Under backpressure a correctable window can still fail by overrun, but only as stated under
   Failures under backpressure in the interface specification, and `predecoder_switch` checks every
   failed window against that bound.
