@@ -64,7 +64,7 @@ The long run and the top-level figures were measured with the predecoder on, as 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | 99.9th-percentile latency, four d = 15 patches, p = 0.1%, 2,000 rounds | <= 1,440 cycles | 678 cycles (mean 276, max 714, 1,064 windows), seed 104: 708 (mean 273, max 776) | `make long` (`four_patch_d15_long`, `four_patch_d15_long_seed104`) |
-| Failed windows, overruns, ring overflows, dropped packets, lost rounds, same runs | none | none in either lane, largest engine count 235 (X) and 227 (Z), largest charged count 358 and 370, least margin of the limit over the charged count 188 and 329 cycles (seed 104: counts 247 and 350, charged 393 and 490, margins 371 and 59) | `make long` |
+| Failed windows, overruns, ring overflows, dropped packets, lost rounds, same runs | none | none in either lane, largest engine count 235 (X) and 227 (Z), largest charged count 358 and 370, least margin to the limits (the own deadline over the count, the limit of the windows behind over the charged count) 188 and 329 cycles (seed 104: counts 247 and 350, charged 393 and 490, margins 371 and 59) | `make long` |
 | Windows started more than one window late, same run | none | none | `make long` |
 | Growth-engine enable duty, same run | <= 25% | 8.7% (X), 8.6% (Z), seed 104: 8.5%, 8.6% (8.6% and 8.4% on seed 6 before the reach rule) | `make long` |
 | Defects passed to the engine per detection event, same run (a defect lies in two windows, so at most 2) | | 1.53 (X), 1.49 (Z), seed 104: 1.47, 1.48 (not measured before the reach rule) | `make long` |
