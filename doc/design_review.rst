@@ -7,7 +7,9 @@ run that covers it now. A second reading of the plan, done later on the same ter
 R2-1 on, and a third reading of the predecoder, the split lane enables, the registered RAM writes and
 the frame read path added the rows from R3-1 on. A fourth reading of the predecoder's reach rule and
 of the per-window deadlines in the lane budget added the rows from R4-1 on. Rows R4-5 to R4-8 were
-found on the fix of R4-2 to R4-4, and R4-8 is open.
+found on the fix of R4-2 to R4-4, and R4-8 is open. A fifth reading, of that fix and of the lane
+backend's split into three layout units, added the rows from R5-1 on. R5-2 and R5-3 were worked on
+the fix before R4-7 changed it, were not worked again on the fix as it stands, and are open.
 
 .. list-table::
    :header-rows: 1
@@ -283,3 +285,28 @@ found on the fix of R4-2 to R4-4, and R4-8 is open.
      - Open. Charge about 3.25 cycles per entry, or add a fixed term per window, after measuring the
        peel of heavier windows.
      - ``quiet_after_touched_d15`` at ``+HEAVY=40``. Heavier windows fail the test's first pass.
+   * - R5-1
+     - The engine unit reads the node and edge RAMs, which the split places in the peel unit, and its
+       root lookup runs from the read data at its inputs to the next read address at its outputs.
+       With 1,000 ps budgeted outside the unit on each side the path has 604 ps, and it takes
+       1,017 ps at floorplan (764 ps after repair, before wiring).
+     - high
+     - The SDC shares this cycle between the two units by what lies on each side: 600 ps for the
+       macro clock-to-output and the row multiplexer, 1,504 ps for the engine and 500 ps for the
+       port multiplexer, the row decode and the macro setup. The peel unit's first layout shows
+       that 600 ps is too little once its clock tree latency is counted (README, layout).
+     - ``make pnr`` of ``rk_lane_engine`` and ``rk_lane_peel``
+   * - R5-2
+     - With DEADLINE at 65,535, a window that waits 40,000 cycles before its engine start and a
+       window behind it that closed 35,000 cycles after it give a stamp difference that is read as a
+       signed 16-bit number (-30,536). The limit falls to the budget register and a correctable
+       window overruns where the formula and the port bound give 25,455.
+     - medium
+     - Open. Keep wider stamps in the power controller, or saturate the differences at 2^15 - 1.
+     - none yet, reproduced with a separate bench of the power controller only
+   * - R5-3
+     - A window that waits 65,736 cycles before its engine start has its age wrap to 200, so its
+       limit is 1,160 instead of the budget register of 340.
+     - low
+     - Open. The same wide stamp, with the age saturated.
+     - none yet, reproduced with a separate bench of the power controller only
