@@ -111,8 +111,9 @@ touched list sits with the engine, which writes it, because the peeler and the c
 counters and take its output into registers. Every signal between the three units is registered on
 one side at least. It leaves a flop or the read output of a RAM wrapper, or it reaches a flop or a
 macro pin through little more than a multiplexer. The engine's root lookups still run from the read
-data at its inputs to the next read address at its outputs, and these paths must fit in the 604 ps
-that the SDC leaves between an input and an output. Every unit has one clock port, on which the SDC
+data at its inputs to the next read address at its outputs. The SDC therefore gives the RAM ports
+of the engine and peel units budgets of their own that share this one cycle (R5-1 in the design
+review), and the generic 1,000 ps on the other ports. Every unit has one clock port, on which the SDC
 creates the clock. The lane units take the ungated clock and their enables and gate their clocks
 inside, so each clock tree has one root. The top (clock gates of the other units and port gating),
 the decode lane (`rk_decode_lane`: the predecoder's clock gate and the masking of its job ready) and
@@ -126,9 +127,9 @@ figures at 384 MHz, slow corner for setup and fast corner for hold:
 | Ingress | 15,824 | 2,569 (macros 275) | 41% | +252.5 ps | 0 | +7.7 ps | 0 | yes |
 | Local predecoder (`rk_predecoder`), 5 µm macro halo, 25% | 25,661 after global routing | | 26% | +363.8 ps, flow estimate after global routing | 0 | +21.5 ps, flow estimate after global routing | 0 | routed, power-grid check fails |
 | Lane engine unit (`rk_lane_engine`) | | | | | | | | not run |
-| Lane peel unit (`rk_lane_peel`) | | | | | | | | not run |
+| Lane peel unit (`rk_lane_peel`) | | | | -520.1 ps after repair at clock-tree synthesis | -103.2 ns | hold repair stopped at its buffer limit | | stopped in clock-tree synthesis |
 | Lane commit unit (`rk_lane_commit`) | | | | | | | | not run |
-| Pauli frame, power controller | | | | | | | | not finished |
+| Pauli frame, power controller | | | | | | | | not run to the end |
 | Window manager, weight table and configuration | | | | | | | | stopped for memory |
 
 Figures without a stage are the signoff STA of `make pnr` on the routed design with extracted
@@ -152,6 +153,15 @@ buffers, and global routing finished with no overflow at 32% utilization and 55,
 clock-tree synthesis (setup +177.9 ps and hold +20.0 ps, flow estimates after global routing). The
 run was stopped when detailed routing started, because the router would have needed the memory of
 the gate-level build and would not have finished in the time left.
+
+The three lane units have each had one layout at most, with the default halo and utilization. The
+peel unit stopped in clock-tree synthesis. Its path from the node RAM's macros to `o_node_rd_data`
+missed its 600 ps read share by 520.1 ps after repair (448 endpoints), because the macros' clock
+arrives through the unit's own tree and the share holds that latency too. The input side gains the
+same latency at the macro pins, so the next attempt moves share from the write side to the read side,
+which stays sound while the three shares add up to the cycle. Hold repair then stopped at its buffer
+limit after 4,679 buffers at 2,422 endpoints, which were not examined further. The commit unit has
+not been laid out.
 
 The gate-level runs take the flattened netlist of `make synth`. The synthesis and gate-level figures
 above come from the netlist of commit 01547a7. Icarus runs the reset from X (`make gls-reset`) with
@@ -199,16 +209,13 @@ The rest of the list is here.
   frontier is not prefetched during the fuse, and a union takes 3 cycles on the one node-RAM read port.
 - `make pnr` does not pass. Of the units laid out so far, the defect compressor, the host registers
   and the ingress are routed with no DRC violation and positive slack at both corners. The
-  predecoder routed with no DRC violation but failed the final power-grid check on a sliver of rows
-  at the core edge, and the lane backend, laid out whole, was placed, its clock tree built and
-  globally routed with no overflow, then stopped before detailed routing (both under the layout
-  table). The Pauli frame and the power controller had not finished when these figures were taken,
-  and the window manager and the weight table were stopped to keep memory for the predecoder's
-  router. The row-halo change in the config has not been through a layout. In both attempts on the
-  whole lane backend the engine, memory and peeler clocks entered it as separate ports, so the tree
-  could not balance them against each other, and its detailed route could not finish in one session.
-  The backend is now three units, each with one clock port and its gates inside, and none of them
-  has been through a layout.
+  predecoder routed with no DRC violation in an earlier run but failed the final power-grid check on
+  a sliver of rows at the core edge. Its run with the row-halo change did not finish: the first was
+  ended with the shell that started it, and the second was stopped to leave the machine to the
+  tests. The lane backend, laid out whole twice, never reached detailed routing (layout notes
+  above). It is now three units, each with one clock port and its gates inside, and the peel unit's
+  first layout stopped in clock-tree synthesis on its RAM read share and on hold. The Pauli frame,
+  the power controller, the window manager and the weight table have no layout that ran to the end.
 - No power figure yet, so the quiet-chip power of use case 1 is still open. The first netlist VCD
   annotated 131,403 of 857,184 pins, because Verilator leaves names with a leading underscore out
   of a trace and Yosys gives them to most nets. The build now traces the nets with those names, and
@@ -238,6 +245,12 @@ The rest of the list is here.
   closing round is still in the round buffer when the count of the window ahead stops is not
   protected by it, and only the seven oldest waiting windows count (R4-5 and R4-6 in the design
   review).
+- Two review cases against the lane budget are open (R5-2 and R5-3 in the design review). The
+  power controller reads the difference of two 16-bit stamps as a signed number, so with a deadline
+  register near 65,535 a window behind that closed more than 32,767 cycles after the one in the
+  engine cuts it to the budget register, and a window that waits more than 65,535 cycles has its
+  age wrap. Both were shown on a separate bench of the controller, and neither has a test in the
+  suite.
 - The touched-list charge of 45/16 cycles per entry is below the 3.1 measured on the heavy window
   of the budget tests, which the 80-cycle reserve covered there (R4-8).
 - Under backpressure a correctable window can still fail by overrun, but only as stated under
