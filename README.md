@@ -223,7 +223,10 @@ The rest of the list is here.
   (`GLS_JOBS=6`, 2,614 s, 4.4 GB) ran both tests on the netlist, but its trace configuration also
   switched off tracing in the testbench file, which left the whole netlist out of the VCD, and the
   power step failed on it as it must. The configuration now leaves only the cell and macro models
-  out. It has not been built yet.
+  out. Its build was started again and stopped before the end of its verilation, to leave the
+  machine to the tests, so no VCD of the netlist with the fixed configuration exists yet. The power
+  figure has had two attempts and stands here as a miss: `make power` and `make power-quiet` fail,
+  and the reset run and both tests on the netlist pass.
 - The netlist build spends most of its verilation in module inlining. Verilator 5.052 counts the
   instances of a cell's type once for every instance (`inEdges().size()` in the inlining decision),
   about 4.7 billion list steps for the 34,000 flops, 33,000 AO21 cells and the rest, whatever is
