@@ -126,7 +126,7 @@ figures at 384 MHz, slow corner for setup and fast corner for hold:
 | Host registers and statistics | 8,627 | 1,197 | 41% | +361.1 ps | 0 | +48.6 ps | 0 | yes |
 | Ingress | 15,824 | 2,569 (macros 275) | 41% | +252.5 ps | 0 | +7.7 ps | 0 | yes |
 | Local predecoder (`rk_predecoder`), 5 µm macro halo, 25% | 25,661 after global routing | | 26% | +363.8 ps, flow estimate after global routing | 0 | +21.5 ps, flow estimate after global routing | 0 | routed, power-grid check fails |
-| Lane engine unit (`rk_lane_engine`) | | | | | | | | not run |
+| Lane engine unit (`rk_lane_engine`) | 20,873 after global routing (28 macros) | | 42% | +350.7 ps, flow estimate after global routing | 0 | +19.7 ps, flow estimate after global routing | | stopped in detailed routing |
 | Lane peel unit (`rk_lane_peel`) | | | | -520.1 ps after repair at clock-tree synthesis | -103.2 ns | hold repair stopped at its buffer limit | | stopped in clock-tree synthesis |
 | Lane commit unit (`rk_lane_commit`) | | | | | | | | not run |
 | Pauli frame, power controller | | | | | | | | not run to the end |
@@ -155,7 +155,10 @@ run was stopped when detailed routing started, because the router would have nee
 the gate-level build and would not have finished in the time left.
 
 The three lane units have each had one layout at most, with the default halo and utilization. The
-peel unit stopped in clock-tree synthesis. Its path from the node RAM's macros to `o_node_rd_data`
+engine unit built its clock tree with 1,154 hold buffers and global routing left setup at +350.7 ps
+and hold at +19.7 ps. Its detailed route had reached the second of its iterations (4,047
+violations left at 30% of it, 9.4 GB) after an hour, and was stopped to leave the machine to the
+tests, so it has no signoff figures. The peel unit stopped in clock-tree synthesis. Its path from the node RAM's macros to `o_node_rd_data`
 missed its 600 ps read share by 520.1 ps after repair (448 endpoints), because the macros' clock
 arrives through the unit's own tree and the share holds that latency too. The input side gains the
 same latency at the macro pins, so the next attempt moves share from the write side to the read side,
