@@ -216,8 +216,9 @@ The rest of the list is here.
   a sliver of rows at the core edge. Its run with the row-halo change did not finish: the first was
   ended with the shell that started it, and the second was stopped to leave the machine to the
   tests. The lane backend, laid out whole twice, never reached detailed routing (layout notes
-  above). It is now three units, each with one clock port and its gates inside, and the peel unit's
-  first layout stopped in clock-tree synthesis on its RAM read share and on hold. The Pauli frame,
+  above). It is now three units, each with one clock port and its gates inside, the engine unit's
+  first layout was stopped in detailed routing, and the peel unit's first layout stopped in
+  clock-tree synthesis on its RAM read share and on hold. The Pauli frame,
   the power controller, the window manager and the weight table have no layout that ran to the end.
 - No power figure yet, so the quiet-chip power of use case 1 is still open. The first netlist VCD
   annotated 131,403 of 857,184 pins, because Verilator leaves names with a leading underscore out
