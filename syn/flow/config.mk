@@ -41,6 +41,14 @@ export MACRO_ROWS_HALO_Y = $(word 2,$(MACRO_PLACE_HALO))
 # The fake macros have no layout and their GDS cells stay empty.
 export GDS_ALLOW_EMPTY = fake.*
 
+# CLOCK TREE
+# OpenROAD clusters up to four macros under one leaf buffer by default. Where macros sit behind a
+# gated clock among many flops (the lane units), their leaves arrive late against the flops that
+# write them, and hold repair at the macro data pins runs out of buffers. A run can give each macro
+# fewer neighbours with CTS_MACRO_CLUSTER_SIZE; the README's layout notes say which runs did.
+export CTS_MACRO_CLUSTER_SIZE ?= 4
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -macro_clustering_size $(CTS_MACRO_CLUSTER_SIZE)
+
 # CORNERS
 export CORNER = WC
 export CORNERS = WC BC
