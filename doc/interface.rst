@@ -271,7 +271,7 @@ Predecoder
     weights only. With equal weights every edge is equally heavy, so the lightest edge of a node is its
     first edge in direction order.
 
-    Hop distance is |dt| + max(|di|, |dj|) on plaquette coordinates (t, i, j), and R is the patch's
+    Hop distance is ``|dt| + max(|di|, |dj|)`` on plaquette coordinates (t, i, j), and R is the patch's
     isolation radius, (d-1)/2 when the register holds 0. The boundary distance b(c) of a defect c is
     the least number of edges from c to the boundary node. It is the least of min(j, d-j) for an X
     plaquette or min(i, d-i) for a Z plaquette, W - t when the top of a window of W rounds is open,
