@@ -64,12 +64,13 @@ synth-units:
 	  || { echo "synth: unit table FAILED (see $(SYNTH_HOME)/units.log)"; exit 1; }
 	@cat $(SYNTH_UNITS)
 
-# Layout runs for hours and works on its own copy of the sources.
+# Layout runs for hours and works on its own copy of the sources. The copy keeps their times, so
+# that a second call with unchanged sources takes the flow up from its last finished step.
 pnr:
 	@rm -rf $(PNR_HOME)/src
 	@mkdir -p $(PNR_HOME)/src/syn
-	@cp -r rtl $(PNR_HOME)/src/
-	@cp syn/constraints.sdc $(PNR_HOME)/src/syn/
+	@cp -rp rtl $(PNR_HOME)/src/
+	@cp -p syn/constraints.sdc $(PNR_HOME)/src/syn/
 	@status=0; \
 	for unit in $(PNR_UNITS); do \
 	  start=$$(date +%s); \
