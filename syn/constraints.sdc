@@ -40,16 +40,15 @@ set_load 4 $output_ports
 # The engine's root lookup runs in one cycle from the node and edge RAM outputs, which sit in the peel
 # unit, through the engine to the next read address back in the peel unit. The generic budgets above
 # leave that path 604 ps in the engine, so these ports share the cycle by what lies on each side
-# instead: 1,200 ps for the read side, 1,304 ps for the engine, and 100 ps for the write side. The
+# instead: 1,350 ps for the read side, 1,154 ps for the engine, and 100 ps for the write side. The
 # read share is counted from the ideal edge, so it holds the macro's clock insertion delay as well as
-# its clock-to-output, the row multiplexer and the write bypass (the peel unit's first layout needed
-# 1,120 ps after clock-tree synthesis). The write share is small because the macro's own insertion
-# delay arrives after the ideal edge and adds to the time for the port multiplexer, the row decode and
-# the macro setup. The engine's capturing and launching flops also see their tree's insertion delay
-# after the ideal edge, so its 1,304 ps is a lower bound. The peel unit sees the engine's share as
-# external delay on the same nets. Min delays stay as above.
+# its clock-to-output, the row multiplexer and the write bypass (1,320 ps after clock-tree synthesis
+# in the peel unit's third layout). The write share is small because the macro's own insertion delay
+# arrives after the ideal edge and adds to the time for the port multiplexer, the row decode and the
+# macro setup. The peel unit sees the engine's share as external delay on the same nets. Min delays
+# stay as above.
 set ram_period 2604
-set ram_read_share 1200
+set ram_read_share 1350
 set ram_write_share 100
 set engine_ram_inputs [get_ports -quiet {i_node_rd_data* i_edge_rd_data*}]
 set engine_ram_outputs [get_ports -quiet {o_node_rd_en o_node_rd_addr* o_node_wr_* o_edge_rd_en* o_edge_rd_addr* o_edge_wr_*}]

@@ -48,6 +48,8 @@ export GDS_ALLOW_EMPTY = fake.*
 # fewer neighbours with CTS_MACRO_CLUSTER_SIZE; the README's layout notes say which runs did.
 export CTS_MACRO_CLUSTER_SIZE ?= 4
 export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -macro_clustering_size $(CTS_MACRO_CLUSTER_SIZE)
+export REPAIR_BUFFER_PERCENT ?= 20
+export PRE_CTS_TCL = $(dir $(DESIGN_CONFIG))cts_repair.tcl
 
 # CORNERS
 export CORNER = WC
