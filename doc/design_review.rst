@@ -9,7 +9,7 @@ the frame read path added the rows from R3-1 on. A fourth reading of the predeco
 of the per-window deadlines in the lane budget added the rows from R4-1 on. Rows R4-5 to R4-8 were
 found on the fix of R4-2 to R4-4, and R4-8 is open. A fifth reading, of that fix and of the lane
 backend's split into three layout units, added the rows from R5-1 on. R5-2 and R5-3 were worked on
-the fix before R4-7 changed it, were not worked again on the fix as it stands, and are open.
+the fix before R4-7 changed it.
 
 .. list-table::
    :header-rows: 1
@@ -302,11 +302,20 @@ the fix before R4-7 changed it, were not worked again on the fix as it stands, a
        signed 16-bit number (-30,536). The limit falls to the budget register and a correctable
        window overruns where the formula and the port bound give 25,455.
      - medium
-     - Open. Keep wider stamps in the power controller, or saturate the differences at 2^15 - 1.
-     - none yet, reproduced with a separate bench of the power controller only
+     - The terms are taken from the engine's start, as D - 80 + (Sk - start) - kB, in which the age of
+       the engine's window cancels. Every waiting window carries a flag that it closed at or after
+       the start, set at its listing from its wait and the cycles since the start. The 16-bit
+       difference and that sign give the exact difference. A window that had waited 65,536 cycles
+       at the start gives a term below B (R5-3).
+     - ``tb_power_ctrl``. The budget top tests (``flush_behind_heavy_d15``,
+       ``close_behind_buffer_d15``, ``quiet_after_touched_d15``) run these terms at short waits only.
    * - R5-3
      - A window that waits 65,736 cycles before its engine start has its age wrap to 200, so its
        limit is 1,160 instead of the budget register of 340.
      - low
-     - Open. The same wide stamp, with the age saturated.
-     - none yet, reproduced with a separate bench of the power controller only
+     - Every waiting window is marked in the cycle in which the cycle stamp comes round to its own
+       stamp, when it has waited 65,536 cycles. A marked window is held to B at its engine start. A
+       window listed while every waiting window of both lanes is marked is marked as well, because
+       its stamp cannot show whether it has waited as long. The cases that a 16-bit stamp cannot
+       decide are stated in the interface specification (Budget).
+     - ``tb_power_ctrl``

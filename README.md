@@ -252,12 +252,12 @@ The rest of the list is here.
   closing round is still in the round buffer when the count of the window ahead stops is not
   protected by it, and only the seven oldest waiting windows count (R4-5 and R4-6 in the design
   review).
-- Two review cases against the lane budget are open (R5-2 and R5-3 in the design review). The
-  power controller reads the difference of two 16-bit stamps as a signed number, so with a deadline
-  register near 65,535 a window behind that closed more than 32,767 cycles after the one in the
-  engine cuts it to the budget register, and a window that waits more than 65,535 cycles has its
-  age wrap. Both were shown on a separate bench of the controller, and neither has a test in the
-  suite.
+- The stamps of the lane budget are 16 bits. The limits follow the formulas at any wait (R5-2 and
+  R5-3 in the design review), with three exceptions stated in the interface specification
+  (Budget). A window listed while every waiting window has waited 65,536 cycles, or one that
+  closes 65,536 cycles after the engine's start, can be held below the formulas. A window listed
+  65,536 cycles after its close while no window waits in either lane can be given more than they
+  allow, which needs the job list to hold only discards for that long.
 - The touched-list charge of 45/16 cycles per entry is below the 3.1 measured on the heavy window
   of the budget tests, which the 80-cycle reserve covered there (R4-8).
 - Under backpressure a correctable window can still fail by overrun, but only as stated under
