@@ -29,7 +29,7 @@ module rk_power_ctrl
     output stamp_t                                  o_now
 );
 
-  localparam int SLACK_W = TIME_W + 5;  // signed, holds deadline - 80 - 65,535 - 7 x budget
+  localparam int SLACK_W = TIME_W + 5;  // signed, holds deadline - 80 - 65,536 - 7 x budget
   localparam int IO_RESERVE = 80;  // ingress and egress share of the deadline
   localparam int BEHIND = 7;  // waiting windows that the limit counts
   localparam int POS_W = $clog2(STAMP_DEPTH + 1);
