@@ -282,8 +282,3 @@ The rest of the list is here.
   interface specification states under Host registers, and either outcome is accepted only between
   the two bounds it gives. The commit start shows at no port, so the lane's waiting-window count is
   checked against the model from below only.
-- A discard has no closing round and takes no engine time, so it is not among the windows that wait
-  behind the engine. Before the budget change of R4-2 to R4-8 the lane counted a discard that waits in
-  the X lane behind a heavy window, which cut that window short, and `discard_behind_heavy_d15`
-  failed on it. It passed on the budget change before that change was moved onto the split lane, and
-  it has not been run on the code as it stands, so it stays in `dv/known_issues.txt` until it has.
