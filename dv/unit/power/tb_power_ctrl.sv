@@ -4,6 +4,7 @@ module tb_power_ctrl;
 
   int seed = 11;  // +seed=N overrides
   localparam int WATCHDOG = 2_000_000;
+  localparam int ERROR_LIMIT = 10;
   localparam int JOBS = 2000;  // per lane
   localparam int IO_RESERVE = 80;
   localparam int BEHIND = 7;  // waiting windows that the limit counts
@@ -14,6 +15,7 @@ module tb_power_ctrl;
   localparam int CHARGE_DEN = 16;
   localparam int LIMIT_MAX = 65535;  // the limit of the windows behind is held here
   localparam int NO_LIMIT = 1 << 30;  // no window behind
+  localparam int STAMP_RANGE = 1 << TIME_W;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -27,6 +29,7 @@ module tb_power_ctrl;
   logic close_valid = 1'b0;
   window_id_t close_id = '0;
   stamp_t close_time = '0;
+  int close_cycle = 0;  // close_time before it wraps
   logic [NUM_TYPES-1:0] job_start = '0;
   window_id_t [NUM_TYPES-1:0] job_id = '0;
   stamp_t [NUM_TYPES-1:0] job_close_time = '0;
@@ -64,15 +67,17 @@ module tb_power_ctrl;
   );
 
   // MODEL
+  // Closes and ages are counted in cycles from reset and never wrap, as in the Budget formula.
   typedef struct {
     int id;
-    int stamp;
+    int close;
     bit engine;
   } entry_t;
 
   int errors = 0;
   int cycles = 0;
   int since_reset = 0;
+  int last_close = 0;  // latest close listed since reset
   logic [NUM_UNITS-1:0] expect_en = '1;
   entry_t listed[NUM_TYPES][$];  // waiting windows, oldest close first
   int snapshots[NUM_TYPES][$];  // stamps behind the engine, one group per cycle, size first
@@ -87,6 +92,7 @@ module tb_power_ctrl;
   bit limit_held[NUM_TYPES];  // a limit has been taken for the window
   bit ran_last[NUM_TYPES];  // the count moved in the cycle before
   bit expect_overrun[NUM_TYPES];
+  bit mismatch_told[NUM_TYPES];  // one overrun mismatch reported per window
   bit job_seen[NUM_TYPES];
   bit first_eval[NUM_TYPES];
   bit took_floor[NUM_TYPES];
@@ -94,7 +100,7 @@ module tb_power_ctrl;
   int overruns[NUM_TYPES];
   int floor_wins = 0;
   int formula_wins = 0;
-  int future_close = 0;
+  int largest_age = 0;
   int queue_overruns = 0;  // raised by a close, not by the count
   int rescued = 0;  // ran past the limit it started with, saved by a commit start
   int charge_overruns = 0;  // the count alone was within the own deadline
@@ -110,13 +116,8 @@ module tb_power_ctrl;
   task automatic fail(string msg);
     $display("ERROR @%0d: %s", cycles, msg);
     errors++;
-    if (errors > 10) $fatal(1, "TEST FAILED: too many errors");
+    if (errors > ERROR_LIMIT) $fatal(1, "TEST FAILED: too many errors");
   endtask
-
-  function automatic int wrap(int value);
-    value &= 16'hffff;
-    return (value > 32767) ? value - 65536 : value;
-  endfunction
 
   function automatic int charge_of(int entries);
     return entries * CHARGE_NUM / CHARGE_DEN;
@@ -128,13 +129,13 @@ module tb_power_ctrl;
     return (slack > int'(budget[lane])) ? slack : int'(budget[lane]);
   endfunction
 
-  // The charged count is held to the terms of the windows behind, their stamps oldest first
+  // The charged count is held to the terms of the windows behind, their closes oldest first
   function automatic int budget_limit(int lane, int window_age, int close, int behind[$]);
     int tightest = NO_LIMIT;
     int slack;
     if (behind.size() == 0) return NO_LIMIT;
     foreach (behind[k]) begin
-      int term = wrap(behind[k] - close) - (k + 1) * int'(budget[lane]);
+      int term = behind[k] - close - (k + 1) * int'(budget[lane]);
       if (term < tightest) tightest = term;
     end
     slack = int'(deadline) - window_age - IO_RESERVE + tightest;
@@ -149,13 +150,38 @@ module tb_power_ctrl;
   function automatic void behind_now(int lane, output int behind[$]);
     behind.delete();
     foreach (listed[lane][k])
-    if (!listed[lane][k].engine && behind.size() < BEHIND) behind.push_back(listed[lane][k].stamp);
+    if (!listed[lane][k].engine && behind.size() < BEHIND) behind.push_back(listed[lane][k].close);
   endfunction
 
   function automatic int find_listed(int lane, int id);
     foreach (listed[lane][k]) if (listed[lane][k].id == id) return k;
     return -1;
   endfunction
+
+  function automatic int close_of(int lane, window_id_t id);
+    int at = find_listed(lane, int'(id));
+    return (at < 0) ? 0 : listed[lane][at].close;
+  endfunction
+
+  // Lane protocol. The window manager lists windows in close order, after their close and well
+  // within the range of the 16-bit stamp, and a job start comes before its counted cycles.
+  task automatic check_protocol();
+    if (close_valid) begin
+      if (close_time !== stamp_t'(close_cycle))
+        fail($sformatf("stimulus: stamp %0d is not close %0d", close_time, close_cycle));
+      if (close_cycle < last_close || close_cycle > since_reset ||
+          since_reset - close_cycle >= STAMP_RANGE)
+        fail($sformatf("stimulus: close %0d listed at %0d after close %0d", close_cycle,
+                       since_reset, last_close));
+    end
+    for (int lane = 0; lane < NUM_TYPES; lane++) begin
+      if (job_start[lane] && budget_run[lane])
+        fail($sformatf("stimulus: lane %0d counts in its job start cycle", lane));
+      if (job_start[lane] && (find_listed(lane, int'(job_id[lane])) < 0 ||
+                              job_close_time[lane] !== stamp_t'(close_of(lane, job_id[lane]))))
+        fail($sformatf("stimulus: lane %0d starts a window not listed with this stamp", lane));
+    end
+  endtask
 
   // The list inputs of this cycle: the engine mark and the commit start on the entries already
   // listed, then the close at the end.
@@ -173,7 +199,7 @@ module tb_power_ctrl;
       end
     end
     if (close_valid) begin
-      listed[lane].push_back('{int'(close_id), int'(close_time), 1'b0});
+      listed[lane].push_back('{int'(close_id), close_cycle, 1'b0});
       if (listed[lane].size() > STAMP_DEPTH) fail($sformatf("lane %0d list overfilled", lane));
       if (listed[lane].size() == STAMP_DEPTH) full_lists++;
     end
@@ -198,10 +224,6 @@ module tb_power_ctrl;
       snapshots[lane] = snapshots[lane][starts[starts.size()-1-LIST_DELAY]:$];
   endfunction
 
-  function automatic int age_now(int lane);
-    return (int'(now) - int'(job_close_time[lane])) & 16'hffff;
-  endfunction
-
   task automatic close_window(int lane);
     if (!job_seen[lane]) return;
     if (took_floor[lane]) floor_wins++;
@@ -222,12 +244,14 @@ module tb_power_ctrl;
       if (unit_en !== '1) fail("enables low in reset");
       expect_en   = '1;
       since_reset = 0;
+      last_close  = 0;
       foreach (count[l]) begin
         close_window(l);
         count[l] = 0;
         charge[l] = 0;
         expect_overrun[l] = 1'b0;
         job_seen[l] = 1'b0;
+        mismatch_told[l] = 1'b0;
         ran_last[l] = 1'b0;
         listed[l].delete();
         snapshots[l].delete();
@@ -236,17 +260,21 @@ module tb_power_ctrl;
       if (unit_en !== expect_en) fail($sformatf("enables %b, expected %b", unit_en, expect_en));
       if (now !== stamp_t'(since_reset)) fail($sformatf("now %0d, expected %0d", now, since_reset));
       for (int lane = 0; lane < NUM_TYPES; lane++) begin
-        if (overrun[lane] !== expect_overrun[lane])
+        if (overrun[lane] !== expect_overrun[lane] && !mismatch_told[lane]) begin
           fail($sformatf(
-               "lane %0d overrun %0d, expected %0d (count %0d charge %0d own %0d limit %0d)",
+               {"lane %0d overrun %0d, expected %0d ",
+                "(age %0d count %0d charge %0d own %0d limit %0d)"},
                lane,
                overrun[lane],
                expect_overrun[lane],
+               age[lane],
                count[lane],
                charge[lane],
                own[lane],
                limit[lane]
                ));
+          mismatch_told[lane] = 1'b1;
+        end
       end
       gated_cycles += NUM_UNITS - $countones(unit_en);
       for (int unit = 0; unit < NUM_UNITS; unit++) begin
@@ -259,16 +287,18 @@ module tb_power_ctrl;
           lane_split[lane]++;
       end
 
+      check_protocol();
       for (int lane = 0; lane < NUM_TYPES; lane++) begin
         int behind[$];
+        if (job_start[lane]) close_at_start[lane] = close_of(lane, job_id[lane]);
         track_list(lane);
         behind_seen(lane, behind);
         if (job_start[lane]) begin
           close_window(lane);
-          age[lane] = age_now(lane);
-          close_at_start[lane] = int'(job_close_time[lane]);
-          if (age[lane] > 32767) future_close++;
+          age[lane] = since_reset - close_at_start[lane];
+          if (age[lane] > largest_age) largest_age = age[lane];
           job_seen[lane] = 1'b1;
+          mismatch_told[lane] = 1'b0;
           first_eval[lane] = 1'b1;
           limit_held[lane] = 1'b0;
           since_start[lane] = 0;
@@ -304,13 +334,14 @@ module tb_power_ctrl;
             limit_held[lane] = 1'b1;
           end
           if (budget_run[lane]) begin
-            if (count[lane] < 65535) count[lane]++;
+            count[lane]++;
             charge[lane] = charge_of(int'(touched[lane]));
           end
         end
         ran_last[lane] = job_seen[lane] && !job_start[lane] && budget_run[lane];
         if (listed[lane].size() > BEHIND + 1) beyond_seven++;
       end
+      if (close_valid) last_close = close_cycle;
       expect_en = busy | wake;
       since_reset++;
     end
@@ -363,13 +394,18 @@ module tb_power_ctrl;
     return id;
   endfunction
 
-  // Closes one window in the next cycle with the given stamp
-  task automatic close_at(stamp_t stamp, output window_id_t id);
+  function automatic void set_close(int close);
+    close_cycle = close;
+    close_time  = stamp_t'(close);
+  endfunction
+
+  // Lists one window in the next cycle with the given close
+  task automatic close_at(int close, output window_id_t id);
     @(negedge clk);
     id = new_id();
     close_valid = 1'b1;
     close_id = id;
-    close_time = stamp;
+    set_close(close);
     @(negedge clk);
     close_valid = 1'b0;
   endtask
@@ -399,18 +435,26 @@ module tb_power_ctrl;
   task automatic start_window(int lane, int window_budget, int window_age, int offsets[$],
                               int engine_at, output window_id_t engine);
     window_id_t other;
-    stamp_t close;
+    int close;
+    int earliest = 0;
+    foreach (offsets[k]) if (offsets[k] < earliest) earliest = offsets[k];
     empty_lists();
-    close = now + stamp_t'(2 * offsets.size() + 3) - stamp_t'(window_age);
+    while (since_reset + 2 * offsets.size() + 3 - window_age + earliest < last_close)
+      @(negedge clk);
+    close = since_reset + 2 * offsets.size() + 3 - window_age;
     for (int k = 0; k <= offsets.size(); k++) begin
       if (k == engine_at) close_at(close, engine);
-      else close_at(close + stamp_t'(offsets[(k < engine_at) ? k : k - 1]), other);
+      else close_at(close + offsets[(k < engine_at) ? k : k - 1], other);
     end
     @(negedge clk);
+    take_job(lane, window_budget, engine, close);
+  endtask
+
+  task automatic take_job(int lane, int window_budget, window_id_t engine, int close);
     budget[lane] = 16'(window_budget);
     touched[lane] = '0;
     job_id[lane] = engine;
-    job_close_time[lane] = close;
+    job_close_time[lane] = stamp_t'(close);
     job_start[lane] = 1'b1;
     budget_run[lane] = 1'b0;
     @(negedge clk);
@@ -486,11 +530,11 @@ module tb_power_ctrl;
     run_for(lane, 1);
     expect_overrun_flag(lane, 1'b1, "charged behind, one past the limit");
 
-    // A window behind that closed 400 later gives 1060 + 300 = 1360, above the own 1060, and the
-    // charged count still meets it first
-    start_window(lane, 100, 300, '{400}, 0, engine);
+    // A window behind that closed 400 later, with an age of 500, gives 860 + 300 = 1160, above the
+    // own 860, and the charged count still meets it first
+    start_window(lane, 100, 500, '{400}, 0, engine);
     touched[lane] = 13'd160;
-    run_for(lane, 910);
+    run_for(lane, 710);
     expect_overrun_flag(lane, 1'b0, "charged behind a later window, at the limit");
     run_for(lane, 1);
     expect_overrun_flag(lane, 1'b1, "charged behind a later window, one past the limit");
@@ -499,7 +543,7 @@ module tb_power_ctrl;
     start_window(lane, 200, 100, '{}, 0, engine);
     run_for(lane, 300);
     budget_run[lane] = 1'b1;
-    close_at(job_close_time[lane] + stamp_t'(50), late);
+    close_at(close_of(lane, engine) + 50, late);
     run_for(lane, 808);
     expect_overrun_flag(lane, 1'b0, "listed late, at the limit");
     run_for(lane, 1);
@@ -511,7 +555,7 @@ module tb_power_ctrl;
     start_window(lane, 100, 300, '{0}, 0, engine);
     run_for(lane, 100);
     budget_run[lane] = 1'b1;
-    close_at(job_close_time[lane] + stamp_t'(110), late);
+    close_at(close_of(lane, engine) + 110, late);
     commit_one(lane, late);
     run_for(lane, 856);
     expect_overrun_flag(lane, 1'b0, "later window leaves first, at the limit");
@@ -526,10 +570,10 @@ module tb_power_ctrl;
     run_for(lane, 1);
     expect_overrun_flag(lane, 1'b1, "engine behind older windows, one past the limit");
 
-    // Only the seven oldest count: eight wait 1000 after the close with a budget of 200, so the
-    // seventh gives 1000 - 1400 and the eighth, which would give 1000 - 1600, is left out.
-    start_window(lane, 200, 300, '{1000, 1000, 1000, 1000, 1000, 1000, 1000, 1000}, 0, engine);
-    run_for(lane, 660);
+    // Only the seven oldest count: eight wait 200 after the close with a budget of 100, so the
+    // seventh gives 200 - 700 and the eighth, which would give 200 - 800, is left out.
+    start_window(lane, 100, 300, '{200, 200, 200, 200, 200, 200, 200, 200}, 0, engine);
+    run_for(lane, 560);
     expect_overrun_flag(lane, 1'b0, "eight waiting, at the limit");
     run_for(lane, 1);
     expect_overrun_flag(lane, 1'b1, "eight waiting, one past the limit");
@@ -537,7 +581,7 @@ module tb_power_ctrl;
     // Rise down to the register
     start_window(lane, 200, 100, '{}, 0, engine);
     run_for(lane, 200);
-    for (int k = 0; k < BEHIND; k++) close_at(now, late);  // about 1260 + 300 - 7 x 200
+    for (int k = 0; k < BEHIND; k++) close_at(since_reset, late);  // about 1260 + 300 - 7 x 200
     repeat (20) @(negedge clk);
     expect_overrun_flag(lane, 1'b0, "at the register after a rise");
     run_for(lane, 1);
@@ -565,8 +609,13 @@ module tb_power_ctrl;
   window_id_t fresh[NUM_TYPES][$];  // listed and not yet started or committed in the lane
   bit traffic_on = 1'b0;
 
-  // Windows close at random, stamped before their listing and now and then after it, while
-  // both lists have room. Every close reaches both lanes.
+  function automatic int random_close(int lag);
+    int close = since_reset - $urandom_range(15, lag);
+    return (close < last_close) ? last_close : close;
+  endfunction
+
+  // Windows close at random and are listed up to 600 cycles later in close order, while both
+  // lists have room. Every close reaches both lanes.
   initial begin : closer
     window_id_t closed[$];
     wait (directed_done);
@@ -585,8 +634,7 @@ module tb_power_ctrl;
         closed.push_back(new_id());
         close_valid = 1'b1;
         close_id = closed[0];
-        close_time = now - stamp_t'($urandom_range(15, 600));
-        if ($urandom_range(0, 99) > 95) close_time = now + stamp_t'($urandom_range(1, 500));
+        set_close(random_close(600));
       end
 
       // Bursts fill the lists up to the last entry
@@ -595,7 +643,7 @@ module tb_power_ctrl;
           closed.push_back(new_id());
           close_valid = 1'b1;
           close_id = closed[$];
-          close_time = now - stamp_t'($urandom_range(15, 100));
+          set_close(random_close(100));
           @(negedge clk);
         end
         close_valid = 1'b0;
@@ -659,14 +707,15 @@ module tb_power_ctrl;
         touched[lane] = '0;
         job_id[lane] = engine;
         at = find_listed(lane, int'(engine));
-        job_close_time[lane] = stamp_t'(listed[lane][at].stamp);
+        job_close_time[lane] = stamp_t'(listed[lane][at].close);
         job_start[lane] = 1'b1;
-        budget_run[lane] = logic'($urandom_range(0, 1));
+        budget_run[lane] = 1'b0;
         foreach (listed[lane][k])
-        if (k != at && behind.size() < BEHIND) behind.push_back(listed[lane][k].stamp);
-        expected_limit = budget_limit(lane, age_now(lane), int'(job_close_time[lane]), behind);
-        if (own_limit(lane, age_now(lane)) < expected_limit)
-          expected_limit = own_limit(lane, age_now(lane));
+        if (k != at && behind.size() < BEHIND) behind.push_back(listed[lane][k].close);
+        expected_limit = budget_limit(lane, since_reset - listed[lane][at].close,
+                                      listed[lane][at].close, behind);
+        if (own_limit(lane, since_reset - listed[lane][at].close) < expected_limit)
+          expected_limit = own_limit(lane, since_reset - listed[lane][at].close);
         @(negedge clk);
         job_start[lane] = 1'b0;
 
@@ -741,8 +790,8 @@ module tb_power_ctrl;
     wait (jobs_done[0] >= JOBS && jobs_done[1] >= JOBS);
     repeat (10) @(negedge clk);
 
-    $display("overruns X %0d Z %0d, budget floor taken %0d, formula taken %0d, future close %0d",
-             overruns[0], overruns[1], floor_wins, formula_wins, future_close);
+    $display("overruns X %0d Z %0d, budget floor taken %0d, formula taken %0d, largest age %0d",
+             overruns[0], overruns[1], floor_wins, formula_wins, largest_age);
     $display("overruns raised by a close %0d, by the charge %0d, windows saved by a commit start %0d",
              queue_overruns, charge_overruns, rescued);
     $display("charged counts past the own deadline with no window behind %0d", charge_spared);
@@ -751,7 +800,7 @@ module tb_power_ctrl;
     $display("directed checks %0d, quiet-lane cycles checked %0d", directed_checks, quiet_checks);
     $display("gated unit-cycles %0d of %0d", gated_cycles, cycles * NUM_UNITS);
     if (overruns[0] == 0 || overruns[1] == 0 || floor_wins == 0 || formula_wins == 0 ||
-        future_close == 0 || queue_overruns == 0 || rescued == 0 || charge_overruns == 0 ||
+        queue_overruns == 0 || rescued == 0 || charge_overruns == 0 ||
         charge_spared == 0 ||
         out_of_order == 0 || full_lists == 0 || beyond_seven == 0 || quiet_checks == 0)
       fail("coverage goal missed");
