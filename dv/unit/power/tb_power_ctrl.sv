@@ -1,10 +1,13 @@
 // Unit testbench of the power and deadline controller.
-module tb_power_ctrl;
+module tb_power_ctrl
   import rk_pkg::*;
+#(
+    parameter bit LONG_WAITS = 1'b0  // only the cases with waits and stamp distances past 16 bits
+);
 
   int seed = 11;  // +seed=N overrides
-  localparam int WATCHDOG = 2_000_000;
-  localparam int ERROR_LIMIT = 10;
+  localparam int WATCHDOG = LONG_WAITS ? 4_000_000 : 2_000_000;
+  localparam int ERROR_LIMIT = LONG_WAITS ? 200 : 10;
   localparam int JOBS = 2000;  // per lane
   localparam int IO_RESERVE = 80;
   localparam int BEHIND = 7;  // waiting windows that the limit counts
@@ -461,6 +464,30 @@ module tb_power_ctrl;
     job_start[lane] = 1'b0;
   endtask
 
+  // Lists the engine window and the others at their offsets from its close, in close order and
+  // each a few cycles after it closes, and starts the engine window window_age cycles after its
+  // close. The engine window sits at position engine_at.
+  localparam int LIST_LAG = 20;
+
+  task automatic start_after_wait(int lane, int window_budget, int window_age, int offsets[$],
+                                  int engine_at, output window_id_t engine, output int close);
+    window_id_t other;
+    int closes[$];
+    empty_lists();
+    close = since_reset + LIST_LAG;
+    if (engine_at > 0) close -= offsets[0];
+    for (int k = 0; k <= offsets.size(); k++)
+      closes.push_back((k == engine_at) ? close : close + offsets[(k < engine_at) ? k : k - 1]);
+    foreach (closes[k]) begin
+      while (since_reset + 1 < closes[k] + LIST_LAG) @(negedge clk);
+      if (k == engine_at) close_at(closes[k], engine);
+      else close_at(closes[k], other);
+    end
+    if (since_reset > close + window_age) fail("long wait: the engine start has passed");
+    while (since_reset < close + window_age) @(negedge clk);
+    take_job(lane, window_budget, engine, close);
+  endtask
+
   task automatic run_for(int lane, int length);
     budget_run[lane] = 1'b1;
     repeat (length) @(negedge clk);
@@ -598,6 +625,98 @@ module tb_power_ctrl;
     expect_overrun_flag(lane, 1'b0, "at the limit after commit starts");
     run_for(lane, 1);
     expect_overrun_flag(lane, 1'b1, "one past the limit after commit starts");
+    empty_lists();
+  endtask
+
+  // LONG WAITS
+
+  task automatic check_at_limit(int lane, int length, string name);
+    run_for(lane, length);
+    expect_overrun_flag(lane, 1'b0, {name, ", at the limit"});
+    run_for(lane, 1);
+    expect_overrun_flag(lane, 1'b1, {name, ", one past the limit"});
+  endtask
+
+  // Ages and stamp distances past 2^15 and 2^16 cycles, with the deadline register at 65,535
+  // unless noted. Each window waits in real cycles, so a lane takes about a million of them.
+  task automatic long_wait_cases(int lane);
+    window_id_t engine;
+    window_id_t late;
+    int close;
+    deadline = 16'd65535;
+
+    // R5-2: own limit 65,535 - 40,000 - 80 = 25,455, limit behind 25,455 + 35,000 - 340 = 60,115,
+    // which the charged count of 25,455 + 22,500 stays under
+    start_after_wait(lane, 340, 40000, '{35000}, 0, engine, close);
+    touched[lane] = 13'd8000;
+    check_at_limit(lane, 25455, "R5-2 behind 35,000 later");
+
+    // The same distance decides with a budget of 20,000: 25,455 + 35,000 - 20,000 = 40,455, less
+    // a charge of 16,875
+    start_after_wait(lane, 20000, 40000, '{35000}, 0, engine, close);
+    touched[lane] = 13'd6000;
+    check_at_limit(lane, 23580, "behind 35,000 later, charged");
+
+    // Either side of 2^15
+    start_after_wait(lane, 20000, 40000, '{32767}, 0, engine, close);
+    touched[lane] = 13'd6000;
+    check_at_limit(lane, 21347, "behind 32,767 later, charged");
+    start_after_wait(lane, 20000, 40000, '{32768}, 0, engine, close);
+    touched[lane] = 13'd6000;
+    check_at_limit(lane, 21348, "behind 32,768 later, charged");
+    start_after_wait(lane, 20000, 40000, '{32769}, 0, engine, close);
+    touched[lane] = 13'd6000;
+    check_at_limit(lane, 21349, "behind 32,769 later, charged");
+
+    // Older windows behind an engine window of age 20,000 (own limit 45,455): closed 30,000 and
+    // 40,000 before it, 45,455 - 30,340 and 45,455 - 40,340
+    start_after_wait(lane, 340, 20000, '{-30000}, 1, engine, close);
+    check_at_limit(lane, 15115, "behind 30,000 earlier");
+    start_after_wait(lane, 340, 20000, '{-40000}, 1, engine, close);
+    check_at_limit(lane, 5115, "behind 40,000 earlier");
+
+    // An older window that has waited 70,000 cycles leaves the register
+    start_after_wait(lane, 340, 30000, '{-40000}, 1, engine, close);
+    check_at_limit(lane, 340, "behind a window that waited 70,000");
+
+    // Ages alone on either side of 2^16
+    start_after_wait(lane, 340, 65000, '{}, 0, engine, close);
+    check_at_limit(lane, 455, "alone at age 65,000");
+    start_after_wait(lane, 340, 65535, '{}, 0, engine, close);
+    check_at_limit(lane, 340, "alone at age 65,535");
+    start_after_wait(lane, 340, 65536, '{}, 0, engine, close);
+    check_at_limit(lane, 340, "alone at age 65,536");
+    start_after_wait(lane, 340, 65537, '{}, 0, engine, close);
+    check_at_limit(lane, 340, "alone at age 65,537");
+
+    // R5-3: at the reset deadline a wrapped age of 200 would give 1,160
+    deadline = 16'd1440;
+    start_after_wait(lane, 340, 65736, '{}, 0, engine, close);
+    check_at_limit(lane, 340, "R5-3 alone at age 65,736");
+    deadline = 16'd65535;
+
+    // Age 66,000 with a window behind 20,000 later: -545 + 19,660 = 19,115, less a charge of
+    // 18,843, under the own limit of 340
+    start_after_wait(lane, 340, 66000, '{20000}, 0, engine, close);
+    touched[lane] = 13'd6700;
+    check_at_limit(lane, 272, "age 66,000 behind 20,000 later, charged");
+
+    // The limit behind is held at 65,535. A window closes 35,000 after the engine window of age
+    // 100 while it counts, which would give 65,355 + 34,660, and the charged count reaches 65,536
+    // one past the limit.
+    start_after_wait(lane, 340, 100, '{}, 0, engine, close);
+    touched[lane] = 13'd8000;
+    run_for(lane, 35000);
+    budget_run[lane] = 1'b1;
+    close_at(close + 35000, late);
+    check_at_limit(lane, 43035 - 35002, "held at 65,535 behind 35,000 later");
+
+    // Alone the charge counts for nothing, and the count meets its own limit of 65,355
+    start_after_wait(lane, 340, 100, '{}, 0, engine, close);
+    touched[lane] = 13'd8000;
+    check_at_limit(lane, 65355, "alone with age 100, charged");
+
+    deadline = 16'd1440;
     empty_lists();
   endtask
 
@@ -775,6 +894,16 @@ module tb_power_ctrl;
     void'($urandom(seed));
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
+
+    // Long waits alone
+    if (LONG_WAITS) begin
+      for (int lane = 0; lane < NUM_TYPES; lane++) long_wait_cases(lane);
+      repeat (10) @(negedge clk);
+      $display("directed checks %0d, largest age %0d", directed_checks, largest_age);
+      if (errors != 0) $fatal(1, "TEST FAILED: %0d errors", errors);
+      $display("TEST PASSED");
+      $finish;
+    end
 
     for (int lane = 0; lane < NUM_TYPES; lane++) directed_cases(lane);
     directed_done = 1'b1;
