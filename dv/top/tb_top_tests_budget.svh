@@ -381,6 +381,103 @@ task automatic test_quiet_after_touched();
   check_failures_against_limit();
 endtask
 
+// LONG WAIT WITH A FAR WINDOW BEHIND
+
+// The deadline register is 65,535 and egress is held from the start. Four windows of patch 1 (d = 3,
+// no predecoder) close ahead of the heavy window of patch 0. Three of them fill the X lane's commit
+// path and the held egress stops the peel of the fourth, so the heavy window waits for the engine.
+// The next patch 1 window closes 35,000 cycles after the heavy one, and egress is let go 40,000
+// cycles after it. Every failed window must have run past a limit that the ports allow. The test
+// fails as not built when the heavy window did not start at least 40,000 cycles after its close
+// with the patch 1 window waiting, more than 32,767 cycles behind it, or when it committed with a
+// charged count that the budget register alone would have allowed.
+localparam int FAR_BEHIND = 35000;
+localparam int LONG_WAIT = 40000;
+
+task automatic test_long_wait_far_behind();
+  int plaquettes = 40;
+  int blockers = 4;
+  int w;
+  int far;
+  int lead;
+  rk_syn_packet closing;
+  rk_syn_packet far_packet;
+  longint heavy_close;
+  longint far_close;
+  bit [31:0] budget;
+  void'($value$plusargs("HEAVY=%d", plaquettes));
+  void'($value$plusargs("BLOCKERS=%d", blockers));
+  configure(0, 1, 0, HEAVY_DISTANCE, 0);
+  configure(1, 1, 0, 3, 0);
+  budget_setup();
+  read_reg(REG_BUDGET_X, budget);
+  write_reg(REG_DEADLINE, 65535);
+  plants[1].set_distance(3);
+
+  // Patch 1 closes its blocking windows in the rounds before the heavy close
+  lead = 2 * HEAVY_DISTANCE - 3 * blockers - 4;
+  if (lead < 0) error($sformatf("no room for %0d windows of patch 1", blockers));
+  egress_hold = 1;
+  fork
+    heavy_stream_start(plaquettes, closing);
+    begin
+      wait_cycles(lead * ROUND_CYCLES + ROUND_CYCLES / 2);
+      for (int t = 0; t < 3 * blockers + 4; t++) begin
+        offer(plant_round(1));
+        wait_cycles(ROUND_CYCLES);
+      end
+    end
+  join
+  offer(closing);
+  wait_accepted_packet(closing);
+  heavy_close = closing.accept_cycle;
+
+  // Far window behind, then egress let go
+  for (int t = 0; t < 2; t++) offer(plant_round(1));
+  far_packet = plant_round(1);
+  while (cycle < heavy_close + FAR_BEHIND) @(negedge clk);
+  offer(far_packet);
+  wait_accepted_packet(far_packet);
+  far_close = far_packet.accept_cycle;
+  while (cycle < heavy_close + LONG_WAIT) @(negedge clk);
+  egress_hold = 0;
+  $display("FIGURE long_wait_far_behind: heavy close %0d, far close %0d, egress let go at %0d",
+           heavy_close, far_close, cycle);
+
+  fork
+    run_patch(0, 2, 1, ROUND_CYCLES, 0);
+    run_patch(1, 3, 1, ROUND_CYCLES, 0);
+  join
+  drain();
+
+  // Case built
+  w = engine_window_closed_at(0, heavy_close);
+  if (w < 0) begin
+    error("long_wait_far_behind: the heavy window never reached the engine");
+  end else begin
+    longint age = engine_windows[0][w].start - engine_windows[0][w].close;
+    far = update_closed_at(1, 0, far_close);
+    $display("FIGURE long_wait_far_behind: heavy age %0d, count %0d, charged %0d, status %0d",
+             age, engine_windows[0][w].count, charged_count(engine_windows[0][w]),
+             first_status_closed(0, heavy_close));
+    $display("FIGURE long_wait_far_behind: own limit %0d, formula at the start %0d",
+             own_port_limit(engine_windows[0][w], budget),
+             port_formula(0, engine_windows[0][w], engine_windows[0][w].start, budget));
+    if (age < LONG_WAIT)
+      error($sformatf("long_wait_far_behind: case not built, heavy window age %0d", age));
+    if (far_close - heavy_close <= 32767 || far_close >= engine_windows[0][w].start ||
+        far < 0 || frame_check.cycle_log[1][0][far] <= engine_windows[0][w].finish)
+      error($sformatf(
+            "long_wait_far_behind: case not built, the window closed at %0d did not wait behind",
+            far_close));
+    if (first_status_closed(0, heavy_close) == STATUS_OK &&
+        charged_count(engine_windows[0][w]) <= budget)
+      error($sformatf("long_wait_far_behind: case not built, heavy window charged %0d within %0d",
+                      charged_count(engine_windows[0][w]), budget));
+  end
+  check_failures_against_limit();
+endtask
+
 // BUDGET TRACE
 
 // Closed windows of a lane whose update packet has not finished, as patch:seq@close
@@ -453,3 +550,4 @@ end
 `RK_TEST("flush_behind_heavy_d15", test_flush_behind_heavy())
 `RK_TEST("close_behind_buffer_d15", test_close_behind_buffer())
 `RK_TEST("quiet_after_touched_d15", test_quiet_after_touched())
+`RK_TEST("long_wait_far_behind_d15", test_long_wait_far_behind())
