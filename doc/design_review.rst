@@ -307,8 +307,8 @@ the fix before R4-7 changed it.
        the start, set at its listing from its wait and the cycles since the start. The 16-bit
        difference and that sign give the exact difference. A window that had waited 65,536 cycles
        at the start gives a term below B (R5-3).
-     - ``tb_power_ctrl``. The budget top tests (``flush_behind_heavy_d15``,
-       ``close_behind_buffer_d15``, ``quiet_after_touched_d15``) run these terms at short waits only.
+     - ``tb_power_ctrl_long_waits`` (windows behind from 40,000 before to 35,000 after the engine
+       window), top ``long_wait_far_behind_d15``, and ``tb_power_ctrl``
    * - R5-3
      - A window that waits 65,736 cycles before its engine start has its age wrap to 200, so its
        limit is 1,160 instead of the budget register of 340.
@@ -318,4 +318,4 @@ the fix before R4-7 changed it.
        window listed while every waiting window of both lanes is marked is marked as well, because
        its stamp cannot show whether it has waited as long. The cases that a 16-bit stamp cannot
        decide are stated in the interface specification (Budget).
-     - ``tb_power_ctrl``
+     - ``tb_power_ctrl_long_waits`` (ages from 65,000 to 66,000 cycles) and ``tb_power_ctrl``

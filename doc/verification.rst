@@ -178,6 +178,9 @@ binomial probability at p = 0.1%. A short d = 5 set (``threshold_d5``) runs in `
    * - ``flush_behind_heavy_d15``, ``close_behind_buffer_d15``, ``quiet_after_touched_d15``
      - design review cases R4-2, R4-3 and R4-4, each with a heavy d = 15 window in the X engine and a
        later window of the lane behind it (see Budget cases below)
+   * - ``long_wait_far_behind_d15``
+     - design review case R5-2, a heavy window that starts 40,000 cycles after its close with a
+       window behind that closed 35,000 cycles after it (see Long waits below)
    * - ``latency_histogram_d3``
      - every histogram bin and every counter, before and after STATS_CLEAR
    * - ``irq_causes``
@@ -261,6 +264,48 @@ the windows behind.
 ``+BUDGET_TRACE`` prints every engine start, change of the waiting windows and overrun of both lanes
 with the controller's count, charge and limit and the windows that the ports show waiting, and the
 length of every peel and clear with its touched list.
+
+Long waits
+~~~~~~~~~~
+
+The Budget formula has plain differences of cycle counts, while the stamps at the controller's ports
+have 16 bits. We check the two review cases R5-2 and R5-3 and their neighbours on their own:
+
+- ``tb_power_ctrl_long_waits`` runs the controller bench with 16 windows per lane, each started after
+  a wait in real cycles. The engine windows wait 20,000 to 66,000 cycles, mostly with the deadline
+  register at 65,535. The windows behind closed 32,767, 32,768, 32,769 and 35,000 cycles after the
+  engine window, or 30,000 and 40,000 cycles before it, and one of them has waited 70,000 cycles.
+  Two cases put the limit of the windows behind at its hold of 65,535, one with a charged count of
+  65,536, and one puts the own limit at 65,355 with 8,000 touched entries and no window behind.
+  Every window is checked at its limit and one cycle past it. The bench lists windows in close
+  order, each about 20 cycles after its close, and its model keeps closes and ages as cycle counts
+  from reset that never wrap. It takes about two million cycles, so it runs apart from
+  ``tb_power_ctrl``.
+- ``long_wait_far_behind_d15`` builds R5-2 at the ports. The deadline register is 65,535 and egress
+  is held from the start. Four windows of patch 1 (d = 3, no predecoder) close just before the
+  heavy window of patch 0. Three of them fill the X lane's commit path and the held egress stops
+  the peel of the fourth, so the heavy window waits for the engine. The next patch 1 window closes
+  35,000 cycles after the heavy one, and egress is let go 40,000 cycles after it. The heavy
+  window's own limit is then about 25,400 and the limit of the windows behind about 60,000, so it
+  must commit. A failed window is checked against the port bound, and the test fails as not built
+  when the heavy window started less than 40,000 cycles after its close, when the patch 1 window
+  did not wait behind it from more than 32,767 cycles after its close, or when the heavy window
+  committed with a charged count that the budget register alone allows.
+
+Both tests fail on the current controller and are listed as known issues. In the unit bench 11 of
+the 16 windows per lane overrun at the wrong count:
+
+- A window behind that closed 32,768 or more cycles after the engine window cuts the limit to the
+  budget register (R5-2). The window held at 65,535 overruns as soon as that window is listed.
+- A window behind that closed 40,000 cycles before the engine window raises the limit instead, and
+  the count runs past it with no overrun.
+- An age of 65,536 cycles or more wraps, and the count runs past its own limit of 340 with no
+  overrun (R5-3).
+
+The windows behind at 32,767 and 30,000 cycles, the ages of 65,000 and 65,535 and the own limit of
+65,355 pass. In ``long_wait_far_behind_d15`` the heavy window started 40,011 cycles after its close,
+with the patch 1 window behind it closed 35,008 cycles after it. It failed at count 124 and charged
+count 349, where the port bound gives 25,444 and 23,568.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
