@@ -292,20 +292,19 @@ have 16 bits. We check the two review cases R5-2 and R5-3 and their neighbours o
   did not wait behind it from more than 32,767 cycles after its close, or when the heavy window
   committed with a charged count that the budget register alone allows.
 
-Both tests fail on the current controller and are listed as known issues. In the unit bench 11 of
-the 16 windows per lane overrun at the wrong count:
+Both tests pass on the controller as it stands. Before its fix they failed, and in the unit bench 11
+of the 16 windows per lane overran at the wrong count:
 
-- A window behind that closed 32,768 or more cycles after the engine window cuts the limit to the
-  budget register (R5-2). The window held at 65,535 overruns as soon as that window is listed.
-- A window behind that closed 40,000 cycles before the engine window raises the limit instead, and
-  the count runs past it with no overrun.
-- An age of 65,536 cycles or more wraps, and the count runs past its own limit of 340 with no
+- A window behind that closed 32,768 or more cycles after the engine window cut the limit to the
+  budget register (R5-2). The window held at 65,535 overran as soon as that window was listed.
+- A window behind that closed 40,000 cycles before the engine window raised the limit instead, and
+  the count ran past it with no overrun.
+- An age of 65,536 cycles or more wrapped, and the count ran past its own limit of 340 with no
   overrun (R5-3).
 
-The windows behind at 32,767 and 30,000 cycles, the ages of 65,000 and 65,535 and the own limit of
-65,355 pass. In ``long_wait_far_behind_d15`` the heavy window started 40,011 cycles after its close,
-with the patch 1 window behind it closed 35,008 cycles after it. It failed at count 124 and charged
-count 349, where the port bound gives 25,444 and 23,568.
+In ``long_wait_far_behind_d15`` the heavy window starts 40,011 cycles after its close, with the
+patch 1 window behind it closed 35,008 cycles after it. It now commits at count 727 and charged count
+952 against an own limit of 25,444. Before the fix it failed at count 124 and charged count 349.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
