@@ -39,7 +39,7 @@ LONG_TESTS := $(shell sed -n 's/^# \([a-z0-9_]\+\) +TEST.*/\1/p' dv/top/tests.li
 all: lint elab test
 
 help:
-	@echo "targets: lint elab test coverage unit top long threshold residual mutants predecoder-compare formal synth pnr run-<unit test> top-<top test> clean"
+	@echo "targets: lint elab test coverage unit top long threshold residual mutants predecoder-compare formal synth pnr pnr-sta run-<unit test> top-<top test> clean"
 
 # LINT
 lint:

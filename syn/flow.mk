@@ -42,7 +42,7 @@ GLS_CELLS := $(filter-out %_SEQ_RVT_TT_220101.v,$(CELL_VERILOG)) dv/gls/asap7_se
 GLS_VCD_TICK := 10ps
 GLS_VCD_SCALED_TICK := 2.604ps
 
-.PHONY: synth synth-units pnr gls gls-reset gls-build gls-top power power-quiet
+.PHONY: synth synth-units pnr pnr-sta gls gls-reset gls-build gls-top power power-quiet
 
 synth:
 	@mkdir -p $(SYNTH_HOME)
@@ -96,6 +96,19 @@ pnr:
 	  grep -q "^timing: MET" $(PNR_HOME)/$$unit.sta.log || status=1; \
 	done; \
 	$(MAKE) --no-print-directory gls power power-quiet || status=1; \
+	exit $$status
+
+# The signoff STA of routed units again, against the SDC of the working tree. A port budget that
+# moves between two units changes the constraints of a unit that is already routed.
+pnr-sta:
+	@status=0; \
+	for unit in $(PNR_UNITS); do \
+	  log=$(PNR_HOME)/$$unit.sta_current.log; \
+	  RK_STAGE=route RK_SDC=$(CURDIR)/syn/constraints.sdc \
+	    RK_VARS=$(PNR_HOME)/objects/asap7/$$unit/base/vars.tcl $(STA) > $$log 2>&1 || status=1; \
+	  sed -n '/^design /,/^Startpoint/p' $$log | sed '$$d'; \
+	  grep -q "^timing: MET" $$log || status=1; \
+	done; \
 	exit $$status
 
 # GATE-LEVEL SIMULATION

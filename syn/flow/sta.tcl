@@ -54,7 +54,12 @@ if {$stage == "synth" && !$power_only} {
 } elseif {$stage != "synth"} {
   read_verilog $::env(RESULTS_DIR)/6_final.v
   link_design $::env(DESIGN_NAME)
-  read_sdc $::env(RESULTS_DIR)/6_final.sdc
+  # A routed unit can be timed again against the SDC of the working tree (make pnr-sta).
+  if {[info exists ::env(RK_SDC)] && $::env(RK_SDC) != ""} {
+    read_sdc $::env(RK_SDC)
+  } else {
+    read_sdc $::env(RESULTS_DIR)/6_final.sdc
+  }
   read_spef -corner slow $::env(RESULTS_DIR)/6_final.spef
   read_spef -corner fast $::env(RESULTS_DIR)/6_final.spef
   set_propagated_clock [all_clocks]
