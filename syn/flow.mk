@@ -25,14 +25,15 @@ GLS_TIMEOUT ?= 7200
 # and the clock gate, because the installed UDP flops cost Verilator several triggers per flop. The
 # C++ of the model is compiled file by file at -O0, because -Os on a few concatenated files was far
 # too slow for a netlist of this size, and the build must fit beside other work on a shared machine.
-# The job count is fixed and low, so that a later target with another JOBS finds the build up to
-# date and the build keeps to its share of memory.
+# Verilator skips the build when its sources and options are unchanged (--skip-identical), so the
+# power targets reuse the netlist build of gls-top. The job count is fixed and low, so that a later
+# target with another JOBS finds the build up to date and the build keeps to its share of memory.
 # The cell and macro models are left out of the trace (dv/gls/gls_trace.vlt), so the VCD of the
 # netlist carries its nets only, which is all the power step needs. Yosys names most nets with a leading underscore, which
 # Verilator leaves out of the VCD unless told.
 GLS_JOBS ?= 2
 GLS_VFLAGS := $(filter-out --coverage-line --coverage-user -j $(JOBS),$(VFLAGS)) -j $(GLS_JOBS) \
-              -Wno-SPECIFYIGN --trace-underscore --output-groups 0 \
+              -Wno-SPECIFYIGN --trace-underscore --output-groups 0 --skip-identical \
               -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 GLS_CELLS := $(filter-out %_SEQ_RVT_TT_220101.v,$(CELL_VERILOG)) dv/gls/asap7_seq_cells.sv
 
