@@ -493,6 +493,7 @@ endfunction
 
 // With +BUDGET_TRACE every engine start, change of the waiting windows, overrun and peel of a lane
 // is printed with the design's count, charge and limit and the windows that the ports show waiting.
+`ifndef RK_GATE_LEVEL
 function automatic int listed_behind(int s);
   return int'(dut.u_power.used_r[s]) - int'(|dut.u_power.engine_r[s]);
 endfunction
@@ -501,6 +502,7 @@ function automatic bit peel_active(int s);
   return (s == 0) ? dut.g_lane[0].u_lane.u_backend.peel_active :
       dut.g_lane[1].u_lane.u_backend.peel_active;
 endfunction
+`endif
 
 task automatic trace_budget();
   int behind[NUM_TYPES] = '{0, 0};
