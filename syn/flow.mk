@@ -135,7 +135,8 @@ gls-reset:
 	  else echo "gls-reset: FAIL (see $(GLS_HOME)/reset/run.log)"; grep ERROR run.log | head -20; exit 1; fi
 
 # The top-level testbench on the netlist, in Verilator, with the activity dumped from the start of
-# the test. The testbench reaches no signal inside the design, so the netlist build drops no check.
+# the test. Under RK_GATE_LEVEL a check that reads inside the design fails its test instead of
+# being compiled, so the netlist build drops no check silently.
 gls-build:
 	$(call gls_inputs,gls-build)
 	@mkdir -p $(GLS_HOME)/tb_top
