@@ -299,8 +299,9 @@ the fix before R4-7 changed it.
    * - R5-2
      - With DEADLINE at 65,535, a window that waits 40,000 cycles before its engine start and a
        window behind it that closed 35,000 cycles after it give a stamp difference that is read as a
-       signed 16-bit number (-30,536). The limit falls to the budget register and a correctable
-       window overruns where the formula and the port bound give 25,455.
+       signed 16-bit number (-30,536). The limit of the windows behind falls to the budget register
+       where the formula gives 60,115, so a correctable window overruns far below its own limit of
+       25,455.
      - medium
      - The terms are taken from the engine's start, as D - 80 + (Sk - start) - kB, in which the age of
        the engine's window cancels. Every waiting window carries a flag that it closed at or after
