@@ -81,6 +81,7 @@ module tb_power_ctrl
   int cycles = 0;
   int since_reset = 0;
   int last_close = 0;  // latest close listed since reset
+  bit late_listing = 1'b0;  // a directed case lists windows 65,536 cycles or more after their close
   logic [NUM_UNITS-1:0] expect_en = '1;
   entry_t listed[NUM_TYPES][$];  // waiting windows, oldest close first
   int snapshots[NUM_TYPES][$];  // stamps behind the engine, one group per cycle, size first
@@ -173,7 +174,7 @@ module tb_power_ctrl
       if (close_time !== stamp_t'(close_cycle))
         fail($sformatf("stimulus: stamp %0d is not close %0d", close_time, close_cycle));
       if (close_cycle < last_close || close_cycle > since_reset ||
-          since_reset - close_cycle >= STAMP_RANGE)
+          (since_reset - close_cycle >= STAMP_RANGE && !late_listing))
         fail($sformatf("stimulus: close %0d listed at %0d after close %0d", close_cycle,
                        since_reset, last_close));
     end
@@ -642,6 +643,10 @@ module tb_power_ctrl
   task automatic long_wait_cases(int lane);
     window_id_t engine;
     window_id_t late;
+    window_id_t held;
+    window_id_t first;
+    window_id_t second;
+    window_id_t third;
     int close;
     deadline = 16'd65535;
 
@@ -715,6 +720,48 @@ module tb_power_ctrl
     start_after_wait(lane, 340, 100, '{}, 0, engine, close);
     touched[lane] = 13'd8000;
     check_at_limit(lane, 65355, "alone with age 100, charged");
+
+    // A window that has waited 65,536 cycles marks the next close as wrapped, which the
+    // specification allows. The mark then passes from close to close while any marked window
+    // waits, so the third window here, which waits 100 cycles behind windows that waited a few
+    // dozen, is held to the register instead of its own 1,440 - 100 - 80 = 1,260.
+    deadline = 16'd1440;
+    empty_lists();
+    close = since_reset;
+    close_at(close, held);
+    commit_one(1 - lane, held);
+    while (since_reset < close + STAMP_RANGE + 20) @(negedge clk);
+    close_at(since_reset - 5, first);
+    commit_one(lane, held);
+    repeat (20) @(negedge clk);
+    close_at(since_reset - 5, second);
+    commit_one(lane, first);
+    commit_one(1 - lane, first);
+    repeat (20) @(negedge clk);
+    close = since_reset - 5;
+    close_at(close, third);
+    commit_one(lane, second);
+    commit_one(1 - lane, second);
+    while (since_reset < close + 100) @(negedge clk);
+    take_job(lane, 340, third, close);
+    check_at_limit(lane, 1260, "mark passed on to a window of age 100");
+    empty_lists();
+
+    // The third case under Budget covers a window listed 65,536 cycles after its close while no
+    // window waits. A second window listed as late behind it starts 65,664 cycles after its close
+    // and must be held to the register, but its 16-bit age reads 128.
+    deadline = 16'd65535;
+    close = since_reset;
+    while (since_reset < close + STAMP_RANGE + 200) @(negedge clk);
+    late_listing = 1'b1;
+    close_at(close, first);
+    close_at(close + 100, second);
+    late_listing = 1'b0;
+    commit_one(lane, first);
+    commit_one(1 - lane, first);
+    repeat (20) @(negedge clk);
+    take_job(lane, 340, second, close + 100);
+    check_at_limit(lane, 340, "listed late behind a window listed late");
 
     deadline = 16'd1440;
     empty_lists();
