@@ -9,7 +9,7 @@ the frame read path added the rows from R3-1 on. A fourth reading of the predeco
 of the per-window deadlines in the lane budget added the rows from R4-1 on. Rows R4-5 to R4-8 were
 found on the fix of R4-2 to R4-4, and R4-8 is open. A fifth reading, of that fix and of the lane
 backend's split into three layout units, added the rows from R5-1 on. R5-2 and R5-3 were worked on
-the fix before R4-7 changed it.
+the fix before R4-7 changed it. A sixth reading, of the long-wait fix, added the rows from R6-1 on.
 
 .. list-table::
    :header-rows: 1
@@ -320,3 +320,31 @@ the fix before R4-7 changed it.
        its stamp cannot show whether it has waited as long. The cases that a 16-bit stamp cannot
        decide are stated in the interface specification (Budget).
      - ``tb_power_ctrl_long_waits`` (ages from 65,000 to 66,000 cycles) and ``tb_power_ctrl``
+   * - R6-1
+     - A close listed while every waiting window of both lanes is marked is marked as well, and a
+       window marked that way counts as marked for the next close. The mark therefore passes from
+       window to window for as long as a marked window waits in either lane, whatever the windows
+       have waited, where the specification allows it only while every waiting window has waited
+       65,536 cycles. With the reset deadline, one window waits 65,536 cycles, the next is listed
+       and marked, and a third is listed after the old one has left both lanes, while only windows
+       of a few dozen cycles wait. It starts at age 100 and overruns at count 341, where its own
+       limit is 1,260. A marked window behind the engine also holds the limit of the windows behind
+       to B. After a 65,536-cycle stall this can last as long as the backlog keeps a window waiting.
+     - medium
+     - Open. The 16-bit stamp of such a close cannot show its wait, so the controller cannot
+       resolve it alone. Carry a wider close stamp from the ingress, or a flag from the window
+       manager on a close whose round waited while its job list was full for 65,536 cycles, and
+       mark from that. Otherwise state the chain under Budget and count it in the bound under
+       Failures under backpressure.
+     - ``tb_power_ctrl_long_waits`` (mark passed on to a window of age 100), fails
+   * - R6-2
+     - The third case under Budget covers a window listed 65,536 cycles or more after its close
+       while no window waits. A second window listed as late behind it is not marked either,
+       because the first is not marked. With DEADLINE at 65,535, a window that closes 100 cycles
+       after the first and starts 65,664 cycles after its close reads an age of 128, so its own
+       limit is 65,327 where the formula gives the budget register of 340.
+     - low
+     - Open. It needs the same job list of discards for 65,536 cycles as the third case. Extend
+       that case in the specification to a window listed while every waiting window was listed
+       that late, or take the wider stamp of R6-1.
+     - ``tb_power_ctrl_long_waits`` (listed late behind a window listed late), fails
