@@ -336,7 +336,7 @@ the fix before R4-7 changed it. A sixth reading, of the long-wait fix, added the
        manager on a close whose round waited while its job list was full for 65,536 cycles, and
        mark from that. Otherwise state the chain under Budget and count it in the bound under
        Failures under backpressure.
-     - ``tb_power_ctrl_long_waits`` (mark passed on to a window of age 100), fails
+     - ``tb_power_ctrl_wrap_marks`` (mark passed on to a window of age 100), fails
    * - R6-2
      - The third case under Budget covers a window listed 65,536 cycles or more after its close
        while no window waits. A second window listed as late behind it is not marked either,
@@ -347,4 +347,4 @@ the fix before R4-7 changed it. A sixth reading, of the long-wait fix, added the
      - Open. It needs the same job list of discards for 65,536 cycles as the third case. Extend
        that case in the specification to a window listed while every waiting window was listed
        that late, or take the wider stamp of R6-1.
-     - ``tb_power_ctrl_long_waits`` (listed late behind a window listed late), fails
+     - ``tb_power_ctrl_wrap_marks`` (listed late behind a window listed late), fails

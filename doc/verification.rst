@@ -281,6 +281,11 @@ have 16 bits. We check the two review cases R5-2 and R5-3 and their neighbours o
   order, each about 20 cycles after its close, and its model keeps closes and ages as cycle counts
   from reset that never wrap. It takes about two million cycles, so it runs apart from
   ``tb_power_ctrl``.
+- ``tb_power_ctrl_wrap_marks`` runs the same bench on the two cases of the wrapped mark that the
+  sixth review reading found (R6-1 and R6-2): a mark passed on from a marked window to a window of
+  age 100, and a window listed 65,536 cycles late behind another listed as late. Both fail and are
+  listed as known issues. They run apart so that ``tb_power_ctrl_long_waits`` keeps checking the
+  cases that pass.
 - ``long_wait_far_behind_d15`` builds R5-2 at the ports. The deadline register is 65,535 and egress
   is held from the start. Four windows of patch 1 (d = 3, no predecoder) close just before the
   heavy window of patch 0. Three of them fill the X lane's commit path and the held egress stops

@@ -2,7 +2,8 @@
 module tb_power_ctrl
   import rk_pkg::*;
 #(
-    parameter bit LONG_WAITS = 1'b0  // only the cases with waits and stamp distances past 16 bits
+    parameter bit LONG_WAITS = 1'b0,  // only the cases with waits and stamp distances past 16 bits
+    parameter bit WRAP_MARKS = 1'b0  // with LONG_WAITS, only the cases of the wrapped mark
 );
 
   int seed = 11;  // +seed=N overrides
@@ -640,13 +641,62 @@ module tb_power_ctrl
 
   // Ages and stamp distances past 2^15 and 2^16 cycles, with the deadline register at 65,535
   // unless noted. Each window waits in real cycles, so a lane takes about a million of them.
-  task automatic long_wait_cases(int lane);
-    window_id_t engine;
-    window_id_t late;
+  task automatic wrapped_mark_cases(int lane);
     window_id_t held;
     window_id_t first;
     window_id_t second;
     window_id_t third;
+    int close;
+
+    // A window that has waited 65,536 cycles marks the next close as wrapped, which the
+    // specification allows. The mark then passes from close to close while any marked window
+    // waits, so the third window here, which waits 100 cycles behind windows that waited a few
+    // dozen, is held to the register instead of its own 1,440 - 100 - 80 = 1,260.
+    deadline = 16'd1440;
+    empty_lists();
+    close = since_reset;
+    close_at(close, held);
+    commit_one(1 - lane, held);
+    while (since_reset < close + STAMP_RANGE + 20) @(negedge clk);
+    close_at(since_reset - 5, first);
+    commit_one(lane, held);
+    repeat (20) @(negedge clk);
+    close_at(since_reset - 5, second);
+    commit_one(lane, first);
+    commit_one(1 - lane, first);
+    repeat (20) @(negedge clk);
+    close = since_reset - 5;
+    close_at(close, third);
+    commit_one(lane, second);
+    commit_one(1 - lane, second);
+    while (since_reset < close + 100) @(negedge clk);
+    take_job(lane, 340, third, close);
+    check_at_limit(lane, 1260, "mark passed on to a window of age 100");
+    empty_lists();
+
+    // The third case under Budget covers a window listed 65,536 cycles after its close while no
+    // window waits. A second window listed as late behind it starts 65,664 cycles after its close
+    // and must be held to the register, but its 16-bit age reads 128.
+    deadline = 16'd65535;
+    close = since_reset;
+    while (since_reset < close + STAMP_RANGE + 200) @(negedge clk);
+    late_listing = 1'b1;
+    close_at(close, first);
+    close_at(close + 100, second);
+    late_listing = 1'b0;
+    commit_one(lane, first);
+    commit_one(1 - lane, first);
+    repeat (20) @(negedge clk);
+    take_job(lane, 340, second, close + 100);
+    check_at_limit(lane, 340, "listed late behind a window listed late");
+
+    deadline = 16'd1440;
+    empty_lists();
+  endtask
+
+  task automatic long_wait_cases(int lane);
+    window_id_t engine;
+    window_id_t late;
     int close;
     deadline = 16'd65535;
 
@@ -720,48 +770,6 @@ module tb_power_ctrl
     start_after_wait(lane, 340, 100, '{}, 0, engine, close);
     touched[lane] = 13'd8000;
     check_at_limit(lane, 65355, "alone with age 100, charged");
-
-    // A window that has waited 65,536 cycles marks the next close as wrapped, which the
-    // specification allows. The mark then passes from close to close while any marked window
-    // waits, so the third window here, which waits 100 cycles behind windows that waited a few
-    // dozen, is held to the register instead of its own 1,440 - 100 - 80 = 1,260.
-    deadline = 16'd1440;
-    empty_lists();
-    close = since_reset;
-    close_at(close, held);
-    commit_one(1 - lane, held);
-    while (since_reset < close + STAMP_RANGE + 20) @(negedge clk);
-    close_at(since_reset - 5, first);
-    commit_one(lane, held);
-    repeat (20) @(negedge clk);
-    close_at(since_reset - 5, second);
-    commit_one(lane, first);
-    commit_one(1 - lane, first);
-    repeat (20) @(negedge clk);
-    close = since_reset - 5;
-    close_at(close, third);
-    commit_one(lane, second);
-    commit_one(1 - lane, second);
-    while (since_reset < close + 100) @(negedge clk);
-    take_job(lane, 340, third, close);
-    check_at_limit(lane, 1260, "mark passed on to a window of age 100");
-    empty_lists();
-
-    // The third case under Budget covers a window listed 65,536 cycles after its close while no
-    // window waits. A second window listed as late behind it starts 65,664 cycles after its close
-    // and must be held to the register, but its 16-bit age reads 128.
-    deadline = 16'd65535;
-    close = since_reset;
-    while (since_reset < close + STAMP_RANGE + 200) @(negedge clk);
-    late_listing = 1'b1;
-    close_at(close, first);
-    close_at(close + 100, second);
-    late_listing = 1'b0;
-    commit_one(lane, first);
-    commit_one(1 - lane, first);
-    repeat (20) @(negedge clk);
-    take_job(lane, 340, second, close + 100);
-    check_at_limit(lane, 340, "listed late behind a window listed late");
 
     deadline = 16'd1440;
     empty_lists();
@@ -944,7 +952,10 @@ module tb_power_ctrl
 
     // Long waits alone
     if (LONG_WAITS) begin
-      for (int lane = 0; lane < NUM_TYPES; lane++) long_wait_cases(lane);
+      for (int lane = 0; lane < NUM_TYPES; lane++) begin
+        if (WRAP_MARKS) wrapped_mark_cases(lane);
+        else long_wait_cases(lane);
+      end
       repeat (10) @(negedge clk);
       $display("directed checks %0d, largest age %0d", directed_checks, largest_age);
       if (errors != 0) $fatal(1, "TEST FAILED: %0d errors", errors);

@@ -258,6 +258,14 @@ The rest of the list is here.
   closes 65,536 cycles after the engine's start, can be held below the formulas. A window listed
   65,536 cycles after its close while no window waits in either lane can be given more than they
   allow, which needs the job list to hold only discards for that long.
+- Two review cases of the wrapped mark are open (R6-1 and R6-2 in the design review), and
+  `tb_power_ctrl_wrap_marks` fails on both. A window marked because every window waiting at its
+  listing was marked passes the mark on to the next close, so after a 65,536-cycle stall a window
+  that has waited 100 cycles can be held to the budget register for as long as the backlog keeps a
+  marked window waiting. A second window listed 65,536 cycles late behind a first is not marked and
+  reads a wrapped age, which the specification does not yet state. The first needs a wider close
+  stamp or a flag from the window manager, the second a wider stamp or a sentence in the
+  specification.
 - The touched-list charge of 45/16 cycles per entry is below the 3.1 measured on the heavy window
   of the budget tests, which the 80-cycle reserve covered there (R4-8).
 - Under backpressure a correctable window can still fail by overrun, but only as stated under
