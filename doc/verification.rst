@@ -963,8 +963,6 @@ in the suite as a failing test listed in ``dv/known_issues.txt``.
 Not run yet
 -----------
 
-- The power runs (``make power``, ``make power-quiet``) on a VCD that annotates every cell. Both
-  top-level tests pass on the netlist, but the first VCD left out the cells with underscore names.
 - ``make pnr`` to the end on the predecoder, the three lane units, the Pauli frame, the power
   controller, the window manager and the weight table. The README gives the state of each.
 - A full ``make threshold`` with the strata of the Makefile.

@@ -84,12 +84,13 @@ The long run and the top-level figures were measured with the predecoder on, as 
 | Cover points of the test plan hit | all | 79 of 79 | `make coverage` |
 | Planted faults killed | all, at most 2 waived | 33 of 34 killed, 1 waived as equivalent (lane, row 22) | `make mutants` |
 | Window order, union-find roots and merges, ingress order and drop counts, predecoder leave order and pairs | proved | every proof, cover and harness simulation passes, bounded at the depths given in `formal/README.rst` and `formal/predecoder/README.rst`, 1,069 s at 8 jobs on a machine shared with layouts (load average 11 to 28) | `make formal` |
-| Cells and area of the full design, ASAP7 | | 239,290 cells, 70,444 µm² of which macros 38,802 µm², 141 macros, 33,924 flops | `make synth` |
-| Setup slack at 384 MHz, slow corner, before placement | >= 0 | +172 ps (to `o_syn_tready`), +982 ps between registers | `make synth` |
-| Hold slack, fast corner, before clock-tree synthesis | >= 0 | -2.3 ps at macro write-enable pins | `make synth` |
-| Control outputs of the netlist known after reset from X (Icarus) | every cycle after reset | all, in each of the 5,723 cycles checked after a 4-cycle reset, STATUS.ready at cycle 2,056, 6 windows committed, 302 s on a loaded machine and 0.86 GB | `make gls-reset` |
-| Top-level tests on the netlist (Verilator), self-checking against the model | pass | `gap_late_short` passes (31,470 cycles, both lanes, the predecoder, egress stalls and a logical readout, 8 s), `four_patch_d15` passes (60,132 cycles, four d = 15 patches at p = 0.1%, 72 windows, p99.9 latency 495 cycles, engine duty 9.6% (X) and 10.4% (Z), 19 s) | `make gls-top`, `make power-quiet` |
-| Power at the slow corner on the activity of those tests, total with internal, switching and leakage parts, macro and clock-gated shares | | not measured: the VCD of that build holds no net of the netlist, and `make power` and `make power-quiet` fail on it (see known issues) | `make power`, `make power-quiet` |
+| Cells and area of the full design, ASAP7 | | 242,553 cells, 70,812 µm² of which macros 38,802 µm², 141 macros, 33,940 flops, 17 clock gates | `make synth` |
+| Setup slack at 384 MHz, slow corner, before placement | >= 0 | +167 ps (to `o_syn_tready`), +810 ps between registers | `make synth` |
+| Hold slack, fast corner, before clock-tree synthesis | >= 0 | -2.3 ps at macro write-enable pins, total -2,069 ps | `make synth` |
+| Control outputs of the netlist known after reset from X (Icarus) | every cycle after reset | all, in each of the 5,723 cycles checked after a 4-cycle reset, STATUS.ready at cycle 2,056, 6 windows committed, 103 s and 0.88 GB | `make gls-reset` |
+| Top-level tests on the netlist (Verilator), self-checking against the model | pass | `gap_late_short` passes (31,470 cycles, both lanes, the predecoder, egress stalls and a logical readout, 383 s with its dump), `four_patch_d15` passes (60,132 cycles, four d = 15 patches at p = 0.1%, 72 windows, p99.9 latency 495 cycles, engine duty 9.6% (X) and 10.4% (Z), 781 s with its dump) | `make gls-top`, `make power-quiet` |
+| Power at the slow corner before placement, `gap_late_short` on the netlist, 31,471 cycles | | 36.11 mW (internal 17.17, switching 0.19, leakage 18.75), macros 33.71 mW (93.4%), clock-gated units 35.06 mW (97.1%), logic shared with free-running flops 0.006 mW | `make power` |
+| Quiet-chip power, same corner, four d = 15 patches at p = 0.1% (`four_patch_d15`), 60,134 cycles | | 47.88 mW (internal 28.79, switching 0.35, leakage 18.73), macros 44.94 mW (93.9%), clock-gated units 46.82 mW (97.8%), logic shared with free-running flops 0.007 mW | `make power-quiet` |
 | Unit layouts | routed, no DRC, slack >= 0 | the defect compressor, the host registers and the ingress routed clean, the others not (table below) | `make pnr` |
 
 The full design is over 40,000 cells, so `make pnr` lays it out unit by unit from one config and
@@ -166,9 +167,10 @@ which stays sound while the three shares add up to the cycle. Hold repair then s
 limit after 4,679 buffers at 2,422 endpoints, which were not examined further. The commit unit has
 not been laid out.
 
-The gate-level runs take the flattened netlist of `make synth`. The synthesis and gate-level figures
-above come from the netlist of commit 01547a7. Icarus runs the reset from X (`make gls-reset`) with
-the installed ASAP7 cell models, and every control output is known in every cycle after reset.
+The gate-level runs take the flattened netlist of `make synth`. The synthesis, gate-level and power
+figures above come from the netlist of commit 13644e7. Icarus runs the reset from X
+(`make gls-reset`) with the installed ASAP7 cell models, and every control output is known in every
+cycle after reset.
 Verilator runs the top-level tests on the netlist, self-checking against the model as at RTL
 (`make gls-top`, and `make power-quiet` for `four_patch_d15`), and dumps their activity for OpenSTA's
 `report_power` at the slow corner (`make power`, `make power-quiet`). The Verilator build takes the
@@ -181,22 +183,29 @@ The Verilator build leaves the cell models out of the trace, so the VCD carries 
 netlist only. The installed OpenSTA's `read_vcd` takes
 pin names, so the power step writes the net of every pin from the netlist it has read and rewrites
 the VCD with every pin on its net's variable (`dv/gls/vcd_pins.py`). The activity is the netlist's
-own. On this netlist the step was checked with a synthetic VCD in the simulator's format: all
-857,184 pins were annotated, the clock period check passed and the report had its total and shares.
-No figure is taken from that check. The top-level tests ran on the netlist after a Verilator build of
-2,614 s.
+own. In both dumps every one of the netlist's 869,038 pins was annotated, and the clock period
+measured from the dump was the SDC period of 2,604 ps. Each dump runs from the start of the test at
+cycle 9 to its end, so `make power` covers cycles 9 to 31,480 and `make power-quiet` cycles 9 to
+60,143. The netlist build took 4,139 s and 4.5 GB at `GLS_JOBS=2` on a machine shared with two
+layouts.
+
+The power figures are taken before placement, so they have no clock tree and no wire capacitance,
+and the switching part counts pin capacitance only. The clock-gated units' share counts every flop
+and macro behind a clock gate, the gates and the logic that feeds only those endpoints. Nearly all
+of both totals is the fake macros' own figures (known issues). Without the macros the design draws
+2.40 mW on `gap_late_short` and 2.94 mW on the quiet chip.
 
 Cells and area per unit from `make synth` (units mapped again with their hierarchy kept):
 
 | Unit | Cells | Area (µm²) |
 | --- | --- | --- |
-| Decode lane 0 (with predecoder 18,220, backend 33,713: engine 13,596, peeler 5,160) | 51,939 | 24,369 |
-| Window manager | 33,162 | 8,400 |
-| Weight table and configuration | 29,742 | 5,590 |
-| Pauli frame | 22,379 | 3,495 |
-| Ingress | 12,860 | 2,335 |
-| Power and deadline controller | 7,859 | 1,050 |
-| Host registers and statistics | 6,226 | 1,020 |
+| Decode lane 0 (with predecoder 18,120, backend 33,590: engine unit 15,321, peel unit 17,292, commit unit 977) | 51,716 | 24,335 |
+| Window manager | 33,347 | 8,424 |
+| Weight table and configuration | 29,734 | 5,590 |
+| Pauli frame | 22,301 | 3,487 |
+| Ingress | 12,861 | 2,335 |
+| Power and deadline controller | 11,944 | 1,605 |
+| Host registers and statistics | 5,995 | 984 |
 | Defect compressor | 1,301 | 188 |
 
 Lane 1 is within 3% of lane 0. The sums differ a little from the flat netlist.
@@ -220,26 +229,20 @@ The rest of the list is here.
   first layout was stopped in detailed routing, and the peel unit's first layout stopped in
   clock-tree synthesis on its RAM read share and on hold. The Pauli frame,
   the power controller, the window manager and the weight table have no layout that ran to the end.
-- No power figure yet, so the quiet-chip power of use case 1 is still open. The first netlist VCD
-  annotated 131,403 of 857,184 pins, because Verilator leaves names with a leading underscore out
-  of a trace and Yosys gives them to most nets. The build now traces the nets with those names, and
-  the power step puts each pin on its net (gate-level paragraph above). The build of this session
-  (`GLS_JOBS=6`, 2,614 s, 4.4 GB) ran both tests on the netlist, but its trace configuration also
-  switched off tracing in the testbench file, which left the whole netlist out of the VCD, and the
-  power step failed on it as it must. The configuration now leaves only the cell and macro models
-  out. Its build was started again and stopped before the end of its verilation, to leave the
-  machine to the tests, so no VCD of the netlist with the fixed configuration exists yet. The power
-  figure has had two attempts and stands here as a miss: `make power` and `make power-quiet` fail,
-  and the reset run and both tests on the netlist pass.
+- The power figures come from the netlist before placement (gate-level paragraph above). A figure
+  with the clock trees and wire parasitics needs a routed layout of the whole design, which
+  `make pnr` does not make, so the power of the laid-out chip is not known.
 - The netlist build spends most of its verilation in module inlining. Verilator 5.052 counts the
   instances of a cell's type once for every instance (`inEdges().size()` in the inlining decision),
   about 4.7 billion list steps for the 34,000 flops, 33,000 AO21 cells and the rest, whatever is
-  traced. On a loaded machine this took 20 to 29 minutes of CPU time, and the build needs about
-  4.4 GB. `gls-build` verilates again on every call, so the power targets were run after it as
-  `make -o gls-build power-quiet` and `make -o gls-build power` with the same `GLS_JOBS`.
-- The 141 register-file macros are the platform's fake macros (no layout, empty GDS), and their
-  Liberty file gives each a fixed leakage of 128.9 µW, 18.2 mW in all, whatever the activity. Any
-  total from `make power` carries this figure, so the macro share says little about the design.
+  traced. On a loaded machine this took 20 to 50 minutes of CPU time, and the build needs about
+  4.5 GB. Verilator skips the build when its sources and options are unchanged, so `make power`
+  and `make power-quiet` reuse the build of `make gls-top` if they are given the same `GLS_JOBS`.
+- The 141 register-file macros are the platform's fake macros (no layout, empty GDS). Their
+  Liberty file gives each a fixed leakage of 128.9 µW (18.2 mW in all) and 1.345 pJ for every edge
+  at either clock pin, whatever is read or written. These made-up figures are over 90% of both power
+  totals, so the totals and the macro share say little about a real memory. The clock energy does
+  follow the activity, because every macro takes both its clocks from a clock gate.
 - Three checks of the top-level testbench and the budget trace (`+BUDGET_TRACE`) read signals inside
   the design, so `held_count`, `predecoder_switch`, the long run and a traced budget test fail on the
   netlist by design. The gate-level runs use `gap_late_short` and `four_patch_d15`, which have none of
