@@ -291,11 +291,13 @@ the fix before R4-7 changed it. A sixth reading, of the long-wait fix, added the
        With 1,000 ps budgeted outside the unit on each side the path has 604 ps, and it takes
        1,017 ps at floorplan (764 ps after repair, before wiring).
      - high
-     - The SDC shares this cycle between the two units by what lies on each side: 600 ps for the
-       macro clock-to-output and the row multiplexer, 1,504 ps for the engine and 500 ps for the
-       port multiplexer, the row decode and the macro setup. The peel unit's first layout shows
-       that 600 ps is too little once its clock tree latency is counted (README, layout).
-     - ``make pnr`` of ``rk_lane_engine`` and ``rk_lane_peel``
+     - The SDC shares this cycle between the two units by what lies on each side. The read share
+       holds the macros' clock insertion delay as well as their clock-to-output and the row
+       multiplexer, and the write share gains that delay at the macro pins. The peel unit's layouts
+       needed 1,120 ps and then 1,320 ps of read share, so the shares are now 1,350 ps read,
+       1,154 ps engine and 100 ps write.
+     - ``make pnr`` and ``make pnr-sta`` of ``rk_lane_engine`` (routed, +192.9 ps against the
+       current shares) and ``make pnr`` of ``rk_lane_peel`` (not yet routed)
    * - R5-2
      - With DEADLINE at 65,535, a window that waits 40,000 cycles before its engine start and a
        window behind it that closed 35,000 cycles after it give a stamp difference that is read as a

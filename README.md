@@ -60,6 +60,8 @@ The register header for software is `sw/include/rk_scd_regs.h`. The specificatio
 
 Every figure below names the make target that measured it. The targets are the requirements' figures.
 The long run and the top-level figures were measured with the predecoder on, as a user would run it.
+Both long runs were repeated on the code as it stands, with the long-wait fix of the lane budget,
+and gave the same figures.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -80,10 +82,10 @@ The long run and the top-level figures were measured with the predecoder on, as 
 | Logical failures per round at p = 0.1%, d = 5, 7, 9 | falling with d, RTL equal to the model | 1.6e-6, 1.2e-8, 0 (95% intervals 7.2e-7 to 1.7e-4, 3.1e-9 to 1.5e-5, 0 to 3.9e-4, which overlap), RTL equal to the model in every stratum, predecoder off | `make threshold` |
 | Lane window time at d = 15, p = 0.1%, mean | <= 150 cycles | 181 (X), 183 (Z) | `make run-tb_lane_targets` |
 | Lane window time, 99.9th percentile | <= 340 cycles | 427 (X), 460 (Z) | `make run-tb_lane_targets` |
-| Line and branch coverage of the shipped RTL | >= 90% each | 98.9% of lines (3,015 of 3,048), 97.4% of branches (4,641 of 4,766), every file above 90% but `rk_engine_ports` (see known issues) | `make coverage` |
+| Line and branch coverage of the shipped RTL | >= 90% each | 98.9% of lines (3,071 of 3,104), 97.3% of branches (4,774 of 4,906), every file above 90% but `rk_engine_ports` (see known issues) | `make coverage` |
 | Cover points of the test plan hit | all | 79 of 79 | `make coverage` |
 | Planted faults killed | all, at most 2 waived | 33 of 34 killed, 1 waived as equivalent (lane, row 22) | `make mutants` |
-| Window order, union-find roots and merges, ingress order and drop counts, predecoder leave order and pairs | proved | every proof, cover and harness simulation passes, bounded at the depths given in `formal/README.rst` and `formal/predecoder/README.rst`, 1,069 s at 8 jobs on a machine shared with layouts (load average 11 to 28) | `make formal` |
+| Window order, union-find roots and merges, ingress order and drop counts, predecoder leave order and pairs | proved | every proof, cover and harness simulation passes, bounded at the depths given in `formal/README.rst` and `formal/predecoder/README.rst`, 384 s at 8 jobs on a machine shared with layouts (load average about 9) | `make formal` |
 | Cells and area of the full design, ASAP7 | | 242,553 cells, 70,812 µm² of which macros 38,802 µm², 141 macros, 33,940 flops, 17 clock gates | `make synth` |
 | Setup slack at 384 MHz, slow corner, before placement | >= 0 | +167 ps (to `o_syn_tready`), +810 ps between registers | `make synth` |
 | Hold slack, fast corner, before clock-tree synthesis | >= 0 | -2.3 ps at macro write-enable pins, total -2,069 ps | `make synth` |
@@ -91,7 +93,7 @@ The long run and the top-level figures were measured with the predecoder on, as 
 | Top-level tests on the netlist (Verilator), self-checking against the model | pass | `gap_late_short` passes (31,470 cycles, both lanes, the predecoder, egress stalls and a logical readout, 383 s with its dump), `four_patch_d15` passes (60,132 cycles, four d = 15 patches at p = 0.1%, 72 windows, p99.9 latency 495 cycles, engine duty 9.6% (X) and 10.4% (Z), 781 s with its dump) | `make gls-top`, `make power-quiet` |
 | Power at the slow corner before placement, `gap_late_short` on the netlist, 31,471 cycles | | 36.11 mW (internal 17.17, switching 0.19, leakage 18.75), macros 33.71 mW (93.4%), clock-gated units 35.06 mW (97.1%), logic shared with free-running flops 0.006 mW | `make power` |
 | Quiet-chip power, same corner, four d = 15 patches at p = 0.1% (`four_patch_d15`), 60,134 cycles | | 47.88 mW (internal 28.79, switching 0.35, leakage 18.73), macros 44.94 mW (93.9%), clock-gated units 46.82 mW (97.8%), logic shared with free-running flops 0.007 mW | `make power-quiet` |
-| Unit layouts | routed, no DRC, slack >= 0 | the defect compressor, the host registers and the ingress routed clean, the others not (table below) | `make pnr` |
+| Unit layouts | routed, no DRC, slack >= 0 | the defect compressor, the host registers, the ingress, the lane engine unit, the lane commit unit and the power controller routed clean, the others not (table below) | `make pnr`, `make pnr-sta` |
 
 The full design is over 40,000 cells, so `make pnr` lays it out unit by unit from one config and
 SDC (`syn/flow/config.mk`, `syn/constraints.sdc`), and the top is timed whole by `make synth` only.
@@ -124,19 +126,26 @@ figures at 384 MHz, slow corner for setup and fast corner for hold:
 | Unit | Cells | Area (µm²) | Utilization | Setup WNS | Setup TNS | Hold WNS | Router DRC | Routed |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | Defect compressor | 1,493 | 207 | 44% | +556.2 ps | 0 | +51.9 ps | 0 | yes |
-| Host registers and statistics | 8,627 | 1,197 | 41% | +361.1 ps | 0 | +48.6 ps | 0 | yes |
+| Host registers and statistics | 8,627 | 1,197 | 41% | +361.1 ps | 0 | +48.6 ps | 0 | yes, before the frame wake |
 | Ingress | 15,824 | 2,569 (macros 275) | 41% | +252.5 ps | 0 | +7.7 ps | 0 | yes |
 | Local predecoder (`rk_predecoder`), 5 µm macro halo, 25% | 25,661 after global routing | | 26% | +363.8 ps, flow estimate after global routing | 0 | +21.5 ps, flow estimate after global routing | 0 | routed, power-grid check fails |
-| Lane engine unit (`rk_lane_engine`) | 20,873 after global routing (28 macros) | | 42% | +350.7 ps, flow estimate after global routing | 0 | +19.7 ps, flow estimate after global routing | | stopped in detailed routing |
-| Lane peel unit (`rk_lane_peel`) | | | | -520.1 ps after repair at clock-tree synthesis | -103.2 ns | hold repair stopped at its buffer limit | | stopped in clock-tree synthesis |
-| Lane commit unit (`rk_lane_commit`) | | | | | | | | not run |
-| Pauli frame, power controller | | | | | | | | not run to the end |
+| Lane engine unit (`rk_lane_engine`) | 18,522 (28 macros) | 9,795 (macros 7,705) | 42% | +192.9 ps | 0 | +22.2 ps | 0 | yes |
+| Lane peel unit (`rk_lane_peel`), 5 µm halo, 30% | 28,820 after global routing (30 macros) | | 32% | -11.5 ps at `o_touched_rd_en`, flow estimate after global routing | -11.5 ps | +23.0 ps, flow estimate after global routing | | in detailed routing at the stop |
+| Lane commit unit (`rk_lane_commit`) | 1,329 | 183 | 46% | +248.8 ps | 0 | +47.8 ps | 0 | yes |
+| Power and deadline controller | 13,389 | 1,840 | 41% | +285.7 ps | 0 | +46.6 ps | 0 | yes, before the long-wait fix |
+| Pauli frame | | | | | | | | not run to the end |
 | Window manager, weight table and configuration | | | | | | | | stopped for memory |
 
 Figures without a stage are the signoff STA of `make pnr` on the routed design with extracted
 parasitics. The default macro halo is 2 µm and the default utilization 40%. The compressor ran
 before the TNS lines were added to the STA script, and its TNS is given as 0 because its worst slack
-is positive at both corners.
+is positive at both corners. The compressor, the ingress and the host registers were laid out on
+earlier code, the host registers before they gained the frame unit's wake (one output and its
+decode). The three lane units ran on the code as it stands, and the power controller on the code before the
+long-wait fix of the lane budget (R5-2 and R5-3), whose layout had not finished at the stop. The
+engine unit was laid out with the lane RAM shares of an earlier SDC (1,200 ps read,
+1,304 ps engine) and timed again against the current one with `make pnr-sta`, which gives its
+setup figure. With the SDC it was laid out with, its setup slack was +342.9 ps.
 
 The predecoder routed with no DRC violation in 2 hours 7 minutes at 2 router threads, but the final
 report stopped on the power-grid connectivity check. Its macros sit against the right core edge, and
@@ -145,27 +154,39 @@ core edge that no power strap crosses. The config now starts the rows at the pla
 has not been through a layout yet. The signoff STA did not run, so the table gives the figures of the
 global-routing stage.
 
-Before the split the lane backend was laid out whole, twice. With a 5 µm halo and 20% utilization
-the run stopped in clock-tree synthesis. Its die was 322 µm wide, the macro clock trees reached the
-macros up to 300 ps after the flops that drive them, and hold repair stopped at its buffer limit
-after 11,540 buffers with hold at -242 ps before repair. With a halo of 6 µm on the pin edge and
-1 µm on the other, and 30% utilization, the die is 264 µm wide, hold was repaired with 1,758
-buffers, and global routing finished with no overflow at 32% utilization and 55,375 instances after
-clock-tree synthesis (setup +177.9 ps and hold +20.0 ps, flow estimates after global routing). The
-run was stopped when detailed routing started, because the router would have needed the memory of
-the gate-level build and would not have finished in the time left.
+Before the split the lane backend was laid out whole, twice, and neither run reached detailed
+routing (clock skew between four clock roots, then memory). Since the split each lane unit has one
+clock root, and we record the layouts of the engine and peel units below, one line each.
 
-The three lane units have each had one layout at most, with the default halo and utilization. The
-engine unit built its clock tree with 1,154 hold buffers and global routing left setup at +350.7 ps
-and hold at +19.7 ps. Its detailed route had reached the second of its iterations (4,047
-violations left at 30% of it, 9.4 GB) after an hour, and was stopped to leave the machine to the
-tests, so it has no signoff figures. The peel unit stopped in clock-tree synthesis. Its path from the node RAM's macros to `o_node_rd_data`
-missed its 600 ps read share by 520.1 ps after repair (448 endpoints), because the macros' clock
-arrives through the unit's own tree and the share holds that latency too. The input side gains the
-same latency at the macro pins, so the next attempt moves share from the write side to the read side,
-which stays sound while the three shares add up to the cycle. Hold repair then stopped at its buffer
-limit after 4,679 buffers at 2,422 endpoints, which were not examined further. The commit unit has
-not been laid out.
+- Engine unit, first layout: default halo and utilization, stopped in detailed routing to leave
+  memory to the tests (setup +350.7 ps and hold +19.7 ps estimated after global routing).
+- Engine unit with a 6 µm halo on the pin edge and 1 µm on the other: macro placement failed,
+  because the macros with their halos took 20,295 of the 23,977 µm² of the floorplan.
+- Engine unit, default halo and utilization, macros clustered two to a clock leaf: routed clean in
+  5,910 s at 3 threads, 630 hold buffers, 9.5 GB at the peak of detailed routing.
+- Peel unit, first layout (default halo and utilization, read share 600 ps): stopped in clock-tree
+  synthesis. The read data missed its share by 520.1 ps, because the share holds the macros' clock
+  latency, and hold repair stopped at the flow's cap of 20% of the instances in buffers.
+- Peel unit, 6/1 µm halo, one macro to a clock leaf: OpenROAD's clock-tree synthesis crashed (a
+  clustering of one macro left no sinks).
+- Peel unit, 6/1 µm halo, two macros to a clock leaf, read share 1,200 ps: stopped in clock-tree
+  synthesis, -85.0 ps at the read data and hold at the buffer cap (1,440 endpoints, -167.5 ps). The
+  bottom row of node RAM macros had their clock leaves up to 69 µm away, because no free sites lay
+  next to them, and their clock arrived 387 to 695 ps after the edge.
+- Peel unit, 5 µm halo, 30% utilization, two macros to a clock leaf, read share 1,200 ps: stopped in
+  clock-tree synthesis, -119.9 ps at the read data, and hold left at -30.1 ps when repair reached
+  the buffer cap after 4,649 buffers.
+- Peel unit, 5 µm halo, 30% utilization, two macros to a clock leaf, read share 1,350 ps, buffer
+  cap 40%: hold repaired at clock-tree synthesis with 5,560 buffers, and global routing left one
+  endpoint short, `o_touched_rd_en` at -11.5 ps against the generic 1,000 ps output budget. Its
+  detailed route, at 2 threads on a shared machine, had finished its first iteration (10,448
+  violations, 10 GB) at the stop, so it has no signoff figures.
+
+The read share of the lane RAM ports was therefore raised from 600 to 1,350 ps and taken from the
+engine's share (R5-1 in the design review), and the config lets a run raise the flow's cap on
+repair buffers (`REPAIR_BUFFER_PERCENT`) and set the macros per clock leaf
+(`CTS_MACRO_CLUSTER_SIZE`). A layout resumes from its last finished step when its sources have not
+changed.
 
 The gate-level runs take the flattened netlist of `make synth`. The synthesis, gate-level and power
 figures above come from the netlist of commit 13644e7. Icarus runs the reset from X
@@ -219,16 +240,16 @@ The rest of the list is here.
   Results are bit-exact, so only the schedule is affected, and the block-level latency target is met
   with room. What is left: the peeler's scan still spends a cycle on every visited entry, the next
   frontier is not prefetched during the fuse, and a union takes 3 cycles on the one node-RAM read port.
-- `make pnr` does not pass. Of the units laid out so far, the defect compressor, the host registers
-  and the ingress are routed with no DRC violation and positive slack at both corners. The
+- `make pnr` does not pass. The defect compressor, the host registers, the ingress, the lane engine
+  unit, the lane commit unit and the power controller are routed with no DRC violation and positive
+  slack at both corners, the host registers and the power controller on earlier code (layout table).
+  The lane peel unit has had four layouts. The first three stopped in clock-tree synthesis on its
+  read share and on hold repair, and the fourth, with a larger read share and buffer cap, was in
+  detailed routing at the stop with one endpoint at -11.5 ps after global routing
+  (`o_touched_rd_en`). By the two-attempt rule it stands here as a miss with those figures. The
   predecoder routed with no DRC violation in an earlier run but failed the final power-grid check on
-  a sliver of rows at the core edge. Its run with the row-halo change did not finish: the first was
-  ended with the shell that started it, and the second was stopped to leave the machine to the
-  tests. The lane backend, laid out whole twice, never reached detailed routing (layout notes
-  above). It is now three units, each with one clock port and its gates inside, the engine unit's
-  first layout was stopped in detailed routing, and the peel unit's first layout stopped in
-  clock-tree synthesis on its RAM read share and on hold. The Pauli frame,
-  the power controller, the window manager and the weight table have no layout that ran to the end.
+  a sliver of rows at the core edge, and its run with the row-halo change has not finished. The
+  Pauli frame, the window manager and the weight table have no layout that ran to the end.
 - The power figures come from the netlist before placement (gate-level paragraph above). A figure
   with the clock trees and wire parasitics needs a routed layout of the whole design, which
   `make pnr` does not make, so the power of the laid-out chip is not known.
