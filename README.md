@@ -48,7 +48,7 @@ unit has its own clock gate, and nothing sweeps the lattice per round.
 | `make long` | the 2,000-round four-patch runs of use case 1, outside CI |
 | `make threshold` | the stratified threshold run of use case 3, outside CI |
 | `make predecoder-compare` | the same streams with the predecoder on and off, outside CI |
-| `make synth`, `make pnr` | synthesis with timing and the per-unit table, unit layouts, outside CI |
+| `make synth`, `make pnr`, `make pnr-sta` | synthesis with timing and the per-unit table, unit layouts, and the signoff STA of routed units against the current SDC, outside CI |
 | `make gls-reset` | reset of the synthesized netlist from X in Icarus, outside CI |
 | `make gls-top`, `make power`, `make power-quiet` | a top-level test on the netlist in Verilator and `report_power` on its activity, outside CI |
 | `.ci/run` | everything CI runs, from a clean clone |
@@ -84,7 +84,7 @@ and gave the same figures.
 | Lane window time, 99.9th percentile | <= 340 cycles | 427 (X), 460 (Z) | `make run-tb_lane_targets` |
 | Line and branch coverage of the shipped RTL | >= 90% each | 98.9% of lines (3,071 of 3,104), 97.3% of branches (4,774 of 4,906), every file above 90% but `rk_engine_ports` (see known issues) | `make coverage` |
 | Cover points of the test plan hit | all | 79 of 79 | `make coverage` |
-| Planted faults killed | all, at most 2 waived | 33 of 34 killed, 1 waived as equivalent (lane, row 22) | `make mutants` |
+| Planted faults killed | all, at most 2 waived | 32 of 34 killed, 2 waived as equivalent (lane, row 22, and power, row 36) | `make mutants` |
 | Window order, union-find roots and merges, ingress order and drop counts, predecoder leave order and pairs | proved | every proof, cover and harness simulation passes, bounded at the depths given in `formal/README.rst` and `formal/predecoder/README.rst`, 384 s at 8 jobs on a machine shared with layouts (load average about 9) | `make formal` |
 | Cells and area of the full design, ASAP7 | | 242,553 cells, 70,812 µm² of which macros 38,802 µm², 141 macros, 33,940 flops, 17 clock gates | `make synth` |
 | Setup slack at 384 MHz, slow corner, before placement | >= 0 | +167 ps (to `o_syn_tready`), +810 ps between registers | `make synth` |
