@@ -250,6 +250,13 @@ The rest of the list is here.
   predecoder routed with no DRC violation in an earlier run but failed the final power-grid check on
   a sliver of rows at the core edge, and its run with the row-halo change has not finished. The
   Pauli frame, the window manager and the weight table have no layout that ran to the end.
+- The SDC credits a neighbouring unit with 500 ps of clock latency on min paths at both corners, but
+  the lane engine unit's flops see about 200 ps at the fast corner (its clock-tree report), so the
+  credit is optimistic for hold on inputs that reach a macro whose clock arrives late. This follows
+  from one report and is not fixed.
+- The Pauli frame takes a window's latency as a 16-bit difference of stamps, so a window committed
+  more than 65,535 cycles after its close wraps in the latency histogram. This was read from the RTL
+  in a review of the budget fix and has no test.
 - The power figures come from the netlist before placement (gate-level paragraph above). A figure
   with the clock trees and wire parasitics needs a routed layout of the whole design, which
   `make pnr` does not make, so the power of the laid-out chip is not known.
