@@ -130,7 +130,7 @@ figures at 384 MHz, slow corner for setup and fast corner for hold:
 | Ingress | 15,824 | 2,569 (macros 275) | 41% | +252.5 ps | 0 | +7.7 ps | 0 | yes |
 | Local predecoder (`rk_predecoder`), 5 µm macro halo, 25% | 25,661 after global routing | | 26% | +363.8 ps, flow estimate after global routing | 0 | +21.5 ps, flow estimate after global routing | 0 | routed, power-grid check fails |
 | Lane engine unit (`rk_lane_engine`) | 18,522 (28 macros) | 9,795 (macros 7,705) | 42% | +192.9 ps | 0 | +22.2 ps | 0 | yes |
-| Lane peel unit (`rk_lane_peel`), 5 µm halo, 30% | 28,820 after global routing (30 macros) | | 32% | -11.5 ps at `o_touched_rd_en`, flow estimate after global routing | -11.5 ps | +23.0 ps, flow estimate after global routing | | in detailed routing at the stop |
+| Lane peel unit (`rk_lane_peel`), 5 µm halo, 30% | 28,820 after global routing (30 macros) | | 32% | -11.5 ps at `o_touched_rd_en`, flow estimate after global routing | -11.5 ps | +23.0 ps, flow estimate after global routing | | in detailed routing when this table was written |
 | Lane commit unit (`rk_lane_commit`) | 1,329 | 183 | 46% | +248.8 ps | 0 | +47.8 ps | 0 | yes |
 | Power and deadline controller | 13,389 | 1,840 | 41% | +285.7 ps | 0 | +46.6 ps | 0 | yes, before the long-wait fix |
 | Pauli frame | | | | | | | | not run to the end |
@@ -141,9 +141,9 @@ parasitics. The default macro halo is 2 µm and the default utilization 40%. The
 before the TNS lines were added to the STA script, and its TNS is given as 0 because its worst slack
 is positive at both corners. The compressor, the ingress and the host registers were laid out on
 earlier code, the host registers before they gained the frame unit's wake (one output and its
-decode). The three lane units ran on the code as it stands, and the power controller on the code before the
-long-wait fix of the lane budget (R5-2 and R5-3), whose layout had not finished at the stop. The
-engine unit was laid out with the lane RAM shares of an earlier SDC (1,200 ps read,
+decode). The three lane units ran on the code as it stands. The power controller was laid out on the code
+before the long-wait fix of the lane budget (R5-2 and R5-3), and its layout on the fixed code had not
+finished when this table was written. The engine unit was laid out with the lane RAM shares of an earlier SDC (1,200 ps read,
 1,304 ps engine) and timed again against the current one with `make pnr-sta`, which gives its
 setup figure. With the SDC it was laid out with, its setup slack was +342.9 ps.
 
@@ -180,7 +180,7 @@ clock root, and we record the layouts of the engine and peel units below, one li
   cap 40%: hold repaired at clock-tree synthesis with 5,560 buffers, and global routing left one
   endpoint short, `o_touched_rd_en` at -11.5 ps against the generic 1,000 ps output budget. Its
   detailed route, at 2 threads on a shared machine, had finished its first iteration (10,448
-  violations, 10 GB) at the stop, so it has no signoff figures.
+  violations, 10 GB) when this was written, so it has no signoff figures.
 
 The read share of the lane RAM ports was therefore raised from 600 to 1,350 ps and taken from the
 engine's share (R5-1 in the design review), and the config lets a run raise the flow's cap on
@@ -245,7 +245,7 @@ The rest of the list is here.
   slack at both corners, the host registers and the power controller on earlier code (layout table).
   The lane peel unit has had four layouts. The first three stopped in clock-tree synthesis on its
   read share and on hold repair, and the fourth, with a larger read share and buffer cap, was in
-  detailed routing at the stop with one endpoint at -11.5 ps after global routing
+  detailed routing when this was written, with one endpoint at -11.5 ps after global routing
   (`o_touched_rd_en`). By the two-attempt rule it stands here as a miss with those figures. The
   predecoder routed with no DRC violation in an earlier run but failed the final power-grid check on
   a sliver of rows at the core edge, and its run with the row-halo change has not finished. The
