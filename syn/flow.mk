@@ -65,6 +65,11 @@ synth-units:
 	  || { echo "synth: unit table FAILED (see $(SYNTH_HOME)/units.log)"; exit 1; }
 	@cat $(SYNTH_UNITS)
 
+# Signoff STA of one routed unit in the loops below, $(1) log and $(2) extra settings
+sta_routed = RK_STAGE=route $(2) RK_VARS=$(PNR_HOME)/objects/asap7/$$unit/base/vars.tcl $(STA) > $(1) 2>&1 || status=1; \
+  sed -n '/^design /,/^Startpoint/p' $(1) | sed '$$d'; \
+  grep -q "^timing: MET" $(1) || status=1
+
 # Layout runs for hours and works on its own copy of the sources. The copy keeps their times, so
 # that a second call with unchanged sources takes the flow up from its last finished step.
 pnr:
@@ -91,10 +96,7 @@ pnr:
 	    echo "pnr: $$unit has router DRC violations (see $(PNR_HOME)/reports/asap7/$$unit/base/5_route_drc.rpt)"; \
 	    status=1; \
 	  fi; \
-	  RK_STAGE=route RK_VARS=$(PNR_HOME)/objects/asap7/$$unit/base/vars.tcl \
-	    $(STA) > $(PNR_HOME)/$$unit.sta.log 2>&1 || status=1; \
-	  sed -n '/^design /,/^Startpoint/p' $(PNR_HOME)/$$unit.sta.log | sed '$$d'; \
-	  grep -q "^timing: MET" $(PNR_HOME)/$$unit.sta.log || status=1; \
+	  $(call sta_routed,$(PNR_HOME)/$$unit.sta.log); \
 	done; \
 	$(MAKE) --no-print-directory gls power power-quiet || status=1; \
 	exit $$status
@@ -104,11 +106,7 @@ pnr:
 pnr-sta:
 	@status=0; \
 	for unit in $(PNR_UNITS); do \
-	  log=$(PNR_HOME)/$$unit.sta_current.log; \
-	  RK_STAGE=route RK_SDC=$(CURDIR)/syn/constraints.sdc \
-	    RK_VARS=$(PNR_HOME)/objects/asap7/$$unit/base/vars.tcl $(STA) > $$log 2>&1 || status=1; \
-	  sed -n '/^design /,/^Startpoint/p' $$log | sed '$$d'; \
-	  grep -q "^timing: MET" $$log || status=1; \
+	  $(call sta_routed,$(PNR_HOME)/$$unit.sta_current.log,RK_SDC=$(CURDIR)/syn/constraints.sdc); \
 	done; \
 	exit $$status
 
