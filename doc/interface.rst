@@ -210,7 +210,9 @@ Flush window
     old configuration and with an open top. After a mode change the committed crossings of its open top
     go into the cut bitmap and the stream goes on with a new window sequence at the next round. After a
     distance change or a disable they are dropped, and the next round that arrives is the reference of
-    a new stream.
+    a new stream. When the window that a pending change would turn into a flush window is closed by a
+    final round, the final round decides. The window has a closed top and is decoded with the old
+    configuration, and the change takes effect when it closes.
 
 Single-round mode
     Every round is a window of one round with no time edges, a closed top and a closed bottom. It
@@ -357,6 +359,10 @@ Budget
     behind the seventh are not counted. L is held at 65,535 and never falls below B, and L0 never
     falls below B.
 
+    B and D are read in the cycle of the engine's start and held until the window ends. A BUDGET_X,
+    BUDGET_Z or DEADLINE write is used from cycle H + 2, H being the cycle of the later of its AW and W
+    handshakes, so it reaches the windows whose engine start comes in that cycle or later.
+
     The first limits are taken 4 cycles after the engine's start, and then in every cycle after a
     cycle in which the count moved. The limits compared in a cycle count the list changes made up
     to 4 cycles earlier. The window overruns in the cycle after its count passes L0 or its charged
@@ -411,6 +417,10 @@ flagged invalid. After a gap, the packet that showed the gap is the reference of
 a ring overflow, the round that did not fit is the reference. After a second failed window, the first
 round that reaches the window manager after the failure is the reference.
 
+A discard is no window close for the pending state. Pending weight updates keep their slots until the
+patch's next window close, and a pending change of enable, distance or mode stays pending while the
+new stream is open, because the patch keeps an open stream through the resynchronisation.
+
 Frame update packets
 --------------------
 
@@ -455,8 +465,8 @@ toggle words is free. TLAST marks the last word, which is the header when there 
 Update packets of the two lanes are interleaved at packet boundaries only.
 
 Latency runs from the handshake of the TLAST beat of a window's closing round to the handshake of the
-window's TLAST word. A latency over the deadline register counts a late window and the window still
-commits.
+window's TLAST word. A latency over the deadline register, as it stands in the cycle of that TLAST
+handshake, counts a late window and the window still commits.
 
 Host registers
 --------------
@@ -737,10 +747,19 @@ Writes near a close
       belongs to the next window in every case.
 
 When a patch has no open stream anywhere in the block (after reset, after its final round's window has
-closed, or while disabled), a pending configuration takes effect at once, before the next stream's
-first packet is processed. A write that meets that first packet in the same cycle is treated as pending.
-Weight updates are not applied this way. They stay in the pending buffer, and take its slots, until
-the patch's next window close.
+closed, or while disabled) and none of its rounds waits in the round buffer, a pending configuration
+takes effect at once, before the next stream's first packet is processed. Weight updates are not
+applied this way. They stay in the pending buffer, and take its slots, until the patch's next window
+close.
+
+Writes before a first packet
+    On such a patch a write is placed against the patch's next packet by F, the cycle of that packet's
+    first beat handshake. A write with H <= F - 6 is in force for the packet, one with H >= F - 3 is
+    not, and between them the order is free. A write that is not in force stays pending. When the
+    packet opens a stream that stays open, the write takes effect at the first window close of that
+    stream. When the packet is dropped, with its TLAST handshake in cycle T, the patch's next packet
+    sees the write when its first beat handshake is in cycle T + 3 or later and not when it is in
+    cycle T + 1, and for T + 2 the order is free.
 
 Logical readout
 ---------------
@@ -772,10 +791,15 @@ Requests that meet
    * - PATCH_CFG or WEIGHT_CMD write that meets the patch's window close
      - the write belongs to the next window when it is taken in the same cycle as the close. The port
        cycles and the free ones are given under Writes near a close
-   * - pending configuration and the first packet of a stream in the same cycle on an idle patch
-     - the configuration stays pending and takes effect at the first window close of that stream
+   * - PATCH_CFG write to a patch with no open stream near the first beat of the patch's next packet
+     - as given under Writes before a first packet
    * - two WEIGHT_CMD writes for the same edge before one close
      - both are sealed to that window and applied in write order, so the later one holds
+   * - two PATCH_CFG writes to one patch before one close, or a write of the configuration in force
+     - only the last value taken before the close counts, compared with the configuration in force.
+       The close is a flush window only when the two differ in enable, distance or mode, so a write
+       that restores the configuration in force cancels the flush. When the distance or the enable
+       differs as well as the mode, the rules for a distance change or a disable apply
    * - WEIGHT_CMD while the patch's 16 pending entries are in use
      - SLVERR, not taken, STATUS weight error and ``IRQ_WEIGHT_ERROR``
    * - LOGICAL_REQ while a request is outstanding
