@@ -557,7 +557,43 @@ other than all ones gets OKAY and changes nothing.
 
 The host block decodes a write in the cycle after the later of its AW and W handshakes, because only
 one write is in flight at a time. Below, H is the cycle of that later handshake. A read takes its
-value in the cycle after its AR handshake.
+value in the cycle after its AR handshake, and its data is valid from the cycle after that.
+
+The write response is valid from the cycle given below. The AW and W handshakes of the next write
+come at the earliest in the cycle after the B handshake, so the H values of two writes are at least 3
+cycles apart.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Write
+     - ``o_axil_bvalid`` from cycle
+   * - WEIGHT_CMD with a weight of 1 to 7, PATCH_CFG with a valid distance
+     - H + 4, or H + 5 when the weight unit wakes from idle
+   * - FRAME_CLEAR, LOGICAL_REQ that is taken
+     - H + 3
+   * - every other write, and every write with a strobe other than all ones
+     - H + 2
+
+IRQ_STATUS, IRQ_ENABLE, STATUS, BUDGET_X, BUDGET_Z, DEADLINE and FRAME_ADDR change at the end of
+cycle H + 1. A read of the same register returns the new value when its AR handshake is in cycle
+H + 1 or later and the old value when it is in cycle H or earlier, and a FRAME_DATA read uses the
+new FRAME_ADDR under the same rule. A PATCH_CFG write is taken by the weight unit as described under
+Writes near a close, so a PATCH_CFG read returns the old value when its AR handshake is in cycle
+H + 1 or earlier and the new value from H + 3. For H + 2 the order is free.
+
+PATCH_ACTIVE changes at the end of the cycle in which a configuration comes into force, so a read
+returns the new configuration when its AR handshake is in that cycle or later. On a patch with no
+open stream a PATCH_CFG write comes into force in the cycle after the weight unit takes it. A
+PATCH_ACTIVE read then returns the old configuration when its AR handshake is in cycle H + 2 or
+earlier and the new one from H + 4, and for H + 3 the order is free. At a window close every pending
+field comes into force in the cycle in which the close is taken (see Writes near a close), also when
+the window is the flush window of a change of enable, distance or mode and is decoded with the old
+configuration. A read returns the old configuration when its AR handshake is in cycle T + 14 or
+earlier, and the new one when it is at or after the handshake of the first word of either update
+packet of that window. When the closing packet meets the conditions of the second item under Writes
+near a close, a read returns the new configuration from T + 17, and for T + 15 and T + 16 the order
+is free. Otherwise the order is free from T + 15 up to that first word.
 
 Statistics clear
 ~~~~~~~~~~~~~~~~
@@ -626,6 +662,23 @@ window, late window) reaches the counters in the cycle before its IRQ_STATUS bit
 counted exactly when that bit is set in cycle H + 3 or later. When the bit alone is enabled and was
 clear, ``o_irq`` rises in the same cycle.
 
+A counter or HIST read whose AR handshake is in cycle A returns exactly the events that a
+STATS_CLEAR with H = A - 1 would lose. The table above therefore bounds the read with A - 1 in place
+of H. The events under "Lost when" are included and those under "Counted when" are not.
+
+Interrupt status
+~~~~~~~~~~~~~~~~
+
+A write of 1 to an IRQ_STATUS bit or to STATUS weight error clears the bit at the end of cycle H + 1.
+An event that sets the bit in cycle H + 2 or later leaves it set. The events that have a counter set
+their bit in the cycle after they reach the counters, so a clear keeps exactly the events that a
+STATS_CLEAR with H - 1 would count, and the table under Statistics clear gives their port bounds with
+H - 1 in place of H. ``IRQ_LOGICAL_DONE`` is set from the cycle given under Logical request.
+
+A refused WEIGHT_CMD sets STATUS weight error and ``IRQ_WEIGHT_ERROR`` in the cycle in which
+``o_axil_bvalid`` rises with its SLVERR. Because only one write is in flight, a STATUS write always
+comes after the weight error that it can clear.
+
 Frame clear
 ~~~~~~~~~~~
 
@@ -672,6 +725,15 @@ round, and k = H - t.
 
 A LOGICAL_RESP read whose AR handshake is in the cycle before the one in the table, or later,
 returns the response. An earlier read from cycle H + 1 on returns busy.
+
+The response is taken from the logical history, the committed-through round and the invalid flag as
+they stand after the update packets whose TLAST handshake is in cycle max(H + 1, t) or earlier. No
+later update packet changes it, and a FRAME_CLEAR written after a request with t <= H + 1 acts after
+the response has been taken.
+
+A LOGICAL_REQ is taken when its H is V - 1 or later, V being the cycle from which the previous
+request's response is valid as given in the table. With H at V - 2 or earlier it gets SLVERR and
+changes nothing.
 
 Counters
 --------
@@ -779,7 +841,7 @@ Requests that meet
    * - WEIGHT_CMD while the patch's 16 pending entries are in use
      - SLVERR, not taken, STATUS weight error and ``IRQ_WEIGHT_ERROR``
    * - LOGICAL_REQ while a request is outstanding
-     - SLVERR, not taken
+     - SLVERR, not taken. The cycles are given under Logical request
    * - FRAME_CLEAR near the TLAST handshake of an update packet of that patch
      - as given under Frame clear
    * - LOGICAL_REQ near the TLAST handshake of the update packet that completes its round
@@ -791,16 +853,17 @@ Requests that meet
        one cycle after the window's TLAST handshake
    * - STATS_CLEAR near a counted event
      - as given under Statistics clear
-   * - IRQ_STATUS write of 1 in the same cycle as a new event of that bit
-     - the bit stays set
+   * - IRQ_STATUS or STATUS write of 1 near an event that sets that bit
+     - as given under Interrupt status
    * - update packets of both lanes ready at once
      - order free, interleaved at packet boundaries only
    * - a packet of a patch whose disable is pending
      - accepted until the flush window has closed, dropped afterwards
-   * - an AXI4-Lite read and write to the same register in the same cycle
-     - order free, the read returns the old or the new value
-   * - FRAME_ADDR write and FRAME_DATA read in the same cycle
-     - order free, the read uses the old or the new address
+   * - an AXI4-Lite read and a write of the same register, or a PATCH_ACTIVE read and a PATCH_CFG
+       write
+     - as given under Host registers
+   * - FRAME_ADDR write and FRAME_DATA read
+     - the read uses the new address when its AR handshake is at least one cycle after the write's H
    * - FRAME_CLEAR and a FRAME_DATA read, or a window that completes a waiting logical request of
        that patch
      - as given under Frame clear
@@ -813,3 +876,12 @@ high and the AXI4-Lite slave accepts. The lanes then scrub their node RAM and ed
 takes about 2,100 cycles, and STATUS.ready rises when they are done. The weight tables are scrubbed
 to the reset weight of 2 in the same time. Packets received meanwhile wait in
 the round buffer. Every register returns to its reset value and every stream is closed.
+
+The block keeps nothing of a transfer that is partly done when reset comes, so the syndrome source,
+the frame consumer and the AXI4-Lite master must be reset with it. No write or read response is
+given after reset for a request made before it, and the rest of an update packet that was partly
+sent is never sent. The first word after reset is the header of a new update packet. An AW or W
+handshake after reset starts a new write, which the next W or AW handshake completes, whatever came
+before reset. Beats of a syndrome packet that began before reset and go on after it are taken as a
+packet of their own, with the TUSER fields of its first beat after reset, and are dropped when they
+are fewer than 8.
