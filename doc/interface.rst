@@ -895,7 +895,8 @@ Requests that meet
 Reset
 -----
 
-While ``i_rst_n`` is low no port accepts a transfer. In the first cycle after reset ``o_syn_tready`` is
+While ``i_rst_n`` is low no port accepts a transfer, and ``o_frm_tvalid``, ``o_axil_bvalid``,
+``o_axil_rvalid`` and ``o_irq`` are low from the first cycle in which it is low. In the first cycle after reset ``o_syn_tready`` is
 high and the AXI4-Lite slave accepts. The lanes then scrub their node RAM and edge banks once, which
 takes about 2,100 cycles, and STATUS.ready rises when they are done. The weight tables are scrubbed
 to the reset weight of 2 in the same time. Packets received meanwhile wait in

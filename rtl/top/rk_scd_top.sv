@@ -293,13 +293,15 @@ module rk_scd_top
   logic ev_latency_valid;
   stamp_t ev_latency;
 
+  logic frm_tvalid_raw;
+
   rk_pauli_frame u_frame (
       .i_clk                (frame_clk),
       .i_rst_n              (i_rst_n),
       .i_commit_valid       (commit_valid),
       .o_commit_ready       (commit_ready_raw),
       .i_commit             (commit),
-      .o_frm_tvalid         (o_frm_tvalid),
+      .o_frm_tvalid         (frm_tvalid_raw),
       .i_frm_tready         (i_frm_tready),
       .o_frm_tdata          (o_frm_tdata),
       .o_frm_tlast          (o_frm_tlast),
@@ -325,11 +327,11 @@ module rk_scd_top
 
   // WEIGHT TABLE AND PATCH CONFIGURATION
 
-  logic wcmd_valid;
-  logic wcmd_ready_raw;
+  logic  wcmd_valid;
+  logic  wcmd_ready_raw;
   wcmd_t wcmd;
-  logic wcmd_done;
-  logic wcmd_error;
+  logic  wcmd_done;
+  logic  wcmd_error;
 
   rk_weight_config u_weight (
       .i_clk           (weight_clk),
@@ -360,6 +362,9 @@ module rk_scd_top
 
   // HOST REGISTERS
   stat_events_t events;
+  logic axil_bvalid_raw;
+  logic axil_rvalid_raw;
+  logic irq_raw;
 
   rk_host_regs u_host (
       .i_clk          (i_clk),
@@ -372,18 +377,18 @@ module rk_scd_top
       .o_axil_wready  (o_axil_wready),
       .i_axil_wdata   (i_axil_wdata),
       .i_axil_wstrb   (i_axil_wstrb),
-      .o_axil_bvalid  (o_axil_bvalid),
+      .o_axil_bvalid  (axil_bvalid_raw),
       .i_axil_bready  (i_axil_bready),
       .o_axil_bresp   (o_axil_bresp),
       .i_axil_arvalid (i_axil_arvalid),
       .o_axil_arready (o_axil_arready),
       .i_axil_araddr  (i_axil_araddr),
       .i_axil_arprot  (i_axil_arprot),
-      .o_axil_rvalid  (o_axil_rvalid),
+      .o_axil_rvalid  (axil_rvalid_raw),
       .i_axil_rready  (i_axil_rready),
       .o_axil_rdata   (o_axil_rdata),
       .o_axil_rresp   (o_axil_rresp),
-      .o_irq          (o_irq),
+      .o_irq          (irq_raw),
       .o_wcmd_valid   (wcmd_valid),
       .i_wcmd_ready   (wcmd_ready_raw && unit_en[UNIT_WEIGHT]),
       .o_wcmd         (wcmd),
@@ -407,6 +412,13 @@ module rk_scd_top
       .i_ready        (&lane_ready),
       .i_events       (events)
   );
+
+  // Valids and the interrupt drop in the first reset cycle, as the readies do, because the registers
+  // behind them clear only at the end of it.
+  assign o_frm_tvalid = frm_tvalid_raw && i_rst_n;
+  assign o_axil_bvalid = axil_bvalid_raw && i_rst_n;
+  assign o_axil_rvalid = axil_rvalid_raw && i_rst_n;
+  assign o_irq = irq_raw && i_rst_n;
 
   // Event pulses of a gated unit only count in cycles where its clock runs.
   always_comb begin
@@ -479,9 +491,13 @@ module rk_scd_top
 `ifndef SYNTHESIS
   a_syn_tready_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_syn_tready);
+  a_valids_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !(o_frm_tvalid || o_axil_bvalid || o_axil_rvalid || o_irq));
   a_frm_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_frm_tvalid && !i_frm_tready |=> o_frm_tvalid && $stable({o_frm_tdata, o_frm_tlast}));
+      o_frm_tvalid && !i_frm_tready |=> o_frm_tvalid && $stable(
+      {o_frm_tdata, o_frm_tlast}
+  ));
   a_frm_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_frm_tvalid));
   a_frame_awake_for_host :
