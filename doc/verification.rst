@@ -183,6 +183,9 @@ binomial probability at p = 0.1%. A short d = 5 set (``threshold_d5``) runs in `
        window behind that closed 35,000 cycles after it (see Long waits below)
    * - ``latency_histogram_d3``
      - every histogram bin and every counter, before and after STATS_CLEAR
+   * - ``latency_over_stamp_d3``
+     - one d = 3 window held at egress until 65,600 cycles after its close must count as late in both
+       lanes and land in the last histogram bin
    * - ``irq_causes``
      - every interrupt cause set, masked and cleared, and W1C writes placed around a late window
    * - ``reset_first_cycle_idle``, ``reset_first_cycle_traffic``

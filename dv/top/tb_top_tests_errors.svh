@@ -431,6 +431,91 @@ task automatic test_latency_histogram();
   drain();
 endtask
 
+// LATENCY OVER THE STAMP
+
+localparam longint STAMP_HOLD = 65_600;
+
+// One windowed d = 3 window with a toggle in each lane is held at egress from before its close until
+// 65,600 cycles after it, so both update packets take a latency over 65,535 cycles. No later round
+// closes a window. The late-window counter and every bin must follow the latencies seen at the ports.
+task automatic test_latency_over_stamp();
+  rk_syn_packet closing;
+  longint close;
+  int expected_late = 0;
+  int expected_bins[HIST_BINS];
+  bit [31:0] value;
+  configure(0, 1, 0, 3);
+  wait_ready();
+  plants[0].inject_x[stream_round(0, 1)] = 256'(1) << qubit(1, 1);
+  plants[0].inject_z[stream_round(0, 1)] = 256'(1) << qubit(1, 2);
+
+  // Reference and window rounds 0 to 4, then the close of window 0 with egress held
+  run_patch(0, 6, 0);
+  closing = plant_round(0);
+  egress_hold = 1;
+  send_and_wait(closing);
+  close = closing.accept_cycle;
+  while (cycle < close + STAMP_HOLD) @(negedge clk);
+  egress_hold = 0;
+  drain();
+
+  // Expected from the port latencies
+  foreach (expected_bins[bin]) expected_bins[bin] = 0;
+  for (int s = 0; s < NUM_TYPES; s++) begin
+    if (frame_check.cycle_log[0][s].size() != 1) begin
+      error($sformatf(
+            "latency_over_stamp: lane %0d sent %0d update packets, expected 1",
+            s,
+            frame_check.cycle_log[0][s].size()
+            ));
+      continue;
+    end
+    if (frame_check.status_log[0][s][0] == STATUS_DISCARDED) begin
+      error($sformatf("latency_over_stamp: lane %0d discarded the window", s));
+      continue;
+    end
+    begin
+      longint latency = frame_check.cycle_log[0][s][0] - close;
+      int bin = (latency >= 128 * (HIST_BINS - 1)) ? HIST_BINS - 1 : int'(latency / 128);
+      $display("FIGURE latency_over_stamp: lane %0d latency %0d cycles", s, latency);
+      if (latency <= 65_535)
+        error($sformatf("latency_over_stamp: case not built, lane %0d latency %0d", s, latency));
+      if (latency > frame_check.deadline) expected_late++;
+      expected_bins[bin]++;
+    end
+  end
+
+  // Host statistics
+  read_reg(REG_CNT_LATE_WINDOWS, value);
+  $display("FIGURE latency_over_stamp: late windows %0d, expected %0d", value, expected_late);
+  if (value != expected_late)
+    error($sformatf("latency_over_stamp: late windows %0d, expected %0d", value, expected_late));
+  for (int bin = 0; bin < HIST_BINS; bin++) begin
+    read_reg(REG_HIST_BASE + 12'(4 * bin), value);
+    if (value != 0 || expected_bins[bin] != 0)
+      $display(
+          "FIGURE latency_over_stamp: bin %0d holds %0d, expected %0d",
+          bin,
+          value,
+          expected_bins[bin]
+      );
+    if (value != expected_bins[bin])
+      error($sformatf(
+            "latency_over_stamp: histogram bin %0d holds %0d, expected %0d",
+            bin,
+            value,
+            expected_bins[bin]
+            ));
+  end
+  read_reg(REG_IRQ_STATUS, value);
+  if (value[IRQ_LATE_WINDOW] != (expected_late != 0))
+    error($sformatf(
+          "latency_over_stamp: IRQ_STATUS %08h, late-window bit expected %0d",
+          value,
+          expected_late != 0
+          ));
+endtask
+
 // INTERRUPT CAUSES
 
 // Checks one cause with IRQ_ENABLE clear (o_irq stays low, the status bit is set), then enabled,
@@ -600,4 +685,5 @@ endtask
 `RK_TEST("burst_beside_quiet_d15", test_burst_beside_quiet())
 `RK_TEST("commit_fold_refail_d15", test_commit_fold_refail())
 `RK_TEST("latency_histogram_d3", test_latency_histogram())
+`RK_TEST("latency_over_stamp_d3", test_latency_over_stamp())
 `RK_TEST("irq_causes", test_irq_causes())

@@ -255,8 +255,8 @@ The rest of the list is here.
   credit is optimistic for hold on inputs that reach a macro whose clock arrives late. This follows
   from one report and is not fixed.
 - The Pauli frame takes a window's latency as a 16-bit difference of stamps, so a window committed
-  more than 65,535 cycles after its close wraps in the latency histogram. This was read from the RTL
-  in a review of the budget fix and has no test.
+  more than 65,535 cycles after its close wraps in the latency histogram and is not counted as late.
+  `latency_over_stamp_d3` shows it and is listed as a known issue.
 - The power figures come from the netlist before placement (gate-level paragraph above). A figure
   with the clock trees and wire parasitics needs a routed layout of the whole design, which
   `make pnr` does not make, so the power of the laid-out chip is not known.
