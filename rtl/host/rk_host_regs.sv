@@ -422,7 +422,7 @@ module rk_host_regs
 
   always_comb begin
     irq_set = '0;
-    irq_set[IRQ_DROPPED_PACKET] = events_r.dropped_packet;
+    irq_set[IRQ_DROPPED_PACKET] = |events_r.dropped_packet;
     irq_set[IRQ_LOST_ROUNDS] = events_r.lost_rounds;
     irq_set[IRQ_RING_OVERFLOW] = events_r.ring_overflow;
     irq_set[IRQ_OVERRUN] = events_r.overrun_x || events_r.overrun_z;

@@ -255,7 +255,7 @@ package rk_pkg;
     logic failed_window;
     logic lost_rounds;
     round_t lost_count;
-    logic dropped_packet;
+    logic [1:0] dropped_packet;  // the round buffer's and the window manager's drops in one cycle
     logic ring_overflow;
     logic late_window;
     logic committed_window;

@@ -164,6 +164,7 @@ module rk_scd_top
   window_id_t stamp_id;
   stamp_t stamp_time;
   logic ev_ring_overflow;
+  logic ev_window_dropped;
 
   rk_window_manager u_window (
       .i_clk             (window_clk),
@@ -192,6 +193,7 @@ module rk_scd_top
       .o_stamp_id        (stamp_id),
       .o_stamp_time      (stamp_time),
       .o_ev_ring_overflow(ev_ring_overflow),
+      .o_ev_dropped      (ev_window_dropped),
       .o_busy            (unit_busy[UNIT_WINDOW])
   );
 
@@ -420,7 +422,8 @@ module rk_scd_top
     events.failed_window = ev_failed_window && unit_en[UNIT_FRAME];
     events.lost_rounds = ev_lost && unit_en[UNIT_INGRESS];
     events.lost_count = ev_lost_count;
-    events.dropped_packet = ev_dropped && unit_en[UNIT_INGRESS];
+    events.dropped_packet = 2'(ev_dropped && unit_en[UNIT_INGRESS]) +
+        2'(ev_window_dropped && unit_en[UNIT_WINDOW]);
     events.ring_overflow = ev_ring_overflow && unit_en[UNIT_WINDOW];
     events.late_window = ev_late_window && unit_en[UNIT_FRAME];
     events.committed_window = ev_committed_window && unit_en[UNIT_FRAME];

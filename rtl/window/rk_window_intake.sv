@@ -43,6 +43,7 @@ module rk_window_intake
     output logic       [ RAM_DATA_W-1:0] o_ring_wr_mask,
     // Status
     output logic                         o_overflow,
+    output logic                         o_dropped,
     output logic                         o_busy
 );
 
@@ -66,6 +67,7 @@ module rk_window_intake
   seq_t last_close_seq_r[NUM_PATCHES];
   stamp_t last_stamp_r;
   logic overflow_r;
+  logic dropped_r;
 
   // RING POINTERS
   dptr_t dwr_r[NUM_PATCHES][NUM_TYPES];
@@ -137,6 +139,7 @@ module rk_window_intake
   logic [NUM_PATCHES-1:0] resync_pulse;
   logic overflow;
   logic open_reference;
+  logic drop_round;
   logic advance;
 
   // Resync requests from a second failed window wait for the patch's round in flight.
@@ -162,6 +165,7 @@ module rk_window_intake
     resync_count = win_count_r[evt_patch];
     overflow = 1'b0;
     open_reference = 1'b0;
+    drop_round = 1'b0;
     advance = 1'b0;
     if (intake_r == IN_SEAL) begin
       if (i_seal_ready) begin
@@ -190,8 +194,10 @@ module rk_window_intake
                    disc_valid_r[evt_patch]) begin
         evt_accept = 1'b0;
       end else if (!open_r[evt_patch] || i_evt.first) begin
+        // A round that left the round buffer before its patch's disable took effect ends here.
         resync = open_r[evt_patch] || resync_req[evt_patch];
-        open_reference = 1'b1;
+        open_reference = evt_active.enable;
+        drop_round = !evt_active.enable;
         evt_accept = 1'b1;
       end else if (resync_req[evt_patch]) begin
         resync = 1'b1;
@@ -309,6 +315,7 @@ module rk_window_intake
       disc_valid_r <= '0;
       last_stamp_r <= '0;
       overflow_r <= 1'b0;
+      dropped_r <= 1'b0;
       for (int p = 0; p < NUM_PATCHES; p++) begin
         win_count_r[p] <= '0;
         win_first_r[p] <= '0;
@@ -328,6 +335,7 @@ module rk_window_intake
       end
     end else begin
       overflow_r <= overflow;
+      dropped_r  <= drop_round;
 
       // Seal handshake
       if (enter_seal) begin
@@ -493,8 +501,9 @@ module rk_window_intake
   assign o_dclosed = dclosed_r;
   assign o_eclosed = eclosed_r;
   assign o_overflow = overflow_r;
+  assign o_dropped = dropped_r;
   assign o_stream_idle = ~open_r;
-  assign o_busy = (intake_r == IN_SEAL) || (|disc_valid_r) || overflow_r;
+  assign o_busy = (intake_r == IN_SEAL) || (|disc_valid_r) || overflow_r || dropped_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -524,6 +533,12 @@ module rk_window_intake
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         !open_r[p] |-> (dwr_r[p][TYPE_X] == dclosed_r[p][TYPE_X]) &&
                        (dwr_r[p][TYPE_Z] == dclosed_r[p][TYPE_Z]) && (ewr_r[p] == eclosed_r[p]));
+    a_open_enabled :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+        open_r[p]
+    ) |-> $past(
+        i_active_cfg[p].enable
+    ));
   end
 `endif
 

@@ -34,6 +34,7 @@ module rk_window_manager
     output stamp_t                       o_stamp_time,
     // Statistics
     output logic                         o_ev_ring_overflow,
+    output logic                         o_ev_dropped,
     output logic                         o_busy
 );
 
@@ -93,6 +94,7 @@ module rk_window_manager
   logic [RAM_DATA_W-1:0] ring_wr_data;
   logic [RAM_DATA_W-1:0] ring_wr_mask;
   logic overflow;
+  logic dropped;
   logic intake_busy;
 
   rk_window_intake u_intake (
@@ -130,6 +132,7 @@ module rk_window_manager
       .o_ring_wr_data  (ring_wr_data),
       .o_ring_wr_mask  (ring_wr_mask),
       .o_overflow      (overflow),
+      .o_dropped       (dropped),
       .o_busy          (intake_busy)
   );
 
@@ -322,6 +325,7 @@ module rk_window_manager
 
   // OUTPUTS
   assign o_ev_ring_overflow = overflow;
+  assign o_ev_dropped = dropped;
 
   assign o_stamp_valid = list_insert && !list_insert_entry.job.discard;
   assign o_stamp_id = '{patch: list_insert_entry.job.patch, seq: list_insert_entry.job.seq};
