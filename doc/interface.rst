@@ -173,10 +173,14 @@ diff = (round - e) modulo 2^16.
 
 A dropped packet changes no state besides the counters. A packet longer than 8 beats is consumed up to
 its TLAST. When a patch is disabled, rounds of it that still wait in the round buffer are dropped and
-counted, even if the patch is enabled again before they are reached, because their reference is gone.
-A round that arrives with the first flag of a new stream while the window manager still holds the old
-stream open is handled as a gap. Detection events of a round are its outcomes XOR the previous outcomes of the same patch,
-after which the outcomes become the previous outcomes.
+counted, even if the patch is enabled again before they are reached, because their reference is gone. A
+round that arrives with the first flag of a new stream while the window manager still holds the old
+stream open is handled as a gap. After a distance-change flush the patch's stream stays open for the
+round order, so its next packet is checked against the old stream's next round. A gap there counts lost
+rounds with ``IRQ_LOST_ROUNDS`` as any gap and the packet becomes the reference of the new stream
+without a discard packet, and a late or duplicate packet is dropped. Detection events of a round are its
+outcomes XOR the previous outcomes of the same patch, after which the outcomes become the previous
+outcomes.
 
 Backpressure
     ``o_syn_tready`` is low while the round buffer (16 packets) is full and during reset. It may also be
@@ -722,10 +726,14 @@ Configuration and weights
 
 A PATCH_CFG or WEIGHT_CMD write lands in the patch's pending state. Weight updates take a slot in a
 16-entry pending buffer per patch. When the patch's next window closes, its pending entries are sealed
-to that window, and each lane applies its entries before decoding that window. The predecoder enable
-and radius also take effect from that window. A pending change of enable, distance or mode takes effect
-after that window, which is decoded with the old configuration (see Flush window). A write taken in the
-same cycle as the close belongs to the next window. Other patches never see the change.
+to that window, and each lane applies its entries before decoding that window. A sealed entry keeps its
+slot until the lane of its type takes the window, which is always before the header handshake of that
+lane's update packet of the window. A WEIGHT_CMD that finds all 16 slots in use gets SLVERR, so a write
+with H before that handshake can be refused and one with H at or after it finds the slot free. The
+predecoder enable and radius also take effect from that window. A pending change of enable, distance or
+mode takes effect after that window, which is decoded with the old configuration (see Flush window). A
+write taken in the same cycle as the close belongs to the next window. Other patches never see the
+change.
 
 Writes near a close
     A write is placed by two port events. T is the cycle of the TLAST handshake of the packet that
@@ -801,7 +809,8 @@ Requests that meet
        that restores the configuration in force cancels the flush. When the distance or the enable
        differs as well as the mode, the rules for a distance change or a disable apply
    * - WEIGHT_CMD while the patch's 16 pending entries are in use
-     - SLVERR, not taken, STATUS weight error and ``IRQ_WEIGHT_ERROR``
+     - SLVERR, not taken, STATUS weight error and ``IRQ_WEIGHT_ERROR``. A sealed entry stays in use
+       until the lane of its type takes its window, as given under Configuration and weights
    * - LOGICAL_REQ while a request is outstanding
      - SLVERR, not taken
    * - FRAME_CLEAR near the TLAST handshake of an update packet of that patch
