@@ -361,7 +361,8 @@ module tb_window_manager;
     m_last_stamp = int'(e.stamp);
     if (!m_open[p] || e.first) begin
       if (m_open[p] || m_resync_pending[p]) model_resync(p, m_count[p], int'(e.stamp));
-      if (!e.final_round) model_open(p, int'(e.round));
+      // A round of a disabled patch opens no stream
+      if (!e.final_round && active_cfg[p].enable) model_open(p, int'(e.round));
     end else if (m_resync_pending[p] && !sealed) begin
       model_resync(p, m_count[p] + 1, int'(e.stamp));
     end else begin
