@@ -61,6 +61,14 @@ model in the order the specification gives and to a copy of the model in the oth
 order is free, the copy that matches the design is kept. Every such case is logged with its distance
 in cycles from the close, so a test also shows which cases the two orders tell apart.
 
+A PATCH_CFG write to a patch without an open stream is placed by the model against the first beat
+handshake of the patch's next packet, which the front end records, and a dropped packet moves it as
+the specification gives. Where that order is free the model takes the write as in force and counts
+the case. The tests that place such writes require the count to stay 0, and the configuration task
+waits after a write to an idle patch so that the test's next packet cannot fall there. The frame
+consumer judges a window late against the DEADLINE value in force in the cycle of its TLAST
+handshake.
+
 A run can dump errors and corrections (``+DUMP=<file>``), and ``dv/scripts/residual_check.py``
 confirms zero residual syndrome and reports logical parity from the dump with NumPy.
 ``four_patch_d15`` writes its dump in every run, and ``make residual`` checks the dump of the last
@@ -198,6 +206,26 @@ binomial probability at p = 0.1%. A short d = 5 set (``threshold_d5``) runs in `
    * - ``write_meets_close``
      - weight and mode writes on, just before and just after a window close of one patch while the
        other patches stream
+   * - ``disable_then_packet_d3``
+     - a disable pending at a window close, and at a final round, with the next rounds of the patch
+       back to back behind the closing one. They are dropped and counted, and a later enable opens a
+       new stream
+   * - ``cfg_before_first_packet``
+     - enable, disable, distance and mode written to an idle patch 7 and 2 cycles before the first
+       beat of its next packet, and a dropped packet followed by the next one 1 and 3 cycles after
+       its TLAST
+   * - ``final_meets_pending_change``
+     - a final round closes the window that a pending distance or mode change would make a flush
+       window, which then has a closed top and the old configuration
+   * - ``two_cfg_writes_one_close``
+     - two PATCH_CFG writes before one close, the second restoring the configuration in force,
+       changing the mode alone or changing the mode with the distance
+   * - ``discard_keeps_pending``
+     - a gap discards the stream while a distance change, a predecoder change and 16 weight updates
+       are pending, and all of them wait for the new stream's first close
+   * - ``deadline_write_meets_tlast``
+     - DEADLINE written from 5 cycles before to 2 cycles after the TLAST handshake of an update
+       packet held at egress, which is judged by the value in force in that cycle
 
 Budget cases
 ~~~~~~~~~~~~

@@ -135,6 +135,7 @@ package rk_ref_model_pkg;
     qubit_bits_t erasures;
     int tag = -1;  // plant round index
     longint id;
+    longint first_cycle = -1;  // first beat handshake
     longint accept_cycle;
 
     function bit [63:0] beat_data(int beat);
@@ -561,6 +562,14 @@ package rk_ref_model_pkg;
     rk_weight_update weight_pending[NUM_PATCHES][$];
     stab_bits_t reference_for_residual[NUM_PATCHES][NUM_TYPES];
 
+    // PATCH_CFG writes to a patch without an open stream that no packet has placed yet, and the
+    // configuration in force before them. cfg_active holds the last of them meanwhile.
+    rk_patch_cfg idle_base[NUM_PATCHES];
+    bit [31:0] idle_values[NUM_PATCHES][$];
+    longint idle_taken[NUM_PATCHES][$];  // H
+    longint idle_dropped[NUM_PATCHES][$];  // TLAST of a dropped packet that did not see it, or -1
+    int idle_free_placements;
+
     // Per patch and type lane state
     rk_job jobs[NUM_PATCHES][NUM_TYPES][$];
     stab_bits_t cut[NUM_PATCHES][NUM_TYPES];
@@ -614,6 +623,10 @@ package rk_ref_model_pkg;
         clone.frame_invalid[p] = frame_invalid[p];
         clone.keep_packets[p] = keep_packets[p];
         clone.accepted[p] = accepted[p];
+        clone.idle_base[p] = (idle_base[p] == null) ? null : idle_base[p].copy();
+        clone.idle_values[p] = idle_values[p];
+        clone.idle_taken[p] = idle_taken[p];
+        clone.idle_dropped[p] = idle_dropped[p];
         for (int s = 0; s < NUM_TYPES; s++) begin
           clone.previous[p][s] = previous[p][s];
           clone.buffered[p][s] = buffered[p][s];
@@ -639,6 +652,7 @@ package rk_ref_model_pkg;
       clone.cnt_ring_overflows = cnt_ring_overflows;
       clone.failures_allowed = failures_allowed;
       clone.failed_last = failed_last;
+      clone.idle_free_placements = idle_free_placements;
       clone.verbose = verbose;
       clone.errors = errors;
     endfunction
@@ -654,6 +668,7 @@ package rk_ref_model_pkg;
         seq[p] = 0;
         frame_invalid[p] = 0;
         weight_pending[p].delete();
+        clear_idle_writes(p);
         clear_buffer(p);
         for (int s = 0; s < NUM_TYPES; s++) begin
           jobs[p][s].delete();
@@ -698,18 +713,86 @@ package rk_ref_model_pkg;
 
     // HOST WRITES
 
-    // Returns the expected AXI4-Lite response (0 OKAY, 2 SLVERR).
-    function int write_patch_cfg(int p, bit [31:0] value);
+    // Returns the expected AXI4-Lite response (0 OKAY, 2 SLVERR). A write to a patch without an
+    // open stream is placed against the patch's next packet when the cycle of its AW and W
+    // handshake is given, and takes effect at once otherwise.
+    function int write_patch_cfg(int p, bit [31:0] value, longint taken = -1);
       int d = value[7:4];
       if (d < 3 || d > 15 || d % 2 == 0) return 2;
       cfg_written[p].unpack(value);
-      if (!stream_open[p]) begin
-        cfg_active[p].unpack(value);
-        cfg_pending[p] = 0;
-      end else begin
+      if (stream_open[p]) begin
         cfg_pending[p] = 1;
+        return 0;
       end
+      if (taken < 0) clear_idle_writes(p);
+      else begin
+        if (idle_base[p] == null) idle_base[p] = cfg_active[p].copy();
+        idle_values[p].push_back(value);
+        idle_taken[p].push_back(taken);
+        idle_dropped[p].push_back(-1);
+      end
+      cfg_active[p].unpack(value);
+      cfg_pending[p] = 0;
       return 0;
+    endfunction
+
+    local function void clear_idle_writes(int p);
+      idle_base[p] = null;
+      idle_values[p].delete();
+      idle_taken[p].delete();
+      idle_dropped[p].delete();
+    endfunction
+
+    // 1 when an idle write is in force for a packet whose first beat handshake is in cycle F, 0
+    // when it is not, and -1 where the order is free.
+    local function int idle_verdict(int p, int k, longint first);
+      longint dropped = idle_dropped[p][k];
+      longint taken = idle_taken[p][k];
+      if (first < 0) return 1;
+      if (dropped >= 0) return (first >= dropped + 3) ? 1 : (first <= dropped + 1) ? 0 : -1;
+      return (taken <= first - 6) ? 1 : (taken >= first - 3) ? 0 : -1;
+    endfunction
+
+    // Puts the configuration in force for the first packet after idle writes into cfg_active.
+    // Writes in the free band are taken as in force and counted, so a test that must not depend on
+    // the order can check that none was placed there.
+    local function void place_idle_writes(rk_syn_packet pkt);
+      int p = pkt.patch;
+      rk_patch_cfg in_force = idle_base[p].copy();
+      while (idle_values[p].size() != 0) begin
+        int verdict = idle_verdict(p, 0, pkt.first_cycle);
+        if (verdict == 0) break;
+        if (verdict < 0) begin
+          idle_free_placements++;
+          if (verbose)
+            $display(
+                "model patch %0d: PATCH_CFG write at H = F - %0d, order free, taken as in force",
+                p,
+                pkt.first_cycle - idle_taken[p][0]
+            );
+        end
+        in_force.unpack(idle_values[p].pop_front());
+        void'(idle_taken[p].pop_front());
+        void'(idle_dropped[p].pop_front());
+      end
+      cfg_active[p] = in_force;
+      idle_base[p]  = in_force.copy();
+    endfunction
+
+    // A dropped packet leaves the writes it did not see pending for the next packet.
+    local function void drop_idle_writes(int p, longint tlast);
+      foreach (idle_taken[p][k]) if (idle_taken[p][k] <= tlast) idle_dropped[p][k] = tlast;
+      if (idle_values[p].size() == 0) begin
+        clear_idle_writes(p);
+        return;
+      end
+      cfg_active[p] = cfg_written[p].copy();
+    endfunction
+
+    // Idle writes that the stream's first packet did not see take effect at its first close.
+    local function void open_after_idle_writes(int p);
+      cfg_pending[p] = idle_values[p].size() != 0;
+      clear_idle_writes(p);
     endfunction
 
     // Weights stay pending until the next window close even on an idle patch, so they hold a slot.
@@ -761,10 +844,16 @@ package rk_ref_model_pkg;
       bit structural;
 
       if (keep_packets[p]) accepted[p].push_back(pkt);
+      if (!stream_open[p] && idle_base[p] != null) begin
+        place_idle_writes(pkt);
+        cfg = cfg_active[p];
+      end
       if (pkt.beats != 8 || !cfg.enable) begin
         cnt_dropped++;
+        if (idle_base[p] != null) drop_idle_writes(p, pkt.accept_cycle);
         return;
       end
+      if (idle_base[p] != null) open_after_idle_writes(p);
 
       if (stream_open[p]) begin
         diff = pkt.round - expected_round[p];
@@ -898,10 +987,13 @@ package rk_ref_model_pkg;
         jobs[p][s].push_back(job);
       end
 
-      // Predecoder settings are sealed to this window even without a structural change.
-      cfg_active[p].predecoder_en = cfg_written[p].predecoder_en;
-      cfg_active[p].radius = cfg_written[p].radius;
-      if (!structural) cfg_pending[p] = 0;
+      // Predecoder settings are sealed to this window even without a structural change. A discard
+      // is no close for the pending state.
+      if (kind != CLOSE_DISCARD) begin
+        cfg_active[p].predecoder_en = cfg_written[p].predecoder_en;
+        cfg_active[p].radius = cfg_written[p].radius;
+        if (!structural) cfg_pending[p] = 0;
+      end
       seq[p]++;
       new_stream[p] = 0;
       if (kind == CLOSE_DISCARD || kind == CLOSE_FINAL) return;

@@ -201,6 +201,8 @@ package rk_tb_env_pkg;
     longint cycle_log[NUM_PATCHES][NUM_TYPES][$];  // TLAST handshake
     longint max_latency[NUM_PATCHES];
     int deadline = 1440;  // DEADLINE register as the host last wrote it
+    int deadline_values[$];  // every write, used from its cycle in deadline_from
+    longint deadline_from[$];
     int latency_deadlines[$];  // deadline in force for each entry of latencies
     longint latency_log[NUM_PATCHES][NUM_TYPES][$];  // -1 for a packet without a sample
 
@@ -241,6 +243,8 @@ package rk_tb_env_pkg;
       clone.lane_loose = lane_loose;
       clone.max_latency = max_latency;
       clone.deadline = deadline;
+      clone.deadline_values = deadline_values;
+      clone.deadline_from = deadline_from;
       clone.latency_deadlines = latency_deadlines;
       for (int p = 0; p < NUM_PATCHES; p++)
       for (int s = 0; s < NUM_TYPES; s++) begin
@@ -255,6 +259,25 @@ package rk_tb_env_pkg;
     endfunction
 
     bit silent;  // one of two outcomes the specification allows, reported once it is chosen
+
+    // A DEADLINE write is used from cycle H + 2.
+    function void write_deadline(int value, longint taken);
+      deadline = value;
+      deadline_values.push_back(value);
+      deadline_from.push_back(taken + 2);
+    endfunction
+
+    function void reset_deadline();
+      deadline = 1440;
+      deadline_values.delete();
+      deadline_from.delete();
+    endfunction
+
+    function int deadline_at(longint at);
+      int value = 1440;
+      foreach (deadline_from[k]) if (deadline_from[k] <= at) value = deadline_values[k];
+      return value;
+    endfunction
 
     function void fail(string message);
       mismatches++;
@@ -355,7 +378,7 @@ package rk_tb_env_pkg;
         longint latency = tlast_cycle - exp.close_cycle;
         longint period = 384 * ((exp.commit_len > 0) ? exp.commit_len : 1);
         latencies.push_back(latency);
-        latency_deadlines.push_back(deadline);
+        latency_deadlines.push_back(deadline_at(tlast_cycle));
         latency_log[p][s][latency_log[p][s].size()-1] = latency;
         if (latency > max_latency[p]) max_latency[p] = latency;
         if (latency > period) windows_late_one++;

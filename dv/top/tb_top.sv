@@ -172,6 +172,7 @@ module tb_top;
       sample_point();
       if (rst_n && syn_tvalid && !syn_tready) ingress_stall_cycles++;
       if (rst_n && in_flight != null && syn_tvalid && (syn_tready || selfcheck)) begin
+        if (in_flight_beat == 0) in_flight.first_cycle = cycle;
         if (syn_tlast) begin
           in_flight.accept_cycle = cycle;
           if (verbose)
@@ -296,11 +297,11 @@ module tb_top;
     if (!is_mapped(word)) return RESP_SLVERR;
     if (strb != 4'hF) return RESP_OKAY;
     if (word >= REG_PATCH_CFG && word < REG_PATCH_CFG + 16)
-      return target.write_patch_cfg((word - REG_PATCH_CFG) >> 2, data);
+      return target.write_patch_cfg((word - REG_PATCH_CFG) >> 2, data, cycle);
     case (word)
       REG_WEIGHT_CMD: return target.write_weight(data);
       REG_DEADLINE: begin
-        if (target == model) frame_check.deadline = data[15:0];
+        if (target == model) frame_check.write_deadline(data[15:0], cycle);
         return RESP_OKAY;
       end
       REG_FRAME_CLEAR: begin
@@ -429,10 +430,16 @@ module tb_top;
   // Patches named by +PREDECODER (hex mask) run the predecoder in every configuration they are given.
   bit [NUM_PATCHES-1:0] predecoder_patches;
 
+  // A write to a patch without an open stream is sure to be in force only for a packet whose first
+  // beat comes 6 or more cycles after the write's handshake, so the test's next packet waits.
+  localparam int IDLE_WRITE_MARGIN = 4;
+
   task automatic configure(int p, bit enable, bit single_round, int distance, bit predecoder = 0,
                            int radius = 0);
+    bit idle = !model.stream_open[p];
     write_reg(REG_PATCH_CFG + 12'(4 * p), cfg_word(
               enable, single_round, distance, predecoder || predecoder_patches[p], radius));
+    if (idle) wait_cycles(IDLE_WRITE_MARGIN);
   endtask
 
   function automatic bit [31:0] weight_word(int p, int stype, bit is_time, int location,
@@ -457,7 +464,7 @@ module tb_top;
     logical_outstanding = 0;
     frame_check.latencies.delete();
     frame_check.latency_deadlines.delete();
-    frame_check.deadline = 1440;
+    frame_check.reset_deadline();
     rst_n = 1;
     stats_clear_cycle = cycle;
   endtask
@@ -605,6 +612,11 @@ module tb_top;
              frame_check.windows_late_two);
     $display("FIGURE packets %0d accepted, %0d dropped by the front end, %0d stall cycles",
              packets_accepted, front_end_dropped, ingress_stall_cycles);
+    if (model.idle_free_placements != 0)
+      $display(
+          "FIGURE PATCH_CFG writes to an idle patch where the order is free: %0d",
+          model.idle_free_placements
+      );
     if (front_end_dropped != 0 && !front_end_drops_allowed)
       error($sformatf("front end dropped %0d rounds", front_end_dropped));
     foreach (model.errors[k]) error({"model: ", model.errors[k]});

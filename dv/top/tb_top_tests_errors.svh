@@ -28,8 +28,10 @@ task automatic clear_irq(bit [31:0] bits = 32'hFF);
 endtask
 
 // Write with the AW and W handshake placed at a chosen cycle. The slave is idle, so both channels
-// are ready when presented.
-task automatic axil_write_at(bit [11:0] addr, bit [31:0] data, longint at, output longint taken);
+// are ready when presented. A modelled write reaches the model in its handshake cycle.
+task automatic axil_write_at(bit [11:0] addr, bit [31:0] data, longint at, output longint taken,
+                             input bit modelled = 0);
+  int expected = RESP_OKAY;
   while (cycle < at) @(negedge clk);
   axil_awvalid = 1;
   axil_awaddr  = addr;
@@ -39,7 +41,10 @@ task automatic axil_write_at(bit [11:0] addr, bit [31:0] data, longint at, outpu
   taken        = -1;
   forever begin
     sample_point();
-    if (axil_awready && axil_wready) taken = cycle;
+    if (axil_awready && axil_wready) begin
+      taken = cycle;
+      if (modelled) expected = host_write_effect(addr, data, 4'hF);
+    end
     @(negedge clk);
     if (taken >= 0) break;
   end
@@ -51,7 +56,8 @@ task automatic axil_write_at(bit [11:0] addr, bit [31:0] data, longint at, outpu
     if (axil_bvalid) break;
     @(negedge clk);
   end
-  if (axil_bresp != RESP_OKAY) error($sformatf("write %03h answered %0d", addr, axil_bresp));
+  if (axil_bresp != expected)
+    error($sformatf("write %03h answered %0d, expected %0d", addr, axil_bresp, expected));
   @(negedge clk);
   axil_bready = 0;
   if (taken != at)

@@ -101,7 +101,7 @@ task automatic reset_with_accesses(input int cycles, input rk_syn_packet packet,
   logical_outstanding = 0;
   frame_check.latencies.delete();
   frame_check.latency_deadlines.delete();
-  frame_check.deadline = 1440;
+  frame_check.reset_deadline();
 
   #1;
   rst_n = 1;

@@ -1118,6 +1118,493 @@ task automatic test_discard_behind_heavy();
   check_failures_against_limit();
 endtask
 
+// CONFIGURATION WRITES THAT MEET
+
+task automatic expect_active(int p);
+  expect_reg(REG_PATCH_ACTIVE + 12'(4 * p), model.cfg_active[p].pack(), 32'hFFF);
+endtask
+
+// The dropped-packet counter against the model, and its interrupt bit, which is then cleared.
+task automatic expect_drops(string where, longint dropped_before);
+  bit [31:0] value;
+  read_reg(REG_CNT_DROPPED_PACKETS, value);
+  if (value != 32'(model.cnt_dropped))
+    error($sformatf("%s: %0d dropped packets, expected %0d", where, value, model.cnt_dropped));
+  read_reg(REG_IRQ_STATUS, value);
+  if (value[IRQ_DROPPED_PACKET] != (model.cnt_dropped != dropped_before))
+    error($sformatf(
+          "%s: dropped-packet bit %0d after %0d drops",
+          where,
+          value[IRQ_DROPPED_PACKET],
+          model.cnt_dropped - dropped_before
+          ));
+  write_reg(REG_IRQ_STATUS, 32'(1) << IRQ_DROPPED_PACKET);
+endtask
+
+// The model must see the case that the test builds, so a model that strays from the
+// specification is caught here rather than agreed with.
+function automatic void expect_model_drops(string where, longint dropped_before, int drops);
+  if (model.cnt_dropped - dropped_before != drops)
+    error($sformatf(
+          "%s: the model dropped %0d packets, the case needs %0d",
+          where,
+          model.cnt_dropped - dropped_before,
+          drops
+          ));
+endfunction
+
+function automatic void expect_model_job(string where, int p, bit flush, bit top_open,
+                                         int distance);
+  rk_job job;
+  if (!model.has_job(p, 0)) begin
+    error($sformatf("%s: the model closed no window", where));
+    return;
+  end
+  job = model.jobs[p][0][$];
+  if (job.flush != flush || job.top_open != top_open || job.distance != distance)
+    error($sformatf(
+          "%s: the model closed a window with flush %0d, open top %0d, d = %0d, the case needs %0d, %0d, %0d",
+          where,
+          job.flush,
+          job.top_open,
+          job.distance,
+          flush,
+          top_open,
+          distance
+          ));
+endfunction
+
+// Offers packets at once to an idle ingress, the first beat presented in cycle at. The ingress may
+// take one wake cycle, so the first beat handshake comes in that cycle or the next.
+task automatic offer_at(rk_syn_packet packets[$], longint at);
+  @(negedge clk);
+  if (cycle >= at) error($sformatf("no time left to offer a packet at cycle %0d", at));
+  while (cycle < at - 1) @(negedge clk);
+  #1;
+  foreach (packets[k]) offer(packets[k]);
+  foreach (packets[k]) while (packets[k].accept_cycle == 0) @(negedge clk);
+  if (packets[0].first_cycle != at && packets[0].first_cycle != at + 1)
+    error(
+        $sformatf(
+        "packet presented in cycle %0d had its first beat taken in %0d", at, packets[0].first_cycle
+        ));
+endtask
+
+// A PATCH_CFG write with its AW and W handshake in cycle H = F + offset, F being the first beat
+// handshake of the first packet. The packets go out back to back. Returns H - F.
+task automatic cfg_write_before_packet(int p, bit [31:0] value, rk_syn_packet packets[$],
+                                       int offset, output longint placed);
+  longint start;
+  longint taken;
+  @(negedge clk);
+  start = cycle + 16;
+  fork
+    axil_write_at(REG_PATCH_CFG + 12'(4 * p), value, start + offset, taken, 1);
+    offer_at(packets, start);
+  join
+  placed = taken - packets[0].first_cycle;
+  $display("[%0d] PATCH_CFG %0d = %03h at H = F%0d, first beat %0d, TLAST %0d", cycle, p,
+           value[11:0], placed, packets[0].first_cycle, packets[0].accept_cycle);
+  if ((offset <= -6) ? placed > -6 : placed < -3)
+    error($sformatf("PATCH_CFG write aimed at F%0d came at F%0d", offset, placed));
+endtask
+
+function automatic rk_syn_packet round_at(int p, int d, bit quiet = 0, bit final_round = 0);
+  plants[p].set_distance(d);
+  return plants[p].next_round(quiet, final_round);
+endfunction
+
+// Window rounds of an open stream up to the round that closes the next window.
+task automatic stream_to_close(int p, int rounds_before = 0);
+  repeat (rounds_before) begin
+    send_round(p);
+    wait_cycles(ROUND_CYCLES);
+  end
+  advance_to_close(p);
+endtask
+
+// The closing round of a window with a disable pending, or a final round with a disable pending,
+// is followed back to back by three more rounds of the patch. The flush window closes with the old
+// configuration and the three rounds are dropped. A later enable is in force for the next stream.
+task automatic disable_meets_close_pass(int p, bit final_close);
+  rk_syn_packet packets[$];
+  longint dropped_before;
+  string name = final_close ? "final round, disable pending" : "window close, disable pending";
+  write_reg(REG_IRQ_STATUS, 32'hFF);
+  send_round(p, 1);
+  wait_cycles(ROUND_CYCLES);
+  stream_to_close(p, 3);
+  configure(p, 0, 0, 3);
+  wait_cycles(ROUND_CYCLES);
+  dropped_before = model.cnt_dropped;
+
+  // A measurement error in the closing round tells the open top from a closed one
+  plants[p].inject_meas[0][plants[p].round] = 128'(1) << stab(1, 1);
+  packets.push_back(round_at(p, 3, 0, final_close));
+  repeat (3) packets.push_back(round_at(p, 3));
+  foreach (packets[k]) offer(packets[k]);
+  while (packets[0].accept_cycle == 0) @(negedge clk);
+  expect_model_job(name, p, 1, !final_close, 3);
+  foreach (packets[k]) while (packets[k].accept_cycle == 0) @(negedge clk);
+  $display("[%0d] %s: closing TLAST %0d, next first beat %0d", cycle, name,
+           packets[0].accept_cycle, packets[1].first_cycle);
+  if (packets[1].first_cycle != packets[0].accept_cycle + 1)
+    error($sformatf(
+          "%s: the next packet's first beat came %0d cycles after the closing TLAST, not 1",
+          name,
+          packets[1].first_cycle - packets[0].accept_cycle
+          ));
+  expect_model_drops(name, dropped_before, 3);
+  drain(30_000);
+  expect_drops(name, dropped_before);
+  expect_active(p);
+
+  // Enable again, well before the next stream
+  configure(p, 1, 0, 3);
+  wait_cycles(20);
+  expect_active(p);
+  dropped_before = model.cnt_dropped;
+  run_patch(p, 14, 1, 0, 1);
+  expect_model_drops({name, ", stream after the enable"}, dropped_before, 0);
+  drain(30_000);
+  expect_drops({name, ", stream after the enable"}, dropped_before);
+endtask
+
+// A reset between the two cases keeps the second one apart from whatever the first one left.
+task automatic test_disable_then_packet();
+  configure(0, 1, 0, 3);
+  wait_ready();
+  set_noise(0, 0.005, 0.005);
+  disable_meets_close_pass(0, 0);
+  apply_reset();
+  configure(0, 1, 0, 3);
+  wait_ready();
+  disable_meets_close_pass(0, 1);
+endtask
+
+// Writes to an idle patch placed against the first beat F of its next packet. H = F - 7 is in
+// force for the packet and H = F - 2 is not. A write that a dropped packet did not see is in force
+// for a next packet from T + 3 on and not for one at T + 1, T being the dropped packet's TLAST.
+// The writes are aimed one cycle later than that, because the ingress takes a cycle to wake from
+// idle. Without that cycle they land at F - 6 and F - 1, which are stated the same way.
+task automatic test_cfg_before_first_packet();
+  rk_syn_packet packets[$];
+  longint placed;
+  longint dropped_before;
+  wait_ready();
+  set_noise(0, 0.003, 0.003);
+
+  // Enable at F - 7: the packet opens the stream
+  dropped_before = model.cnt_dropped;
+  packets = '{round_at(0, 5, 1)};
+  cfg_write_before_packet(0, cfg_word(1, 0, 5), packets, -6, placed);
+  expect_model_drops("enable at F - 7", dropped_before, 0);
+  expect_active(0);
+  run_patch(0, 16, 1, 0, 0);
+  drain(30_000);
+  expect_drops("enable at F - 7", dropped_before);
+
+  // Disable at F - 2: the packet opens the stream, the first close is a flush window, later
+  // rounds are dropped
+  dropped_before = model.cnt_dropped;
+  packets = '{round_at(0, 5, 1)};
+  cfg_write_before_packet(0, cfg_word(0, 0, 5), packets, -1, placed);
+  expect_model_drops("disable at F - 2", dropped_before, 0);
+  expect_active(0);
+  wait_cycles(ROUND_CYCLES);
+  stream_to_close(0);
+  send_and_wait(plant_round(0));
+  expect_model_job("disable at F - 2", 0, 1, 1, 5);
+  wait_cycles(ROUND_CYCLES);
+  run_patch(0, 3, 0, 0, 0);
+  expect_model_drops("disable at F - 2", dropped_before, 3);
+  drain(30_000);
+  expect_drops("disable at F - 2", dropped_before);
+  expect_active(0);
+
+  // Enable at F - 2 on a disabled patch: the packet is dropped, and the next one at T + 3 opens
+  dropped_before = model.cnt_dropped;
+  packets = '{round_at(0, 5, 1)};
+  cfg_write_before_packet(0, cfg_word(1, 0, 5), packets, -1, placed);
+  expect_model_drops("enable at F - 2", dropped_before, 1);
+  begin
+    rk_syn_packet next[$] = '{round_at(0, 5, 1)};
+    offer_at(next, packets[0].accept_cycle + 3);
+  end
+  expect_model_drops("enable at F - 2, next packet at T + 3", dropped_before, 1);
+  expect_active(0);
+  run_patch(0, 12, 1, ROUND_CYCLES, 0);
+  drain(30_000);
+  expect_drops("enable at F - 2, next packet at T + 3", dropped_before);
+
+  // The same with the next packet at T + 1, which is dropped too
+  configure(0, 0, 0, 5);
+  wait_cycles(20);
+  dropped_before = model.cnt_dropped;
+  packets = '{round_at(0, 5, 1), round_at(0, 5, 1)};
+  cfg_write_before_packet(0, cfg_word(1, 0, 5), packets, -1, placed);
+  if (packets[1].first_cycle != packets[0].accept_cycle + 1)
+    error($sformatf(
+          "enable at F - 2: the next packet came at T + %0d, not T + 1",
+          packets[1].first_cycle - packets[0].accept_cycle
+          ));
+  expect_model_drops("enable at F - 2, next packet at T + 1", dropped_before, 2);
+  begin
+    rk_syn_packet next[$] = '{round_at(0, 5, 1)};
+    offer_at(next, packets[1].accept_cycle + 3);
+  end
+  expect_model_drops("enable at F - 2, third packet", dropped_before, 2);
+  run_patch(0, 12, 1, ROUND_CYCLES, 0);
+  drain(30_000);
+  expect_drops("enable at F - 2, next packet at T + 1", dropped_before);
+
+  // Distance 5 to 7 at F - 7: the packet is the reference at d = 7
+  packets = '{round_at(0, 7, 1)};
+  cfg_write_before_packet(0, cfg_word(1, 0, 7), packets, -6, placed);
+  expect_active(0);
+  run_patch(0, 20, 1, ROUND_CYCLES, 0);
+  drain(30_000);
+
+  // Distance 7 to 3 at F - 2: the stream opens at d = 7 and its first close is a flush window
+  packets = '{round_at(0, 7, 1)};
+  cfg_write_before_packet(0, cfg_word(1, 0, 3), packets, -1, placed);
+  expect_active(0);
+  wait_cycles(ROUND_CYCLES);
+  stream_to_close(0);
+  send_and_wait(plant_round(0));
+  expect_model_job("distance at F - 2", 0, 1, 1, 7);
+  wait_cycles(ROUND_CYCLES);
+  expect_active(0);
+  run_patch(0, 10, 1, 0, 0);
+  drain(30_000);
+
+  // Single-round mode at F - 2: the first close of the windowed stream is a mode-change flush
+  packets = '{round_at(0, 3, 1)};
+  cfg_write_before_packet(0, cfg_word(1, 1, 3), packets, -1, placed);
+  expect_active(0);
+  wait_cycles(ROUND_CYCLES);
+  stream_to_close(0);
+  send_and_wait(plant_round(0));
+  expect_model_job("single-round mode at F - 2", 0, 1, 1, 3);
+  wait_cycles(ROUND_CYCLES);
+  expect_active(0);
+  run_patch(0, 8, 1, 0, 0);
+  drain(30_000);
+
+  // Windowed mode again at F - 7: the first packet's stream is windowed
+  packets = '{round_at(0, 3, 1)};
+  cfg_write_before_packet(0, cfg_word(1, 0, 3), packets, -6, placed);
+  expect_active(0);
+  run_patch(0, 10, 1, ROUND_CYCLES, 0);
+  drain(30_000);
+  if (model.idle_free_placements != 0)
+    error($sformatf("%0d writes fell where the order is free", model.idle_free_placements));
+endtask
+
+// A pending change whose flush window a final round closes. The final round decides, so the window
+// has a closed top and the old configuration. A measurement error in the final round goes to the
+// open top of a flush window but across the lattice under a closed top.
+task automatic final_meets_change_pass(string name, bit [31:0] change, int meas_i, int meas_j,
+                                       bit at_close);
+  int d = model.cfg_active[0].distance;
+  send_round(0, 1);
+  wait_cycles(ROUND_CYCLES);
+  stream_to_close(0, 2);
+  send_round(0);
+  wait_cycles(ROUND_CYCLES);
+  send_round(0);
+  wait_cycles(ROUND_CYCLES);
+  write_reg(REG_PATCH_CFG, change);
+  if (at_close) advance_to_close(0);
+  plants[0].inject_meas[0][plants[0].round] = 128'(1) << stab(meas_i, meas_j);
+  send_and_wait(plant_round(0, 1));
+  expect_model_job(name, 0, 1, 0, d);
+  drain(30_000);
+  expect_active(0);
+endtask
+
+task automatic test_final_meets_pending_change();
+  configure(0, 1, 0, 7);
+  wait_ready();
+  set_noise(0, 0.003, 0.003);
+  final_meets_change_pass("distance 7 to 5, final round closes the window", cfg_word(1, 0, 5), 4, 4,
+                          1);
+  run_patch(0, 14, 1, 0, 1);
+  drain(30_000);
+  final_meets_change_pass("distance 5 to 7, final round inside the window", cfg_word(1, 0, 7), 2, 2,
+                          0);
+  run_patch(0, 20, 1, 0, 1);
+  drain(30_000);
+  final_meets_change_pass("single-round mode, final round closes the window", cfg_word(1, 1, 7), 4,
+                          4, 1);
+  run_patch(0, 6, 1, 0, 1);
+  drain(30_000);
+endtask
+
+// Two PATCH_CFG writes before one close. Only the last one counts against the configuration in
+// force, so a write that restores it leaves a normal close, and a mode change with a distance
+// change follows the rules of a distance change.
+task automatic two_writes_pass(string name, bit [31:0] first, bit [31:0] second, bit flush,
+                               bit top_open, int distance);
+  stream_to_close(0, 2);
+  write_reg(REG_PATCH_CFG, first);
+  write_reg(REG_PATCH_CFG, second);
+  wait_cycles(ROUND_CYCLES - 40);
+  send_and_wait(plant_round(0));
+  expect_model_job(name, 0, flush, top_open, distance);
+  wait_cycles(ROUND_CYCLES);
+  expect_active(0);
+  repeat (3) begin
+    send_round(0);
+    wait_cycles(ROUND_CYCLES);
+  end
+endtask
+
+task automatic test_two_cfg_writes_one_close();
+  configure(0, 1, 0, 5);
+  wait_ready();
+  set_noise(0, 0.003, 0.003);
+  run_patch(0, 12, 0);
+  two_writes_pass("distance written and restored", cfg_word(1, 0, 7), cfg_word(1, 0, 5), 0, 1, 5);
+  two_writes_pass("mode written and restored", cfg_word(1, 1, 5), cfg_word(1, 0, 5), 0, 1, 5);
+  two_writes_pass("configuration in force", cfg_word(1, 0, 5), cfg_word(1, 0, 5), 0, 1, 5);
+  two_writes_pass("enable cleared and set", cfg_word(0, 0, 5), cfg_word(1, 0, 5, 1), 0, 1, 5);
+  two_writes_pass("distance then mode alone", cfg_word(1, 0, 7), cfg_word(1, 1, 5), 1, 1, 5);
+  run_patch(0, 6, 0, 0, 0);
+  two_writes_pass("mode back with a distance change", cfg_word(1, 1, 3), cfg_word(1, 0, 7), 1, 0,
+                  5);
+  run_patch(0, 16, 0, 0, 0);
+  two_writes_pass("mode and distance in one write", cfg_word(1, 1, 5), cfg_word(1, 1, 5), 1, 1, 7);
+  run_patch(0, 8, 1, 0, 0);
+  drain(30_000);
+endtask
+
+// A gap discards the stream while a distance change, a predecoder change and sixteen weight updates
+// are pending. The discard is no close for them: the new stream opens with the old configuration,
+// the pending buffer stays full, and everything takes effect at the new stream's first close.
+task automatic test_discard_keeps_pending();
+  int resp;
+  configure(0, 1, 0, 5);
+  wait_ready();
+  set_noise(0, 0.003, 0.003);
+  run_patch(0, 14, 0);
+  wait_cycles(ROUND_CYCLES);
+  write_random_weights(0, 5, 16);
+  configure(0, 1, 0, 7, 1, 1);
+  void'(plants[0].next_round());
+  send_round(0);
+  wait_cycles(ROUND_CYCLES);
+  expect_active(0);
+  axil_write(REG_WEIGHT_CMD, weight_word(0, 0, 0, qubit(1, 1), 5), resp);
+  if (resp != RESP_SLVERR)
+    error($sformatf("17th weight update after the discard answered %0d", resp));
+  write_reg(REG_STATUS, 32'h100);
+  write_reg(REG_IRQ_STATUS, 32'hFF);
+
+  // The new stream is at d = 5, and its first close is the flush window of the distance change
+  stream_to_close(0, 1);
+  expect_active(0);
+  send_and_wait(plant_round(0));
+  expect_model_job("first close after the discard", 0, 1, 1, 5);
+  wait_cycles(ROUND_CYCLES);
+  expect_active(0);
+  write_random_weights(0, 7, 16);
+  run_patch(0, 20, 1, 0, 0);
+  drain(30_000);
+endtask
+
+// DEADLINE AGAINST AN UPDATE PACKET
+
+// A window waits at egress with its TLAST word, which is granted in cycle T at a latency of
+// GRANT_LATENCY. DEADLINE moves from one side of that latency to the other with its handshake in
+// cycle H. The value is used from H + 2, so the window is judged by the new value when H <= T - 2.
+// Outcome 1 means that the new value was used.
+task automatic deadline_probe(rk_sweep sweep, int offset, int old_deadline, int new_deadline);
+  bit found;
+  longint close;
+  longint grant;
+  longint taken;
+  longint tlast;
+  longint armed;
+  longint rise;
+  bit [31:0] count_before;
+  bit [31:0] count_after;
+  bit late;
+  bit late_expected;
+  int s;
+  write_reg(REG_DEADLINE, old_deadline);
+  send_and_wait(plant_round(0));
+  hold_tlast_of(0, -1, found);
+  if (!found) return;
+  s = egress_header[26];
+  close = model.peek_job(0, s).close_cycle;
+  grant = close + GRANT_LATENCY;
+  read_reg(REG_CNT_LATE_WINDOWS, count_before);
+  arm_irq(IRQ_LATE_WINDOW, armed);
+  @(negedge clk);
+  if (cycle + 2 > grant + offset) begin
+    error($sformatf("no time left to place the deadline write at offset %0d", offset));
+    release_egress();
+    return;
+  end
+  egress_grant_cycle = grant;
+  axil_write_at(REG_DEADLINE, new_deadline, grant + offset, taken, 1);
+  while (cycle < grant + 30) @(negedge clk);
+  tlast = granted_tlast(0, s, grant);
+  read_reg(REG_CNT_LATE_WINDOWS, count_after);
+  rise = irq_rise_after(armed);
+
+  late_expected = tlast - close > frame_check.deadline_at(tlast);
+  late = count_after != count_before;
+  if (count_after - count_before > 1)
+    error($sformatf(
+          "deadline at offset %0d: %0d late windows from one packet",
+          offset,
+          count_after - count_before
+          ));
+  if (late != late_expected)
+    error($sformatf(
+          "DEADLINE %0d to %0d at H = T%0d: latency %0d counted %s, expected %s",
+          old_deadline,
+          new_deadline,
+          taken - tlast,
+          tlast - close,
+          late ? "late" : "on time",
+          late_expected ? "late" : "on time"
+          ));
+  if (late_expected) check_irq_rise("late window", rise, tlast + 3);
+  else if (rise >= 0)
+    error($sformatf(
+          "deadline at offset %0d: late-window bit set in cycle %0d for a window on time",
+          offset,
+          rise
+          ));
+  sweep.add(offset, (late == (GRANT_LATENCY > new_deadline)) ? 1 : 0, stated_outcome(
+            taken - tlast, -2, -1));
+  release_egress();
+endtask
+
+task automatic test_deadline_write_meets_tlast();
+  rk_sweep later = new("DEADLINE lowered below the latency");
+  rk_sweep earlier = new("DEADLINE raised above the latency");
+  configure(0, 1, 1, 3);
+  wait_ready();
+  run_patch(0, 3, 0);
+  drain();
+  egress_hold = 1;
+  for (int offset = -5; offset <= 2; offset++) begin
+    deadline_probe(later, offset, GRANT_LATENCY + 100, GRANT_LATENCY - 100);
+    deadline_probe(earlier, offset, GRANT_LATENCY - 100, GRANT_LATENCY + 100);
+  end
+  egress_hold = 0;
+  judge_sweep(later);
+  judge_sweep(earlier);
+  write_reg(REG_IRQ_ENABLE, 0);
+  write_reg(REG_DEADLINE, 1440);
+  run_patch(0, 3, 1, 0, 0);
+  drain();
+endtask
+
 // DISPATCH
 
 `RK_TEST("stats_clear_egress", test_stats_clear_egress())
@@ -1126,3 +1613,9 @@ endtask
 `RK_TEST("logical_meets_commit", test_logical_meets_commit())
 `RK_TEST("held_count", test_held_count())
 `RK_TEST("discard_behind_heavy_d15", test_discard_behind_heavy())
+`RK_TEST("disable_then_packet_d3", test_disable_then_packet())
+`RK_TEST("cfg_before_first_packet", test_cfg_before_first_packet())
+`RK_TEST("final_meets_pending_change", test_final_meets_pending_change())
+`RK_TEST("two_cfg_writes_one_close", test_two_cfg_writes_one_close())
+`RK_TEST("discard_keeps_pending", test_discard_keeps_pending())
+`RK_TEST("deadline_write_meets_tlast", test_deadline_write_meets_tlast())
