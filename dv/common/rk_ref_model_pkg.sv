@@ -588,6 +588,23 @@ package rk_ref_model_pkg;
     bit verbose;
     string errors[$];
 
+    // Logical request and frame clear as the frame takes them
+    bit request_open;
+    bit request_answered;
+    int request_patch;
+    int request_basis;
+    bit request_raw;
+    bit [15:0] request_round;
+    longint request_taken;  // H of the request
+    longint request_valid;  // cycle from which LOGICAL_RESP is valid
+    bit request_result;
+    bit request_invalid;
+    bit request_expired;
+    bit [3:0] clear_patches;
+    longint clear_due;  // cycle whose update packets come before the clear
+    int frame_changes;  // commits and clears so far
+    int request_seen_changes;  // frame_changes when the request was last looked at
+
     function new();
       reset();
     endfunction
@@ -641,6 +658,21 @@ package rk_ref_model_pkg;
       clone.failed_last = failed_last;
       clone.verbose = verbose;
       clone.errors = errors;
+      clone.request_open = request_open;
+      clone.request_answered = request_answered;
+      clone.request_patch = request_patch;
+      clone.request_basis = request_basis;
+      clone.request_raw = request_raw;
+      clone.request_round = request_round;
+      clone.request_taken = request_taken;
+      clone.request_valid = request_valid;
+      clone.request_result = request_result;
+      clone.request_invalid = request_invalid;
+      clone.request_expired = request_expired;
+      clone.clear_patches = clear_patches;
+      clone.clear_due = clear_due;
+      clone.frame_changes = frame_changes;
+      clone.request_seen_changes = request_seen_changes;
     endfunction
 
     // The frame copy follows the plant, which a block reset does not touch.
@@ -666,6 +698,9 @@ package rk_ref_model_pkg;
           for (int b = 0; b < 128; b++) weight_time[p][s][b] = 2;
         end
       end
+      request_open = 0;
+      request_answered = 0;
+      clear_patches = 0;
       clear_counters();
     endfunction
 
@@ -738,6 +773,7 @@ package rk_ref_model_pkg;
     endfunction
 
     function void frame_clear(bit [3:0] patches);
+      frame_changes++;
       for (int p = 0; p < NUM_PATCHES; p++) begin
         if (!patches[p]) continue;
         frame_invalid[p] = 0;
@@ -1061,6 +1097,7 @@ package rk_ref_model_pkg;
       qubit_bits_t support;
       bit failed;
 
+      frame_changes++;
       exp.patch = p;
       exp.stype = s;
       exp.seq = job.seq;
@@ -1203,24 +1240,68 @@ package rk_ref_model_pkg;
 
     // LOGICAL READOUT
 
-    function int history_size(int p, int basis);
-      return history[p][(basis==0)?1 : 0].rounds.size();
+    // A LOGICAL_REQ taken in cycle H gets SLVERR while the previous request is unanswered or its
+    // response is valid from a cycle after H + 1.
+    function int write_logical(bit [31:0] value, longint taken);
+      if (request_open && !(request_answered && taken >= request_valid - 1)) return 2;
+      request_open = 1;
+      request_answered = 0;
+      request_taken = taken;
+      request_patch = value[1:0];
+      request_basis = value[2];
+      request_raw = value[3];
+      request_round = value[31:16];
+      request_seen_changes = -1;
+      return 0;
     endfunction
 
-    // Returns 1 and the expected response once the lane has committed through the round. The
-    // history size taken at the request decides how far the held rounds had moved by then.
-    function bit logical_answer(int p, int basis, bit raw, bit [15:0] round, int size_at_request,
-                                output bit result, output bit invalid, output bit expired);
-      rk_logical_history h = history[p][(basis==0)?1 : 0];
-      int index = h.covering_index(round);
-      int held_until;
+    // A FRAME_CLEAR written in cycle H comes after the update packets whose TLAST handshake is in
+    // cycle H + 1 or earlier.
+    function void write_frame_clear(bit [3:0] patches, longint taken);
+      if (clear_patches != 0) frame_clear(clear_patches);
+      clear_patches = patches;
+      clear_due = taken + 1;
+    endfunction
+
+    // Called once per cycle, after the update packets whose TLAST handshake is in that cycle. The
+    // request is answered from the frame as it stands after cycle max(H + 1, t), t being the TLAST
+    // handshake that completes the named round, and its response is valid 4 cycles later.
+    function void frame_tick(longint at);
+      rk_logical_history h;
       bit parity;
-      if (index == -1) return 0;
-      held_until = (size_at_request - 1 > index) ? size_at_request - 1 : index;
-      h.answer(round, held_until, parity, expired);
-      result  = raw ^ parity;
-      invalid = frame_invalid[p];
-      return 1;
+      if (clear_patches != 0 && at >= clear_due) begin
+        frame_clear(clear_patches);
+        clear_patches = 0;
+      end
+      if (!request_open || request_answered || at < request_taken + 1) return;
+      if (request_seen_changes == frame_changes) return;
+      request_seen_changes = frame_changes;
+      h = history[request_patch][(request_basis==0)?1 : 0];
+      if (h.covering_index(request_round) == -1) return;
+      h.answer(request_round, h.rounds.size() - 1, parity, request_expired);
+      request_result = request_raw ^ parity;
+      request_invalid = frame_invalid[request_patch];
+      request_answered = 1;
+      request_valid = at + 4;
+      if (verbose)
+        $display(
+            "model logical request of cycle %0d answered after cycle %0d: %0d %0d %0d",
+            request_taken,
+            at,
+            request_result,
+            request_invalid,
+            request_expired
+        );
+    endfunction
+
+    // Returns 1 and the response once the last request taken has been answered.
+    function bit logical_response(output bit result, output bit invalid, output bit expired,
+                                  output longint valid_from);
+      result = request_result;
+      invalid = request_invalid;
+      expired = request_expired;
+      valid_from = request_valid;
+      return request_open && request_answered;
     endfunction
   endclass
 

@@ -201,7 +201,10 @@ package rk_tb_env_pkg;
     longint cycle_log[NUM_PATCHES][NUM_TYPES][$];  // TLAST handshake
     longint max_latency[NUM_PATCHES];
     int deadline = 1440;  // DEADLINE register as the host last wrote it
-    int latency_deadlines[$];  // deadline in force for each entry of latencies
+    longint deadline_from[$];  // first cycle in which each written DEADLINE is in force
+    int deadline_values[$];
+    int latency_deadlines[$];  // deadline in force at the TLAST of each entry of latencies
+    longint latency_cycles[$];  // TLAST handshake of each entry of latencies
     longint latency_log[NUM_PATCHES][NUM_TYPES][$];  // -1 for a packet without a sample
 
     function new(rk_block_model block_model, rk_plant_log plant_log);
@@ -241,7 +244,10 @@ package rk_tb_env_pkg;
       clone.lane_loose = lane_loose;
       clone.max_latency = max_latency;
       clone.deadline = deadline;
+      clone.deadline_from = deadline_from;
+      clone.deadline_values = deadline_values;
       clone.latency_deadlines = latency_deadlines;
+      clone.latency_cycles = latency_cycles;
       for (int p = 0; p < NUM_PATCHES; p++)
       for (int s = 0; s < NUM_TYPES; s++) begin
         clone.loose_status[p][s] = loose_status[p][s];
@@ -252,6 +258,41 @@ package rk_tb_env_pkg;
         clone.cycle_log[p][s] = cycle_log[p][s];
         clone.latency_log[p][s] = latency_log[p][s];
       end
+    endfunction
+
+    // LATENCY SAMPLES
+
+    // A DEADLINE write is in force from cycle H + 2, and a window is late against the value in
+    // force in the cycle of its TLAST handshake.
+    function void write_deadline(int value, longint taken);
+      deadline = value;
+      deadline_from.push_back(taken + 2);
+      deadline_values.push_back(value);
+    endfunction
+
+    function int deadline_at(longint at);
+      int value = 1440;
+      foreach (deadline_from[k]) if (deadline_from[k] <= at) value = deadline_values[k];
+      return value;
+    endfunction
+
+    // A STATS_CLEAR written in cycle H loses the packets whose TLAST handshake came before H.
+    function void clear_latencies(longint taken);
+      for (int k = latencies.size() - 1; k >= 0; k--) begin
+        if (latency_cycles[k] >= taken) continue;
+        latencies.delete(k);
+        latency_deadlines.delete(k);
+        latency_cycles.delete(k);
+      end
+    endfunction
+
+    function void reset_latencies();
+      latencies.delete();
+      latency_deadlines.delete();
+      latency_cycles.delete();
+      deadline = 1440;
+      deadline_from.delete();
+      deadline_values.delete();
     endfunction
 
     bit silent;  // one of two outcomes the specification allows, reported once it is chosen
@@ -355,7 +396,8 @@ package rk_tb_env_pkg;
         longint latency = tlast_cycle - exp.close_cycle;
         longint period = 384 * ((exp.commit_len > 0) ? exp.commit_len : 1);
         latencies.push_back(latency);
-        latency_deadlines.push_back(deadline);
+        latency_deadlines.push_back(deadline_at(tlast_cycle));
+        latency_cycles.push_back(tlast_cycle);
         latency_log[p][s][latency_log[p][s].size()-1] = latency;
         if (latency > max_latency[p]) max_latency[p] = latency;
         if (latency > period) windows_late_one++;

@@ -201,6 +201,7 @@ module tb_top;
 
   int egress_stall_percent;
   bit egress_hold;
+  bit egress_ready_in_reset;  // TREADY high through reset
   longint egress_grant_cycle = -1;  // one ready cycle through a hold
   bit [31:0] egress_words[$];
 
@@ -235,10 +236,14 @@ module tb_top;
     bit last_last;
     forever begin
       @(negedge clk);
-      frm_tready = rst_n && (!egress_hold || cycle == egress_grant_cycle) &&
-          (egress_stall_percent == 0 || egress_rng.below(100) >= egress_stall_percent);
+      frm_tready = rst_n ? (!egress_hold || cycle == egress_grant_cycle) &&
+          (egress_stall_percent == 0 || egress_rng.below(100) >= egress_stall_percent) :
+          egress_ready_in_reset;
       sample_point();
-      if (selfcheck) continue;
+      if (selfcheck) begin
+        if (rst_n) frame_cycle_done(cycle);
+        continue;
+      end
       if (!rst_n) begin
         egress_words.delete();
         last_valid = 0;
@@ -258,6 +263,7 @@ module tb_top;
           egress_words.delete();
         end
       end
+      frame_cycle_done(cycle);
       last_valid = frm_tvalid;
       last_ready = frm_tready;
       last_data  = frm_tdata;
@@ -265,9 +271,13 @@ module tb_top;
     end
   end
 
-  // HOST BFM
+  // Frame clears and the logical request after the update packets of the cycle
+  function automatic void frame_cycle_done(longint at);
+    model.frame_tick(at);
+    alternate_tick(at);
+  endfunction
 
-  bit logical_outstanding;
+  // HOST BFM
 
   // Applies a write to the model at the cycle the block takes it and returns the expected response.
   function automatic int host_write_effect(bit [11:0] addr, bit [31:0] data, bit [3:0] strb);
@@ -300,28 +310,23 @@ module tb_top;
     case (word)
       REG_WEIGHT_CMD: return target.write_weight(data);
       REG_DEADLINE: begin
-        if (target == model) frame_check.deadline = data[15:0];
+        if (target == model) frame_check.write_deadline(data[15:0], cycle);
         return RESP_OKAY;
       end
       REG_FRAME_CLEAR: begin
-        target.frame_clear(data[3:0]);
+        if (target == shadow) target.frame_clear(data[3:0]);
+        else target.write_frame_clear(data[3:0], cycle);
         return RESP_OKAY;
       end
       REG_STATS_CLEAR: begin
         if (data[0] && target == model) begin
           model.clear_counters();
-          frame_check.latencies.delete();
-          frame_check.latency_deadlines.delete();
+          frame_check.clear_latencies(cycle);
           stats_clear_cycle = cycle;
         end
         return RESP_OKAY;
       end
-      REG_LOGICAL_REQ: begin
-        if (target != model) return RESP_OKAY;
-        if (logical_outstanding) return RESP_SLVERR;
-        logical_outstanding = 1;
-        return RESP_OKAY;
-      end
+      REG_LOGICAL_REQ: return target.write_logical(data, cycle);
       default: return RESP_OKAY;
     endcase
   endfunction
@@ -454,10 +459,7 @@ module tb_top;
     repeat (cycles) @(negedge clk);
     model.reset();
     shadow.reset();
-    logical_outstanding = 0;
-    frame_check.latencies.delete();
-    frame_check.latency_deadlines.delete();
-    frame_check.deadline = 1440;
+    frame_check.reset_latencies();
     rst_n = 1;
     stats_clear_cycle = cycle;
   endtask
@@ -530,9 +532,7 @@ module tb_top;
     bit [31:0] total;
     bit [31:0] engine_x;
     bit [31:0] engine_z;
-    bit [31:0] deadline;
-    int late_low = 0;
-    int late_high = 0;
+    int late = 0;
     longint elapsed;
 
     expect_reg(REG_CNT_DROPPED_PACKETS, 32'(model.cnt_dropped));
@@ -547,28 +547,21 @@ module tb_top;
     expect_reg(REG_CNT_OVERRUNS, 32'(model.cnt_overruns));
     expect_reg(REG_CNT_RING_OVERFLOWS, 32'(model.cnt_ring_overflows));
 
-    // Late windows and histogram, with two cycles of slack on each side of a boundary
-    foreach (frame_check.latencies[k]) begin
-      deadline = frame_check.latency_deadlines[k];
-      if (frame_check.latencies[k] > deadline + 2) late_low++;
-      if (frame_check.latencies[k] > deadline - 2) late_high++;
-    end
+    // Late windows and histogram, against the deadline in force at each TLAST
+    foreach (frame_check.latencies[k])
+      if (frame_check.latencies[k] > frame_check.latency_deadlines[k]) late++;
     read_reg(REG_CNT_LATE_WINDOWS, value);
-    if (value < late_low || value > late_high)
-      error($sformatf("late windows %0d, expected %0d to %0d", value, late_low, late_high));
+    if (value != late) error($sformatf("late windows %0d, expected %0d", value, late));
     for (int bin = 0; bin < HIST_BINS; bin++) begin
-      int low = 0;
-      int high = 0;
+      int count = 0;
       foreach (frame_check.latencies[k]) begin
-        longint lat = frame_check.latencies[k];
-        longint lo = bin * 128;
-        longint hi = (bin == HIST_BINS - 1) ? 64'h7fff_ffff : bin * 128 + 127;
-        if (lat >= lo + 2 && lat <= hi - 2) low++;
-        if (lat >= lo - 2 && lat <= hi + 2) high++;
+        longint bin_of = frame_check.latencies[k] / 128;
+        if (bin_of > HIST_BINS - 1) bin_of = HIST_BINS - 1;
+        count += bin_of == bin;
       end
       read_reg(REG_HIST_BASE + 12'(4 * bin), value);
-      if (value < low || value > high)
-        error($sformatf("histogram bin %0d holds %0d, expected %0d to %0d", bin, value, low, high));
+      if (value != count)
+        error($sformatf("histogram bin %0d holds %0d, expected %0d", bin, value, count));
     end
 
     // Cycle counters, the engine counts read first because they run while the total is read
@@ -711,10 +704,8 @@ module tb_top;
       axil_rresp
   ));
 
-  // The first reset cycle may still show the ready of the previous state.
-  a_reset_no_ready :
-  assert property (@(posedge clk) !rst_n && $past(
-      !rst_n
-  ) |-> !syn_tready && !axil_awready && !axil_wready && !axil_arready);
+  a_reset_idle :
+  assert property (@(posedge clk) !rst_n |-> !syn_tready && !axil_awready && !axil_wready &&
+                   !axil_arready && !frm_tvalid && !axil_bvalid && !axil_rvalid && !irq);
 
 endmodule

@@ -42,39 +42,42 @@ endtask
 
 bit [31:0] last_logical_resp;
 
-// Checks a logical response against the model once the design reports it.
-task automatic logical_request(int p, int basis, bit raw, bit [15:0] round, bit hold_until = 0);
-  bit [31:0] value = '0;
-  bit [31:0] resp;
-  int size_at_request;
+// Compares a valid LOGICAL_RESP with the model's answer to the last request taken. Returns 0 when
+// the model has not answered it yet.
+function automatic bit check_logical_resp(bit [31:0] resp, string what);
   bit result;
   bit invalid;
   bit expired;
-  value[LREQ_PATCH_LSB+:2] = p[1:0];
-  value[LREQ_BASIS_BIT] = basis[0];
-  value[LREQ_RAW_BIT] = raw;
-  value[LREQ_ROUND_LSB+:16] = round;
-  size_at_request = model.history_size(p, basis);
-  write_reg(REG_LOGICAL_REQ, value);
-  poll_logical(resp);
-  logical_outstanding = 0;
-  last_logical_resp   = resp;
-  if (!model.logical_answer(p, basis, raw, round, size_at_request, result, invalid, expired)) begin
-    error($sformatf("logical response for round %0d before the model committed it", round));
-    return;
+  longint valid_from;
+  if (!model.logical_response(result, invalid, expired, valid_from)) begin
+    error($sformatf("%s: response %h before the model committed the round", what, resp));
+    return 0;
   end
   if (resp[LRESP_RESULT_BIT] != result || resp[LRESP_INVALID_BIT] != invalid ||
-        resp[LRESP_EXPIRED_BIT] != expired || resp[LRESP_BUSY_BIT])
+      resp[LRESP_EXPIRED_BIT] != expired || resp[LRESP_BUSY_BIT])
     error($sformatf(
-          "logical response %h for patch %0d basis %0d round %0d, expected result %0d invalid %0d expired %0d",
+          "%s: logical response %h, expected result %0d invalid %0d expired %0d",
+          what,
           resp,
-          p,
-          basis,
-          round,
           result,
           invalid,
           expired
           ));
+  return 1;
+endfunction
+
+// Checks a logical response against the model once the design reports it.
+task automatic logical_request(int p, int basis, bit raw, bit [15:0] round);
+  bit [31:0] value = '0;
+  bit [31:0] resp;
+  value[LREQ_PATCH_LSB+:2] = p[1:0];
+  value[LREQ_BASIS_BIT] = basis[0];
+  value[LREQ_RAW_BIT] = raw;
+  value[LREQ_ROUND_LSB+:16] = round;
+  write_reg(REG_LOGICAL_REQ, value);
+  poll_logical(resp);
+  last_logical_resp = resp;
+  void'(check_logical_resp(resp, $sformatf("patch %0d basis %0d round %0d", p, basis, round)));
 endtask
 
 // SMOKE
@@ -670,23 +673,9 @@ task automatic test_logical_readout();
   egress_hold = 0;
   begin
     bit [31:0] resp_value;
-    bit result;
-    bit invalid;
-    bit expired;
     poll_logical(resp_value);
-    logical_outstanding = 0;
+    void'(check_logical_resp(resp_value, "final round requested before it was sent"));
     drain();
-    if (!model.logical_answer(0, 0, 1, final_round, 0, result, invalid, expired))
-      error("model has not committed the final round");
-    else if (resp_value[LRESP_RESULT_BIT] != result || resp_value[LRESP_INVALID_BIT] != invalid ||
-               resp_value[LRESP_EXPIRED_BIT] != expired)
-      error($sformatf(
-            "logical response %h, expected result %0d invalid %0d expired %0d",
-            resp_value,
-            result,
-            invalid,
-            expired
-            ));
   end
 
   // Answered at once: the X basis on a recent round and an expired one
@@ -1106,9 +1095,6 @@ task automatic test_logical_request_held();
   bit [31:0] value;
   bit [31:0] resp;
   bit stalled = 0;
-  bit result;
-  bit invalid;
-  bit expired;
   configure(0, 1, 0, 5);
   wait_ready();
   plants[0].set_distance(5);
@@ -1144,19 +1130,8 @@ task automatic test_logical_request_held();
 
   egress_hold = 0;
   poll_logical(resp);
-  logical_outstanding = 0;
   if (final_packet.accept_cycle == 0) error("logical response before the final packet was taken");
-  if (!model.logical_answer(0, 0, 1, final_round, 0, result, invalid, expired))
-    error("model has not committed the final round");
-  else if (resp[LRESP_RESULT_BIT] != result || resp[LRESP_INVALID_BIT] != invalid ||
-           resp[LRESP_EXPIRED_BIT] != expired)
-    error($sformatf(
-          "logical response %h, expected result %0d invalid %0d expired %0d",
-          resp,
-          result,
-          invalid,
-          expired
-          ));
+  void'(check_logical_resp(resp, "final round held in the front end"));
   if (resp[LRESP_RESULT_BIT] != 0)
     error($sformatf("logical response %h does not include the flush correction", resp));
   drain();

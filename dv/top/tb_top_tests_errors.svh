@@ -28,8 +28,9 @@ task automatic clear_irq(bit [31:0] bits = 32'hFF);
 endtask
 
 // Write with the AW and W handshake placed at a chosen cycle. The slave is idle, so both channels
-// are ready when presented.
-task automatic axil_write_at(bit [11:0] addr, bit [31:0] data, longint at, output longint taken);
+// are ready when presented. With apply set the model takes the write at its handshake.
+task automatic axil_write_at(bit [11:0] addr, bit [31:0] data, longint at, output longint taken,
+                             input bit apply = 0);
   while (cycle < at) @(negedge clk);
   axil_awvalid = 1;
   axil_awaddr  = addr;
@@ -39,7 +40,10 @@ task automatic axil_write_at(bit [11:0] addr, bit [31:0] data, longint at, outpu
   taken        = -1;
   forever begin
     sample_point();
-    if (axil_awready && axil_wready) taken = cycle;
+    if (axil_awready && axil_wready) begin
+      taken = cycle;
+      if (apply) void'(host_write_effect(addr, data, 4'hF));
+    end
     @(negedge clk);
     if (taken >= 0) break;
   end

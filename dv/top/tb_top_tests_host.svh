@@ -48,32 +48,11 @@ task automatic check_frames(string when);
   if (wrong > 4) error($sformatf("%s: %0d frame words differ in all", when, wrong));
 endtask
 
-// Polls until valid and compares with the model. The size of the history at the request decides
-// how far the held rounds had moved by then.
-task automatic expect_logical(int p, int basis, bit raw, bit [15:0] round, int size_at_request);
+// Polls until valid and compares with the model.
+task automatic expect_logical(int p, int basis, bit [15:0] round);
   bit [31:0] resp;
-  bit result;
-  bit invalid;
-  bit expired;
   poll_logical(resp, 40000);
-  logical_outstanding = 0;
-  if (!model.logical_answer(p, basis, raw, round, size_at_request, result, invalid, expired)) begin
-    error($sformatf(
-          "logical response for patch %0d round %0d before the model committed it", p, round));
-    return;
-  end
-  if (resp[LRESP_RESULT_BIT] != result || resp[LRESP_INVALID_BIT] != invalid ||
-      resp[LRESP_EXPIRED_BIT] != expired || resp[LRESP_BUSY_BIT])
-    error($sformatf(
-          "logical response %h for patch %0d basis %0d round %0d, expected result %0d invalid %0d expired %0d",
-          resp,
-          p,
-          basis,
-          round,
-          result,
-          invalid,
-          expired
-          ));
+  void'(check_logical_resp(resp, $sformatf("patch %0d basis %0d round %0d", p, basis, round)));
 endtask
 
 // RESET WITH FIRST-CYCLE ACCESSES
@@ -98,10 +77,7 @@ task automatic reset_with_accesses(input int cycles, input rk_syn_packet packet,
   repeat (cycles) @(negedge clk);
   model.reset();
   shadow.reset();
-  logical_outstanding = 0;
-  frame_check.latencies.delete();
-  frame_check.latency_deadlines.delete();
-  frame_check.deadline = 1440;
+  frame_check.reset_latencies();
 
   #1;
   rst_n = 1;
@@ -223,7 +199,6 @@ task automatic test_reset_first_cycle_idle();
   int write_resp;
   int read_resp;
   int resp;
-  int size_at_request;
   bit [31:0] read_data;
   bit [15:0] round;
   bit raw = test_rng.below(2);
@@ -270,13 +245,12 @@ task automatic test_reset_first_cycle_idle();
   wait_accepted(packet);
   check_reset_registers(4'b0001, 0);
   expect_reg(REG_PATCH_ACTIVE, cfg_word(1, 0, 3), 32'hFFF);
-  size_at_request = model.history_size(0, 0);
   write_reg(REG_LOGICAL_REQ, logical_word(0, 0, raw, round));
   wait_ready();
 
   // The next stream answers the request
   run_patch(0, 20);
-  expect_logical(0, 0, raw, round, size_at_request);
+  expect_logical(0, 0, round);
   drain();
   check_frames("after the stream that followed reset");
 endtask
@@ -288,7 +262,6 @@ task automatic test_reset_first_cycle_traffic();
   rk_syn_packet packet;
   int write_resp;
   int read_resp;
-  int size_at_request;
   bit [31:0] read_data;
   bit [15:0] round;
   bit raw;
@@ -322,7 +295,7 @@ task automatic test_reset_first_cycle_traffic();
       expect_reg(REG_IRQ_STATUS, 32'h1, 32'h1);
       configure(0, 1, 0, 5);
       configure(1, 1, 0, 7);
-      expect_logical(0, 1, raw, round, 0);
+      expect_logical(0, 1, round);
 
       // Configuration first, with a request outstanding again
       wait_cycles(6 * ROUND_CYCLES + test_rng.below(ROUND_CYCLES));
@@ -335,14 +308,13 @@ task automatic test_reset_first_cycle_traffic();
       plants[1].round += 16'd5;
       if (read_resp != RESP_OKAY || read_data[4:0] != 0)
         error($sformatf("first-cycle LOGICAL_RESP read %08h resp %0d", read_data, read_resp));
-      raw = test_rng.below(2);
+      raw   = test_rng.below(2);
       round = plants[1].round + 16'd9;
-      size_at_request = model.history_size(1, 0);
       write_reg(REG_LOGICAL_REQ, logical_word(1, 0, raw, round));
       wait_accepted(packet);
       check_reset_registers(4'b0010, 1);
       configure(0, 1, 0, 5);
-      expect_logical(1, 0, raw, round, size_at_request);
+      expect_logical(1, 0, round);
     end
   join
   drain();
@@ -438,7 +410,7 @@ task automatic ordered_logical_request(int p, int basis, bit raw, bit [15:0] rou
   bit expired;
   bit held;
   longint issued;
-  int size_at_request = model.history_size(p, basis);
+  longint valid_from;
 
   write_reg(REG_LOGICAL_REQ, logical_word(p, basis, raw, round));
   issued = cycle;
@@ -451,13 +423,12 @@ task automatic ordered_logical_request(int p, int basis, bit raw, bit [15:0] rou
       return;
     end
   end
-  logical_outstanding = 0;
   ordering_requests++;
   answered_while_held += held;
-  if (!model.logical_answer(p, basis, raw, round, size_at_request, result, invalid, expired)) begin
+  if (!model.logical_response(result, invalid, expired, valid_from)) begin
     longint seen = cycle;
-    while (!model.logical_answer(
-        p, basis, raw, round, size_at_request, result, invalid, expired
+    while (!model.logical_response(
+        result, invalid, expired, valid_from
     ) && cycle < seen + 50_000)
     @(negedge clk);
     error($sformatf(
@@ -669,6 +640,10 @@ endfunction
 
 function automatic void alternate_write(bit [11:0] addr, bit [31:0] data, bit [3:0] strb);
   if (alt_model != null) void'(apply_write(alt_model, addr, data, strb));
+endfunction
+
+function automatic void alternate_tick(longint at);
+  if (alt_model != null) alt_model.frame_tick(at);
 endfunction
 
 // Called after the frame checker has taken an update packet.

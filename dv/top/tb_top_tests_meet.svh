@@ -612,11 +612,10 @@ task automatic compare_copies(int p, int basis, bit [15:0] round, output bit win
   bit [31:0] data;
   bit [31:0] resp;
   bit raw = test_rng.below(2);
-  int size_first = model.history_size(p, basis);
-  int size_other = alt_model.history_size(p, basis);
   bit result;
   bit invalid;
   bit expired;
+  longint valid_from;
   window_first = 1;
   clear_first  = 1;
   for (int f = 0; f < NUM_TYPES; f++)
@@ -629,15 +628,14 @@ task automatic compare_copies(int p, int basis, bit [15:0] round, output bit win
 
   write_reg(REG_LOGICAL_REQ, logical_word(p, basis, raw, round));
   poll_logical(resp);
-  logical_outstanding = 0;
   invalid_seen = resp[LRESP_INVALID_BIT];
-  if (!model.logical_answer(
-          p, basis, raw, round, size_first, result, invalid, expired
+  if (!model.logical_response(
+          result, invalid, expired, valid_from
       ) || resp[LRESP_RESULT_BIT] != result || resp[LRESP_INVALID_BIT] != invalid ||
           resp[LRESP_EXPIRED_BIT] != expired)
     window_first = 0;
-  if (!alt_model.logical_answer(
-          p, basis, raw, round, size_other, result, invalid, expired
+  if (!alt_model.logical_response(
+          result, invalid, expired, valid_from
       ) || resp[LRESP_RESULT_BIT] != result || resp[LRESP_INVALID_BIT] != invalid ||
           resp[LRESP_EXPIRED_BIT] != expired)
     clear_first = 0;
@@ -765,31 +763,29 @@ task automatic logical_probe(int offset, bit read_early, ref int flipped);
   longint armed;
   longint ar_cycle;
   longint valid_from;
+  longint model_valid;
   bit [15:0] round = plants[0].round;
-  int size_at_request;
   plants[0].inject_x[round] = 256'(1) << qubit(0, 0);
   send_and_wait(plant_round(0));
   hold_tlast_of(0, 1, found);
   if (!found) return;
   arm_irq(IRQ_LOGICAL_DONE, armed);
-  size_at_request = model.history_size(0, 0);
   grant = cycle + 8;
   egress_grant_cycle = grant;
   valid_from = (offset <= -1) ? grant + 4 : grant + offset + 5;
   fork
-    axil_write_at(REG_LOGICAL_REQ, logical_word(0, 0, raw, round), grant + offset, taken);
+    axil_write_at(REG_LOGICAL_REQ, logical_word(0, 0, raw, round), grant + offset, taken, 1);
     read_reg_at(REG_LOGICAL_RESP, valid_from - (read_early ? 2 : 1), timed_resp, ar_cycle);
   join
   while (cycle < grant + 2) @(negedge clk);
   flipped += model.history[0][1].parities[$];
   poll_logical(resp);
-  logical_outstanding = 0;
 
   tlast = granted_tlast(0, 1, grant);
   valid_from = (taken - tlast <= -1) ? tlast + 4 : taken + 5;
   check_irq_rise($sformatf("logical response at k = %0d", taken - tlast), irq_rise_after(armed),
                  valid_from);
-  if (!model.logical_answer(0, 0, raw, round, size_at_request, result, invalid, expired)) begin
+  if (!model.logical_response(result, invalid, expired, model_valid)) begin
     error($sformatf("the model has not committed round %0d", round));
     release_egress();
     return;
