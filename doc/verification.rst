@@ -61,6 +61,16 @@ model in the order the specification gives and to a copy of the model in the oth
 order is free, the copy that matches the design is kept. Every such case is logged with its distance
 in cycles from the close, so a test also shows which cases the two orders tell apart.
 
+The model also takes LOGICAL_REQ, FRAME_CLEAR and DEADLINE writes at the port cycles of the
+interface specification. A logical response is taken from the model's frame after the update
+packets whose TLAST handshake is in cycle max(H + 1, t) or earlier, and a request with H before
+V - 1 of the previous one is refused. A FRAME_CLEAR acts after the update packets up to cycle
+H + 1. The late-window counter and every histogram bin are checked exactly, from each update
+packet's latency and the DEADLINE in force in the cycle of its TLAST handshake, which is the value
+written with H + 2 or earlier. The port assertions require every ready, ``o_frm_tvalid``,
+``o_axil_bvalid``, ``o_axil_rvalid`` and ``o_irq`` to be low in every reset cycle, the first one
+included.
+
 A run can dump errors and corrections (``+DUMP=<file>``), and ``dv/scripts/residual_check.py``
 confirms zero residual syndrome and reports logical parity from the dump with NumPy.
 ``four_patch_d15`` writes its dump in every run, and ``make residual`` checks the dump of the last
@@ -198,6 +208,22 @@ binomial probability at p = 0.1%. A short d = 5 set (``threshold_d5``) runs in `
    * - ``write_meets_close``
      - weight and mode writes on, just before and just after a window close of one patch while the
        other patches stream
+   * - ``reset_with_outputs_held``
+     - reset while a toggle word, a write response and a read response wait with their readies low
+       and ``o_irq`` is high, with ``i_frm_tready`` high in reset. No frame word is handed over,
+       the four outputs are low from the first reset cycle, no old response comes after reset and
+       the first frame word is a header
+   * - ``register_rw_cycles``
+     - reads of IRQ_ENABLE, DEADLINE, FRAME_ADDR and FRAME_DATA with their AR handshake in H and
+       H + 1 of a write, PATCH_CFG and PATCH_ACTIVE of an idle patch at their bounds, and the first
+       cycle of ``o_axil_bvalid`` for every row of the write-response table
+   * - ``irq_clear_meets_event``
+     - a W1C of the late-window bit from H = T - 2 to T + 4 around a granted late TLAST, kept exactly
+       when T >= H - 1, and refused WEIGHT_CMD writes (weight 0, full pending buffer) whose weight
+       error and interrupt are set in the cycle in which ``o_axil_bvalid`` rises
+   * - ``logical_req_spacing``
+     - a second LOGICAL_REQ at H = V - 2 of a waiting request gets SLVERR and leaves the first
+       response, one at V - 1 is taken, with LOGICAL_RESP read at V - 1 and V
 
 Budget cases
 ~~~~~~~~~~~~

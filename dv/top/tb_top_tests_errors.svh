@@ -1,5 +1,10 @@
 // HELPERS
 
+// IRQ_STATUS bits
+localparam int LATE_WINDOW_BIT = 5;
+localparam int WEIGHT_ERROR_BIT = 6;
+localparam int LOGICAL_DONE_BIT = 7;
+
 longint irq_high_cycles;
 
 always @(posedge clk) if (rst_n && irq) irq_high_cycles++;
@@ -60,6 +65,49 @@ task automatic axil_write_at(bit [11:0] addr, bit [31:0] data, longint at, outpu
   axil_bready = 0;
   if (taken != at)
     error($sformatf("write %03h taken at cycle %0d, presented at %0d", addr, taken, at));
+endtask
+
+// Write with its AW and W handshakes placed in a chosen cycle and B taken as soon as it is valid.
+// The model takes the write at its handshake. Returns H, the first cycle of o_axil_bvalid and the
+// response, which must be the model's.
+task automatic place_write(input bit [11:0] addr, input bit [31:0] data, input longint at,
+                           output longint taken, output longint bvalid_at, output int resp,
+                           input bit [3:0] strb = 4'hF);
+  int expected = -1;
+  if (cycle >= at)
+    error($sformatf("no time left to place the write of %03h at cycle %0d", addr, at));
+  while (cycle < at) @(negedge clk);
+  axil_awvalid = 1;
+  axil_awaddr  = addr;
+  axil_wvalid  = 1;
+  axil_wdata   = data;
+  axil_wstrb   = strb;
+  taken        = -1;
+  forever begin
+    sample_point();
+    if (axil_awready && axil_wready) begin
+      taken = cycle;
+      expected = host_write_effect(addr, data, strb);
+    end
+    @(negedge clk);
+    if (taken >= 0) break;
+  end
+  axil_awvalid = 0;
+  axil_wvalid  = 0;
+  axil_bready  = 1;
+  forever begin
+    sample_point();
+    if (axil_bvalid) break;
+    @(negedge clk);
+  end
+  bvalid_at = cycle;
+  resp = axil_bresp;
+  @(negedge clk);
+  axil_bready = 0;
+  if (taken != at)
+    error($sformatf("write %03h taken at cycle %0d, presented at %0d", addr, taken, at));
+  if (resp != expected)
+    error($sformatf("write %03h = %08h: response %0d, expected %0d", addr, data, resp, expected));
 endtask
 
 // Sends dense rounds one at a time until IRQ_STATUS shows a ring overflow, and returns the round

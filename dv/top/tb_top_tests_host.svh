@@ -1096,6 +1096,314 @@ task automatic test_frame_read_race();
       aimed[0], aimed[1], told_apart, background);
 endtask
 
+// RESET WITH OUTPUTS HELD
+
+// Grants egress words one at a time until a word after the header of an update packet waits at
+// the port with TREADY low.
+task automatic hold_inside_packet(output bit found);
+  int waited = 0;
+  found = 0;
+  while (
+  waited++
+  < 20_000) begin
+    @(negedge clk);
+    sample_point();
+    if (!frm_tvalid || frm_tready) continue;
+    if (egress_words.size() != 0) begin
+      found = 1;
+      return;
+    end
+    egress_grant_cycle = cycle + 1;
+  end
+  error("no update packet with a toggle word reached egress");
+endtask
+
+// Takes the AW and W handshakes of a write and leaves its response waiting with BREADY low.
+task automatic leave_write_response(bit [11:0] addr, bit [31:0] data);
+  bit aw_done = 0;
+  bit w_done = 0;
+  @(negedge clk);
+  axil_bready  = 0;
+  axil_awvalid = 1;
+  axil_awaddr  = addr;
+  axil_wvalid  = 1;
+  axil_wdata   = data;
+  axil_wstrb   = 4'hF;
+  forever begin
+    sample_point();
+    if (axil_awvalid && axil_awready) aw_done = 1;
+    if (axil_wvalid && axil_wready) w_done = 1;
+    @(negedge clk);
+    if (aw_done) axil_awvalid = 0;
+    if (w_done) axil_wvalid = 0;
+    if (aw_done && w_done) break;
+  end
+  while (!axil_bvalid) @(negedge clk);
+endtask
+
+// Takes the AR handshake of a read and leaves its data waiting with RREADY low.
+task automatic leave_read_response(bit [11:0] addr);
+  @(negedge clk);
+  axil_rready  = 0;
+  axil_arvalid = 1;
+  axil_araddr  = addr;
+  forever begin
+    sample_point();
+    if (axil_arready) break;
+    @(negedge clk);
+  end
+  @(negedge clk);
+  axil_arvalid = 0;
+  while (!axil_rvalid) @(negedge clk);
+endtask
+
+// A toggle word waits at egress, a write response and a read response wait with their readies low
+// and o_irq is high when i_rst_n falls, with i_frm_tready high from that cycle on. No frame word
+// may be handed over during reset, and the four outputs must be low from its first cycle. After
+// reset no response is given for the old requests, the first frame word is a header and the
+// traffic that follows is checked against the model.
+task automatic test_reset_with_outputs_held();
+  localparam int RESET_CYCLES = 6;
+  bit found;
+  bit first_is_header = 0;
+  bit first_seen = 0;
+  int resp;
+  configure(0, 1, 1, 3);
+  wait_ready();
+  run_patch(0, 3, 0);
+  drain();
+
+  // Interrupt from a refused weight write
+  write_reg(REG_IRQ_ENABLE, 32'(1) << WEIGHT_ERROR_BIT);
+  axil_write(REG_WEIGHT_CMD, weight_word(0, 0, 0, qubit(1, 1), 0), resp);
+  wait_cycles(2);
+  if (irq !== 1'b1) error("o_irq low after a refused weight write with its bit enabled");
+
+  // A window with a toggle word, held after its header
+  egress_hold = 1;
+  plants[0].inject_x[plants[0].round] = 256'(1) << qubit(1, 1);
+  plants[0].inject_z[plants[0].round] = 256'(1) << qubit(1, 1);
+  send_and_wait(plant_round(0));
+  hold_inside_packet(found);
+  if (!found) return;
+
+  // Write and read responses left waiting
+  leave_write_response(REG_BUDGET_X, 32'd500);
+  leave_read_response(REG_ID);
+  @(negedge clk);
+  sample_point();
+  if (!frm_tvalid || frm_tready || egress_words.size() == 0)
+    error("no toggle word held at egress before reset");
+  if (axil_bvalid !== 1'b1 || axil_rvalid !== 1'b1 || irq !== 1'b1)
+    error($sformatf(
+          "before reset: bvalid %0d rvalid %0d o_irq %0d, expected all high",
+          axil_bvalid,
+          axil_rvalid,
+          irq
+          ));
+
+  // Reset, with TREADY high from its first cycle. The drives go out one unit after the falling
+  // edge, once the frame consumer has driven TREADY low for the hold.
+  @(negedge clk);
+  #1;
+  rst_n = 0;
+  egress_ready_in_reset = 1;
+  frm_tready = 1;
+  #3;
+  for (int k = 0; k < RESET_CYCLES; k++) begin
+    if (k != 0) begin
+      @(negedge clk);
+      sample_point();
+    end
+    if (frm_tvalid !== 1'b0) error($sformatf("o_frm_tvalid high in reset cycle %0d", cycle));
+    if (axil_bvalid !== 1'b0 || axil_rvalid !== 1'b0 || irq !== 1'b0)
+      error($sformatf(
+            "reset cycle %0d: bvalid %0d rvalid %0d o_irq %0d, expected all low",
+            cycle,
+            axil_bvalid,
+            axil_rvalid,
+            irq
+            ));
+    if (syn_tready || axil_awready || axil_wready || axil_arready)
+      error($sformatf("a ready is high in reset cycle %0d", cycle));
+  end
+  @(negedge clk);
+  model.reset();
+  shadow.reset();
+  frame_check.reset_latencies();
+  rst_n = 1;
+  egress_ready_in_reset = 0;
+  egress_hold = 0;
+  stats_clear_cycle = cycle;
+
+  // Nothing left of the old requests, and the first word is a header
+  fork
+    begin
+      repeat (64) begin
+        sample_point();
+        if (axil_bvalid || axil_rvalid)
+          error($sformatf("a response after reset for a request made before it, cycle %0d", cycle));
+        @(negedge clk);
+      end
+    end
+    begin
+      forever begin
+        sample_point();
+        if (frm_tvalid && frm_tready) break;
+        @(negedge clk);
+      end
+      first_seen = 1;
+      first_is_header = frm_tdata[31];
+    end
+  join_any
+  check_reset_registers(4'b0000, 0);
+  configure(0, 1, 1, 3);
+  wait_ready();
+  set_noise(0, 0.01, 0.005);
+  run_patch(0, 12, 1, 0, 0);
+  drain();
+  if (!first_seen) error("no frame word after reset");
+  else if (!first_is_header) error("the first frame word after reset is not a header");
+  check_frames("after the stream that followed reset");
+endtask
+
+// REGISTER READS AND WRITES BY THE CYCLE
+
+function automatic void check_bvalid(string what, longint taken, longint bvalid_at, int earliest,
+                                     int latest);
+  if (bvalid_at >= taken + earliest && bvalid_at <= taken + latest) return;
+  if (earliest == latest)
+    error($sformatf(
+          "%s: o_axil_bvalid from H + %0d, expected H + %0d", what, bvalid_at - taken, earliest));
+  else
+    error($sformatf(
+          "%s: o_axil_bvalid from H + %0d, expected H + %0d to H + %0d",
+          what,
+          bvalid_at - taken,
+          earliest,
+          latest
+          ));
+endfunction
+
+// Writes new_value over old_value and reads with its AR handshake at H + offset. The read must
+// return expected (under mask) and the response must come in the cycles given.
+task automatic rw_probe(string name, bit [11:0] write_addr, bit [31:0] old_value,
+                        bit [31:0] new_value, bit [11:0] read_addr, int offset, bit [31:0] expected,
+                        bit [31:0] mask, int bvalid_first, int bvalid_last);
+  longint at;
+  longint taken;
+  longint bvalid_at;
+  longint ar_cycle;
+  int resp;
+  bit [31:0] data;
+  write_reg(write_addr, old_value);
+  @(negedge clk);
+  at = cycle + 4;
+  fork
+    place_write(write_addr, new_value, at, taken, bvalid_at, resp);
+    read_reg_at(read_addr, at + offset, data, ar_cycle);
+  join
+  if ((data & mask) != (expected & mask))
+    error($sformatf(
+          "%s: read with AR at H + %0d returns %08h, expected %08h",
+          name,
+          ar_cycle - taken,
+          data & mask,
+          expected & mask
+          ));
+  check_bvalid(name, taken, bvalid_at, bvalid_first, bvalid_last);
+endtask
+
+// A write on its own, checked for its response and the cycle it comes in.
+task automatic response_probe(string name, bit [11:0] addr, bit [31:0] data, int expected,
+                              int bvalid_first, int bvalid_last, input bit [3:0] strb = 4'hF);
+  longint taken;
+  longint bvalid_at;
+  int resp;
+  @(negedge clk);
+  place_write(addr, data, cycle + 2, taken, bvalid_at, resp, strb);
+  if (resp != expected) error($sformatf("%s: response %0d, expected %0d", name, resp, expected));
+  check_bvalid(name, taken, bvalid_at, bvalid_first, bvalid_last);
+endtask
+
+// Reads of IRQ_ENABLE, DEADLINE, FRAME_ADDR and FRAME_DATA around a write return the old value with
+// their AR handshake in H and the new value in H + 1, PATCH_CFG and PATCH_ACTIVE of an idle patch
+// at their own bounds. Every row of the write-response table is checked for its first cycle.
+task automatic test_register_rw_cycles();
+  bit [31:0] frame_old;
+  bit [31:0] frame_new;
+  bit [15:0] round;
+  bit [31:0] resp_value;
+  configure(0, 1, 1, 3);
+  wait_ready();
+  plants[0].inject_x[plants[0].round+2] = 256'(1) << qubit(0, 1);
+  run_patch(0, 4, 0);
+  drain();
+  frame_old = model.frame_word(0, 0, 0);
+  frame_new = model.frame_word(1, 1, 5);
+  if (frame_old == frame_new) error("the two FRAME_DATA words do not differ");
+
+  // Same register, old at A = H and new from A = H + 1
+  for (int offset = 0; offset <= 1; offset++) begin
+    string at_text = $sformatf(" at H + %0d", offset);
+    rw_probe({"IRQ_ENABLE", at_text}, REG_IRQ_ENABLE, 32'h5A, 32'hA5, REG_IRQ_ENABLE, offset,
+             offset ? 32'hA5 : 32'h5A, 32'hFF, 2, 2);
+    rw_probe({"DEADLINE", at_text}, REG_DEADLINE, 1440, 777, REG_DEADLINE, offset,
+             offset ? 777 : 1440, 32'hFFFF, 2, 2);
+    rw_probe({"FRAME_ADDR", at_text}, REG_FRAME_ADDR, frame_addr_word(0, 0, 0), frame_addr_word(
+             1, 1, 5), REG_FRAME_ADDR, offset, offset ? frame_addr_word(1, 1, 5) : frame_addr_word(
+             0, 0, 0), FRAME_ADDR_MASK, 2, 2);
+    rw_probe({"FRAME_DATA after FRAME_ADDR", at_text}, REG_FRAME_ADDR, frame_addr_word(0, 0, 0),
+             frame_addr_word(1, 1, 5), REG_FRAME_DATA, offset, offset ? frame_new : frame_old, '1,
+             2, 2);
+  end
+  write_reg(REG_IRQ_ENABLE, 0);
+  write_reg(REG_DEADLINE, 1440);
+
+  // PATCH_CFG and PATCH_ACTIVE of the idle patch 3
+  rw_probe("PATCH_CFG at H + 1", REG_PATCH_CFG + 12, cfg_word(0, 0, 3), cfg_word(0, 0, 5),
+           REG_PATCH_CFG + 12, 1, cfg_word(0, 0, 3), 32'hFFF, 4, 5);
+  rw_probe("PATCH_CFG at H + 3", REG_PATCH_CFG + 12, cfg_word(0, 0, 3), cfg_word(0, 0, 5),
+           REG_PATCH_CFG + 12, 3, cfg_word(0, 0, 5), 32'hFFF, 4, 5);
+  rw_probe("PATCH_ACTIVE at H + 2", REG_PATCH_CFG + 12, cfg_word(0, 0, 3), cfg_word(0, 0, 7),
+           REG_PATCH_ACTIVE + 12, 2, cfg_word(0, 0, 3), 32'hFFF, 4, 5);
+  rw_probe("PATCH_ACTIVE at H + 4", REG_PATCH_CFG + 12, cfg_word(0, 0, 3), cfg_word(0, 0, 7),
+           REG_PATCH_ACTIVE + 12, 4, cfg_word(0, 0, 7), 32'hFFF, 4, 5);
+  write_reg(REG_PATCH_CFG + 12, cfg_word(0, 0, 3));
+
+  // Write responses
+  response_probe("FRAME_CLEAR", REG_FRAME_CLEAR, 32'b0010, RESP_OKAY, 3, 3);
+  round = plants[0].round - 16'd2;
+  response_probe("LOGICAL_REQ taken", REG_LOGICAL_REQ, logical_word(0, 0, 1, round), RESP_OKAY, 3,
+                 3);
+  poll_logical(resp_value);
+  void'(check_logical_resp(resp_value, "request for a committed round"));
+  round = plants[0].round + 16'd1;
+  response_probe("LOGICAL_REQ for a later round", REG_LOGICAL_REQ, logical_word(0, 1, 0, round),
+                 RESP_OKAY, 3, 3);
+  response_probe("LOGICAL_REQ while one is outstanding", REG_LOGICAL_REQ, logical_word(
+                 0, 0, 0, round), RESP_SLVERR, 2, 2);
+  response_probe("WEIGHT_CMD", REG_WEIGHT_CMD, weight_word(3, 0, 0, qubit(1, 1), 2), RESP_OKAY, 4,
+                 5);
+  response_probe("WEIGHT_CMD with weight 0", REG_WEIGHT_CMD, weight_word(3, 0, 0, qubit(1, 1), 0),
+                 RESP_SLVERR, 2, 2);
+  response_probe("PATCH_CFG with distance 4", REG_PATCH_CFG + 12, cfg_word(0, 0, 4), RESP_SLVERR, 2,
+                 2);
+  response_probe("PATCH_CFG with a partial strobe", REG_PATCH_CFG + 12, cfg_word(0, 0, 9),
+                 RESP_OKAY, 2, 2, 4'b0011);
+  response_probe("unmapped write", 12'h200, 32'h1234, RESP_SLVERR, 2, 2);
+  write_reg(REG_STATUS, 32'h100);
+  write_reg(REG_IRQ_STATUS, 32'hFF);
+
+  // The outstanding request completes with the stream
+  run_patch(0, 3, 1, 0, 0);
+  poll_logical(resp_value);
+  void'(check_logical_resp(resp_value, "request for a later round"));
+  drain();
+  expect_reg(REG_PATCH_ACTIVE + 12, cfg_word(0, 0, 3), 32'hFFF);
+  check_frames("after the probes");
+endtask
+
 // DISPATCH
 
 `RK_TEST("reset_first_cycle_idle", test_reset_first_cycle_idle())
@@ -1104,3 +1412,5 @@ endtask
 `RK_TEST("logical_ordering", test_logical_ordering())
 `RK_TEST("write_meets_close", test_write_meets_close())
 `RK_TEST("frame_read_race", test_frame_read_race())
+`RK_TEST("reset_with_outputs_held", test_reset_with_outputs_held())
+`RK_TEST("register_rw_cycles", test_register_rw_cycles())

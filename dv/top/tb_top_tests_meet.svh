@@ -1114,6 +1114,215 @@ task automatic test_discard_behind_heavy();
   check_failures_against_limit();
 endtask
 
+// INTERRUPT CLEAR AGAINST AN EVENT
+
+// A W1C of the late-window bit is placed at an offset H - T from the granted TLAST T of a late
+// update packet. The bit is set in T + 3, so the clear keeps it when T >= H - 1 and takes it when
+// T <= H - 2. With only that bit enabled, o_irq rises in T + 3 either way.
+task automatic irq_clear_probe(rk_sweep sweep, int offset);
+  bit found;
+  longint grant;
+  longint taken;
+  longint tlast;
+  longint armed;
+  bit [31:0] value;
+  int s;
+  send_and_wait(plant_round(0));
+  hold_tlast_of(0, -1, found);
+  if (!found) return;
+  s = egress_header[26];
+  arm_irq(LATE_WINDOW_BIT, armed);
+  grant = cycle + 8;
+  egress_grant_cycle = grant;
+  axil_write_at(REG_IRQ_STATUS, 32'(1) << LATE_WINDOW_BIT, grant + offset, taken);
+  while (cycle < grant + 30) @(negedge clk);
+  tlast = granted_tlast(0, s, grant);
+  check_irq_rise($sformatf("late window, W1C at H - T = %0d", taken - tlast), irq_rise_after(armed),
+                 tlast + 3);
+  read_reg(REG_IRQ_STATUS, value);
+  sweep.add(offset, value[LATE_WINDOW_BIT], stated_outcome(taken - tlast, 1, 2));
+  release_egress();
+endtask
+
+// A refused WEIGHT_CMD with STATUS read at H + read_offset. The weight error is set in the cycle X
+// in which o_axil_bvalid rises, so the read returns it when its AR handshake is in X - 1 or later,
+// and o_irq rises in X with only that bit enabled. A W1C of STATUS follows at once, with a read
+// at H + clear_offset of its own.
+task automatic weight_error_probe(string name, bit [31:0] command, int read_offset,
+                                  int bvalid_first, int bvalid_last, int clear_offset);
+  longint armed;
+  longint at;
+  longint taken;
+  longint bvalid_at;
+  longint ar_cycle;
+  int resp;
+  bit [31:0] status;
+  write_reg(REG_STATUS, 32'h100);
+  arm_irq(WEIGHT_ERROR_BIT, armed);
+  @(negedge clk);
+  at = cycle + 4;
+  fork
+    place_write(REG_WEIGHT_CMD, command, at, taken, bvalid_at, resp);
+    read_reg_at(REG_STATUS, at + read_offset, status, ar_cycle);
+  join
+  if (resp != RESP_SLVERR) error($sformatf("%s: response %0d, expected SLVERR", name, resp));
+  check_bvalid(name, taken, bvalid_at, bvalid_first, bvalid_last);
+  check_irq_rise(name, irq_rise_after(armed), bvalid_at);
+  if (status[8] != (ar_cycle + 1 >= bvalid_at))
+    error($sformatf(
+          "%s: STATUS read with AR at H + %0d, o_axil_bvalid from H + %0d, returns weight error %0d",
+          name,
+          ar_cycle - taken,
+          bvalid_at - taken,
+          status[8]
+          ));
+  expect_reg(REG_IRQ_STATUS, 32'(1) << WEIGHT_ERROR_BIT, 32'hFF);
+
+  @(negedge clk);
+  at = cycle + 2;
+  fork
+    place_write(REG_STATUS, 32'h100, at, taken, bvalid_at, resp);
+    read_reg_at(REG_STATUS, at + clear_offset, status, ar_cycle);
+  join
+  if (status[8] != (clear_offset <= 0))
+    error($sformatf(
+          "%s: STATUS read with AR at H + %0d of its W1C returns weight error %0d",
+          name,
+          clear_offset,
+          status[8]
+          ));
+  expect_reg(REG_STATUS, 0, 32'h100);
+endtask
+
+task automatic test_irq_clear_meets_event();
+  rk_sweep late = new("W1C of the late-window bit");
+  configure(0, 1, 1, 3);
+  wait_ready();
+  write_reg(REG_DEADLINE, 20);
+  run_patch(0, 3, 0);
+  drain();
+  egress_hold = 1;
+  for (int offset = -2; offset <= 4; offset++) irq_clear_probe(late, offset);
+  egress_hold = 0;
+  judge_sweep(late);
+  write_reg(REG_DEADLINE, 1440);
+
+  // Weight error from a weight of 0, then from a full pending buffer of the idle patch 2
+  weight_error_probe("weight 0, STATUS at H + 1", weight_word(0, 0, 0, qubit(1, 1), 0), 1, 2, 2, 0);
+  weight_error_probe("weight 0, STATUS at H", weight_word(0, 0, 0, qubit(1, 1), 0), 0, 2, 2, 1);
+  for (int k = 0; k < 16; k++) write_reg(REG_WEIGHT_CMD, weight_word(2, 0, 0, qubit(1, 1), 2));
+  weight_error_probe("full buffer, STATUS at H + 3", weight_word(2, 0, 0, qubit(2, 2), 3), 3, 4, 5,
+                     1);
+  weight_error_probe("full buffer, STATUS at H + 2", weight_word(2, 0, 0, qubit(2, 2), 3), 2, 4, 5,
+                     1);
+  write_reg(REG_IRQ_ENABLE, 0);
+  write_reg(REG_IRQ_STATUS, 32'hFF);
+  run_patch(0, 2, 1, 0, 0);
+  drain();
+endtask
+
+// LOGICAL_REQ AGAINST THE PREVIOUS RESPONSE
+
+// The first request waits for the Z lane window of its round, whose TLAST is granted in t, so its
+// response is valid from V = t + 4. A second request with the other raw outcome is placed at
+// H = V + second_offset, and LOGICAL_RESP is read with its AR handshake at V + read_offset. At
+// V - 2 the second request gets SLVERR and the first response stays. At V - 1 it is taken, a read
+// at V - 1 still returns the first response, one at V returns busy, and the second response follows.
+task automatic spacing_probe(int second_offset, int read_offset);
+  bit found;
+  bit raw = test_rng.below(2);
+  bit [15:0] round = plants[0].round;
+  bit first_result;
+  bit first_invalid;
+  bit first_expired;
+  bit taken_second = second_offset >= -1;
+  longint grant;
+  longint valid_from;
+  longint taken;
+  longint bvalid_at;
+  longint armed;
+  longint ar_cycle;
+  longint model_valid;
+  int resp;
+  bit [31:0] timed_resp;
+  bit [31:0] expected;
+  bit [31:0] final_resp;
+  string name = $sformatf("second LOGICAL_REQ at V - %0d", -second_offset);
+
+  plants[0].inject_x[round] = 256'(1) << qubit(0, 0);
+  send_and_wait(plant_round(0));
+  hold_tlast_of(0, 1, found);
+  if (!found) return;
+  arm_irq(LOGICAL_DONE_BIT, armed);
+  @(negedge clk);
+  grant = cycle + 12;
+  valid_from = grant + 4;
+  egress_grant_cycle = grant;
+  place_write(REG_LOGICAL_REQ, logical_word(0, 0, raw, round), grant - 4, taken, bvalid_at, resp);
+  check_bvalid("first LOGICAL_REQ", taken, bvalid_at, 3, 3);
+  fork
+    place_write(REG_LOGICAL_REQ, logical_word(0, 0, !raw, round), valid_from + second_offset, taken,
+                bvalid_at, resp);
+    read_reg_at(REG_LOGICAL_RESP, valid_from + read_offset, timed_resp, ar_cycle);
+    begin
+      while (cycle < grant + 1) @(negedge clk);
+      if (!model.logical_response(first_result, first_invalid, first_expired, model_valid))
+        error($sformatf("%s: the model has not answered the first request", name));
+    end
+  join
+  void'(granted_tlast(0, 1, grant));
+  check_irq_rise(name, irq_rise_after(armed), valid_from);
+
+  // Response and its cycle
+  if (resp != (taken_second ? RESP_OKAY : RESP_SLVERR))
+    error($sformatf("%s: response %0d", name, resp));
+  check_bvalid(name, taken, bvalid_at, taken_second ? 3 : 2, taken_second ? 3 : 2);
+
+  // The read placed next to V
+  expected = '0;
+  if (taken_second && ar_cycle >= taken + 1) begin
+    expected[LRESP_BUSY_BIT] = 1;
+  end else begin
+    expected[LRESP_VALID_BIT]   = 1;
+    expected[LRESP_RESULT_BIT]  = first_result;
+    expected[LRESP_INVALID_BIT] = first_invalid;
+    expected[LRESP_EXPIRED_BIT] = first_expired;
+  end
+  if (timed_resp[4:0] != expected[4:0])
+    error($sformatf(
+          "%s: LOGICAL_RESP read with AR at V %s %0d returns %h, expected %h",
+          name,
+          (ar_cycle < valid_from) ? "-" : "+",
+          (ar_cycle < valid_from) ? valid_from - ar_cycle : ar_cycle - valid_from,
+          timed_resp[4:0],
+          expected[4:0]
+          ));
+
+  // Well after both, the response of the request that was taken last
+  while (cycle < valid_from + 12) @(negedge clk);
+  read_reg(REG_LOGICAL_RESP, final_resp);
+  if (!final_resp[LRESP_VALID_BIT])
+    error($sformatf("%s: LOGICAL_RESP %h not valid", name, final_resp));
+  else void'(check_logical_resp(final_resp, name));
+  release_egress();
+endtask
+
+task automatic test_logical_req_spacing();
+  configure(0, 1, 1, 3);
+  wait_ready();
+  run_patch(0, 4, 0);
+  drain();
+  egress_hold = 1;
+  spacing_probe(-2, -1);
+  spacing_probe(-2, 0);
+  spacing_probe(-1, -1);
+  spacing_probe(-1, 0);
+  egress_hold = 0;
+  write_reg(REG_IRQ_ENABLE, 0);
+  run_patch(0, 3, 1, 0, 0);
+  drain();
+endtask
+
 // DISPATCH
 
 `RK_TEST("stats_clear_egress", test_stats_clear_egress())
@@ -1122,3 +1331,5 @@ endtask
 `RK_TEST("logical_meets_commit", test_logical_meets_commit())
 `RK_TEST("held_count", test_held_count())
 `RK_TEST("discard_behind_heavy_d15", test_discard_behind_heavy())
+`RK_TEST("irq_clear_meets_event", test_irq_clear_meets_event())
+`RK_TEST("logical_req_spacing", test_logical_req_spacing())
