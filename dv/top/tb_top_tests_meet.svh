@@ -1246,6 +1246,7 @@ task automatic spacing_probe(int second_offset, int read_offset);
   int resp;
   bit [31:0] timed_resp;
   bit [31:0] expected;
+  bit [4:0] compared;
   bit [31:0] final_resp;
   string name = $sformatf("second LOGICAL_REQ at V - %0d", -second_offset);
 
@@ -1278,23 +1279,26 @@ task automatic spacing_probe(int second_offset, int read_offset);
     error($sformatf("%s: response %0d", name, resp));
   check_bvalid(name, taken, bvalid_at, taken_second ? 3 : 2, taken_second ? 3 : 2);
 
-  // The read placed next to V
+  // The read placed next to V. A busy read is compared on its valid and busy bits only, because
+  // the specification gives no other field for it.
   expected = '0;
+  compared = 5'h1F;
   if (taken_second && ar_cycle >= taken + 1) begin
     expected[LRESP_BUSY_BIT] = 1;
+    compared = 5'h11;
   end else begin
     expected[LRESP_VALID_BIT]   = 1;
     expected[LRESP_RESULT_BIT]  = first_result;
     expected[LRESP_INVALID_BIT] = first_invalid;
     expected[LRESP_EXPIRED_BIT] = first_expired;
   end
-  if (timed_resp[4:0] != expected[4:0])
+  if ((timed_resp[4:0] & compared) != expected[4:0])
     error($sformatf(
           "%s: LOGICAL_RESP read with AR at V %s %0d returns %h, expected %h",
           name,
           (ar_cycle < valid_from) ? "-" : "+",
           (ar_cycle < valid_from) ? valid_from - ar_cycle : ar_cycle - valid_from,
-          timed_resp[4:0],
+          timed_resp[4:0] & compared,
           expected[4:0]
           ));
 
