@@ -9,7 +9,8 @@ the frame read path added the rows from R3-1 on. A fourth reading of the predeco
 of the per-window deadlines in the lane budget added the rows from R4-1 on. Rows R4-5 to R4-8 were
 found on the fix of R4-2 to R4-4, and R4-8 is open. A fifth reading, of that fix and of the lane
 backend's split into three layout units, added the rows from R5-1 on. R5-2 and R5-3 were worked on
-the fix before R4-7 changed it. A sixth reading, of the long-wait fix, added the rows from R6-1 on.
+the fix before R4-7 changed it. A sixth reading, of the long-wait fix, added the rows from R6-1 on. A seventh reading, of the
+interface specification against the ports wherever two requests meet, added the rows from R7-1 on.
 
 .. list-table::
    :header-rows: 1
@@ -350,3 +351,23 @@ the fix before R4-7 changed it. A sixth reading, of the long-wait fix, added the
        that case in the specification to a window listed while every waiting window was listed
        that late, or take the wider stamp of R6-1.
      - ``tb_power_ctrl_wrap_marks`` (listed late behind a window listed late), fails
+   * - R7-1
+     - At d = 3 a disable is pending when the closing round of a window has its TLAST handshake at
+       T0, and the next round of the patch follows back to back (TLAST at T0 + 8 to T0 + 16). That
+       round leaves the round buffer before the disable takes effect at the close and opens a stream
+       in the window manager on the disabled patch. The patch never becomes idle again, a later
+       enable never takes effect, and every later packet of the patch is dropped until reset. A
+       final round with a disable pending fails the same way.
+     - high
+     - The window manager opens a stream on a reference round only when the patch is enabled in the
+       configuration in force, and otherwise takes the round and counts it as a dropped packet.
+     - ``disable_then_packet_d3`` (both cases), ``tb_window_manager``
+   * - R7-2
+     - An update word waits on ``o_frm_tvalid`` with ``i_frm_tready`` high when reset comes. In the
+       first reset cycle the word is handed over, and ``o_axil_bvalid``, ``o_axil_rvalid`` and
+       ``o_irq`` stay high, because the registers behind them clear only at the end of that cycle.
+     - medium
+     - The four outputs are gated by ``i_rst_n`` at the top, as the readies are, and the
+       specification (Reset) says so.
+     - ``reset_with_outputs_held``, and the reset assertion of the top testbench from the first
+       reset cycle

@@ -1518,13 +1518,6 @@ endtask
 task automatic deadline_probe(rk_sweep sweep, int offset, int old_deadline, int new_deadline);
   bit found;
   longint close;
-// INTERRUPT CLEAR AGAINST AN EVENT
-
-// A W1C of the late-window bit is placed at an offset H - T from the granted TLAST T of a late
-// update packet. The bit is set in T + 3, so the clear keeps it when T >= H - 1 and takes it when
-// T <= H - 2. With only that bit enabled, o_irq rises in T + 3 either way.
-task automatic irq_clear_probe(rk_sweep sweep, int offset);
-  bit found;
   longint grant;
   longint taken;
   longint tlast;
@@ -1536,8 +1529,6 @@ task automatic irq_clear_probe(rk_sweep sweep, int offset);
   bit late_expected;
   int s;
   write_reg(REG_DEADLINE, old_deadline);
-  bit [31:0] value;
-  int s;
   send_and_wait(plant_round(0));
   hold_tlast_of(0, -1, found);
   if (!found) return;
@@ -1606,6 +1597,27 @@ task automatic test_deadline_write_meets_tlast();
   judge_sweep(earlier);
   write_reg(REG_IRQ_ENABLE, 0);
   write_reg(REG_DEADLINE, 1440);
+  run_patch(0, 3, 1, 0, 0);
+  drain();
+endtask
+
+// INTERRUPT CLEAR AGAINST AN EVENT
+
+// A W1C of the late-window bit is placed at an offset H - T from the granted TLAST T of a late
+// update packet. The bit is set in T + 3, so the clear keeps it when T >= H - 1 and takes it when
+// T <= H - 2. With only that bit enabled, o_irq rises in T + 3 either way.
+task automatic irq_clear_probe(rk_sweep sweep, int offset);
+  bit found;
+  longint grant;
+  longint taken;
+  longint tlast;
+  longint armed;
+  bit [31:0] value;
+  int s;
+  send_and_wait(plant_round(0));
+  hold_tlast_of(0, -1, found);
+  if (!found) return;
+  s = egress_header[26];
   arm_irq(LATE_WINDOW_BIT, armed);
   grant = cycle + 8;
   egress_grant_cycle = grant;
@@ -1810,11 +1822,11 @@ endtask
 `RK_TEST("logical_meets_commit", test_logical_meets_commit())
 `RK_TEST("held_count", test_held_count())
 `RK_TEST("discard_behind_heavy_d15", test_discard_behind_heavy())
+`RK_TEST("irq_clear_meets_event", test_irq_clear_meets_event())
+`RK_TEST("logical_req_spacing", test_logical_req_spacing())
 `RK_TEST("disable_then_packet_d3", test_disable_then_packet())
 `RK_TEST("cfg_before_first_packet", test_cfg_before_first_packet())
 `RK_TEST("final_meets_pending_change", test_final_meets_pending_change())
 `RK_TEST("two_cfg_writes_one_close", test_two_cfg_writes_one_close())
 `RK_TEST("discard_keeps_pending", test_discard_keeps_pending())
 `RK_TEST("deadline_write_meets_tlast", test_deadline_write_meets_tlast())
-`RK_TEST("irq_clear_meets_event", test_irq_clear_meets_event())
-`RK_TEST("logical_req_spacing", test_logical_req_spacing())

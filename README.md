@@ -128,13 +128,14 @@ figures at 384 MHz, slow corner for setup and fast corner for hold:
 | Defect compressor | 1,493 | 207 | 44% | +556.2 ps | 0 | +51.9 ps | 0 | yes |
 | Host registers and statistics | 8,627 | 1,197 | 41% | +361.1 ps | 0 | +48.6 ps | 0 | yes, before the frame wake |
 | Ingress | 15,824 | 2,569 (macros 275) | 41% | +252.5 ps | 0 | +7.7 ps | 0 | yes |
-| Local predecoder (`rk_predecoder`), 5 µm macro halo, 25% | 25,661 after global routing | | 26% | +363.8 ps, flow estimate after global routing | 0 | +21.5 ps, flow estimate after global routing | 0 | routed, power-grid check fails |
+| Local predecoder (`rk_predecoder`), 5 µm macro halo, 25% | 22,698 (4 macros) | 4,113 (macros 1,101) | 26% | +544.8 ps | 0 | +35.5 ps | 0 | yes |
 | Lane engine unit (`rk_lane_engine`) | 18,522 (28 macros) | 9,795 (macros 7,705) | 42% | +192.9 ps | 0 | +22.2 ps | 0 | yes |
 | Lane peel unit (`rk_lane_peel`), 5 µm halo, 30% | 28,820 after global routing (30 macros) | | 32% | -11.5 ps at `o_touched_rd_en`, flow estimate after global routing | -11.5 ps | +23.0 ps, flow estimate after global routing | | in detailed routing when this table was written |
 | Lane commit unit (`rk_lane_commit`) | 1,329 | 183 | 46% | +248.8 ps | 0 | +47.8 ps | 0 | yes |
-| Power and deadline controller | 13,389 | 1,840 | 41% | +285.7 ps | 0 | +46.6 ps | 0 | yes, before the long-wait fix |
+| Power and deadline controller | 15,432 | 2,111 | 41% | +307.1 ps | 0 | +48.9 ps | 0 | yes |
 | Pauli frame | | | | | | | | not run to the end |
-| Window manager, weight table and configuration | | | | | | | | stopped for memory |
+| Window manager | | | | | | | | in detailed routing when this table was written |
+| Weight table and configuration | 37,013 after global routing (4 macros) | | 42% | +351.8 ps, flow estimate after global routing | 0 | +14.3 ps, flow estimate after global routing | | stopped for memory, twice |
 
 Figures without a stage are the signoff STA of `make pnr` on the routed design with extracted
 parasitics. The default macro halo is 2 µm and the default utilization 40%. The compressor ran
@@ -147,12 +148,14 @@ finished when this table was written. The engine unit was laid out with the lane
 1,304 ps engine) and timed again against the current one with `make pnr-sta`, which gives its
 setup figure. With the SDC it was laid out with, its setup slack was +342.9 ps.
 
-The predecoder routed with no DRC violation in 2 hours 7 minutes at 2 router threads, but the final
-report stopped on the power-grid connectivity check. Its macros sit against the right core edge, and
-the rows that start 2 µm past a macro (the platform's row halo) leave a 3 µm sliver of rows at the
-core edge that no power strap crosses. The config now starts the rows at the placement halo, which
-has not been through a layout yet. The signoff STA did not run, so the table gives the figures of the
-global-routing stage.
+The predecoder's first layout routed with no DRC violation but stopped on the final power-grid
+check, because rows that started 2 µm past a macro (the platform's row halo) left a 3 µm sliver at
+the core edge that no power strap crossed. The config now starts the rows at the placement halo, and
+the second layout passed every step of the flow (8,099 s at 3 router threads).
+
+The weight table's layouts were both stopped in detailed routing, the second in its first
+iteration at 8 GB beside two other routes, to keep memory for the predecoder's router. Its table row
+gives the global-routing figures of the second run.
 
 Before the split the lane backend was laid out whole, twice, and neither run reached detailed
 routing (clock skew between four clock roots, then memory). Since the split each lane unit has one
