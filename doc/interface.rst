@@ -891,7 +891,8 @@ Requests that meet
    * - update packets of both lanes ready at once
      - order free, interleaved at packet boundaries only
    * - a packet of a patch whose disable is pending
-     - accepted until the flush window has closed, dropped afterwards
+     - accepted up to the packet that closes the flush window. Every later packet of the patch is
+       dropped and counted, also one that arrives before the close has been taken
    * - an AXI4-Lite read and a write of the same register, or a PATCH_ACTIVE read and a PATCH_CFG
        write
      - as given under Host registers

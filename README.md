@@ -134,7 +134,7 @@ figures at 384 MHz, slow corner for setup and fast corner for hold:
 | Lane commit unit (`rk_lane_commit`) | 1,329 | 183 | 46% | +248.8 ps | 0 | +47.8 ps | 0 | yes |
 | Power and deadline controller | 15,432 | 2,111 | 41% | +307.1 ps | 0 | +48.9 ps | 0 | yes |
 | Pauli frame | | | | | | | | not run to the end |
-| Window manager | | | | | | | | in detailed routing when this table was written |
+| Window manager | 40,112 after global routing (12 macros) | | 41% | -142.7 ps at `o_evt_ready`, flow estimate after global routing | | +24.9 ps, flow estimate after global routing | | stopped in detailed routing, twice |
 | Weight table and configuration | 37,013 after global routing (4 macros) | | 42% | +351.8 ps, flow estimate after global routing | 0 | +14.3 ps, flow estimate after global routing | | stopped for memory, twice |
 
 Figures without a stage are the signoff STA of `make pnr` on the routed design with extracted
@@ -154,8 +154,13 @@ the core edge that no power strap crossed. The config now starts the rows at the
 the second layout passed every step of the flow (8,099 s at 3 router threads).
 
 The weight table's layouts were both stopped in detailed routing, the second in its first
-iteration at 8 GB beside two other routes, to keep memory for the predecoder's router. Its table row
-gives the global-routing figures of the second run.
+iteration at 8 GB beside two other routes, to keep memory for the predecoder's router. The window
+manager's second layout ran on the code before the drop of a disabled patch's round (R7-1, one flop
+and its decode) and was stopped when its detailed route began, because it could not have finished
+before the figures were recorded. Its global-routing stage shows a path that fails: the event at
+`i_evt` decides `o_evt_ready` in the same cycle through about 730 ps of logic, which does not fit
+between the generic 1,000 ps budgets on both ports. The rows of both units give the global-routing
+figures of their second runs.
 
 Before the split the lane backend was laid out whole, twice, and neither run reached detailed
 routing (clock skew between four clock roots, then memory). Since the split each lane unit has one
@@ -192,7 +197,9 @@ repair buffers (`REPAIR_BUFFER_PERCENT`) and set the macros per clock leaf
 changed.
 
 The gate-level runs take the flattened netlist of `make synth`. The synthesis, gate-level and power
-figures above come from the netlist of commit 13644e7. Icarus runs the reset from X
+figures above come from the netlist of commit 13644e7. The RTL has changed since in the power
+controller (R5-2 and R5-3), the window manager and the host registers' drop count (R7-1), and the
+reset gating of four top outputs (R7-2), and the netlist has not been built again. Icarus runs the reset from X
 (`make gls-reset`) with the installed ASAP7 cell models, and every control output is known in every
 cycle after reset.
 Verilator runs the top-level tests on the netlist, self-checking against the model as at RTL
@@ -243,16 +250,17 @@ The rest of the list is here.
   Results are bit-exact, so only the schedule is affected, and the block-level latency target is met
   with room. What is left: the peeler's scan still spends a cycle on every visited entry, the next
   frontier is not prefetched during the fuse, and a union takes 3 cycles on the one node-RAM read port.
-- `make pnr` does not pass. The defect compressor, the host registers, the ingress, the lane engine
-  unit, the lane commit unit and the power controller are routed with no DRC violation and positive
-  slack at both corners, the host registers and the power controller on earlier code (layout table).
-  The lane peel unit has had four layouts. The first three stopped in clock-tree synthesis on its
+- `make pnr` does not pass. The defect compressor, the ingress, the local predecoder, the lane
+  engine unit, the lane commit unit and the power controller are routed with no DRC violation and
+  positive slack at both corners (layout table). The lane peel unit has had four layouts. The first three stopped in clock-tree synthesis on its
   read share and on hold repair, and the fourth, with a larger read share and buffer cap, was in
   detailed routing when this was written, with one endpoint at -11.5 ps after global routing
   (`o_touched_rd_en`). By the two-attempt rule it stands here as a miss with those figures. The
-  predecoder routed with no DRC violation in an earlier run but failed the final power-grid check on
-  a sliver of rows at the core edge, and its run with the row-halo change has not finished. The
-  Pauli frame, the window manager and the weight table have no layout that ran to the end.
+  weight table and the window manager had two layouts each that were stopped in detailed routing
+  (for memory, and for time), and stand here as misses with their global-routing figures. The window
+  manager's also shows -142.7 ps on the same-cycle path from `i_evt` to `o_evt_ready`, which needs a
+  register at the event input (or a budget on `i_evt` that follows from a registered source in the
+  compressor, with its reason in the SDC) before a third layout.
 - The SDC credits a neighbouring unit with 500 ps of clock latency on min paths at both corners, but
   the lane engine unit's flops see about 200 ps at the fast corner (its clock-tree report), so the
   credit is optimistic for hold on inputs that reach a macro whose clock arrives late. This follows
@@ -260,6 +268,21 @@ The rest of the list is here.
 - The Pauli frame takes a window's latency as a 16-bit difference of stamps, so a window committed
   more than 65,535 cycles after its close wraps in the latency histogram and is not counted as late.
   `latency_over_stamp_d3` shows it and is listed as a known issue.
+- A round that follows the closing round of a flush window with a disable pending, back to back,
+  leaves the round buffer before the disable takes effect. It is dropped and counted, but its
+  detection events and outside bits have already reached the defect and outside-bit counters, which
+  the model leaves out. An enable written about 13 to 17 cycles after that closing TLAST takes
+  effect while the round is still in the compressor, so the round opens a stream and the next
+  packet discards it. Both were seen in a scratch simulation and have no test in the suite. A fix
+  holds such a round at the round buffer, or treats a patch as idle only when the compressor holds
+  none of its rounds.
+- The reference model closes a patch's stream at a distance-change flush, where the specification
+  keeps its round-order check, and frees sealed weight slots at the close, where the specification
+  holds them until the lane takes the window. No test places a packet or a weight write where the
+  two differ.
+- The specification gives no value for the result bits of a LOGICAL_RESP read while a request is
+  busy, and the budget sentence (B and D read at the engine's start, a write used from H + 2) has no
+  test.
 - The power figures come from the netlist before placement (gate-level paragraph above). A figure
   with the clock trees and wire parasitics needs a routed layout of the whole design, which
   `make pnr` does not make, so the power of the laid-out chip is not known.
