@@ -93,7 +93,7 @@ and gave the same figures.
 | Top-level tests on the netlist (Verilator), self-checking against the model | pass | `gap_late_short` passes (31,470 cycles, both lanes, the predecoder, egress stalls and a logical readout, 383 s with its dump), `four_patch_d15` passes (60,132 cycles, four d = 15 patches at p = 0.1%, 72 windows, p99.9 latency 495 cycles, engine duty 9.6% (X) and 10.4% (Z), 781 s with its dump) | `make gls-top`, `make power-quiet` |
 | Power at the slow corner before placement, `gap_late_short` on the netlist, 31,471 cycles | | 36.11 mW (internal 17.17, switching 0.19, leakage 18.75), macros 33.71 mW (93.4%), clock-gated units 35.06 mW (97.1%), logic shared with free-running flops 0.006 mW | `make power` |
 | Quiet-chip power, same corner, four d = 15 patches at p = 0.1% (`four_patch_d15`), 60,134 cycles | | 47.88 mW (internal 28.79, switching 0.35, leakage 18.73), macros 44.94 mW (93.9%), clock-gated units 46.82 mW (97.8%), logic shared with free-running flops 0.007 mW | `make power-quiet` |
-| Unit layouts | routed, no DRC, slack >= 0 | the defect compressor, the host registers, the ingress, the lane engine unit, the lane commit unit and the power controller routed clean, the others not (table below) | `make pnr`, `make pnr-sta` |
+| Unit layouts | routed, no DRC, slack >= 0 | the defect compressor, the ingress, the local predecoder, the lane engine and commit units, the power controller and the host registers routed clean; the lane peel unit, the window manager, the weight table and the Pauli frame not (table below) | `make pnr`, `make pnr-sta` |
 
 The full design is over 40,000 cells, so `make pnr` lays it out unit by unit from one config and
 SDC (`syn/flow/config.mk`, `syn/constraints.sdc`), and the top is timed whole by `make synth` only.
@@ -126,26 +126,24 @@ figures at 384 MHz, slow corner for setup and fast corner for hold:
 | Unit | Cells | Area (µm²) | Utilization | Setup WNS | Setup TNS | Hold WNS | Router DRC | Routed |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | Defect compressor | 1,493 | 207 | 44% | +556.2 ps | 0 | +51.9 ps | 0 | yes |
-| Host registers and statistics | 8,627 | 1,197 | 41% | +361.1 ps | 0 | +48.6 ps | 0 | yes, before the frame wake |
+| Host registers and statistics | 8,660 | 1,203 | 41% | +338.3 ps | 0 | +50.8 ps | 0 | yes |
 | Ingress | 15,824 | 2,569 (macros 275) | 41% | +252.5 ps | 0 | +7.7 ps | 0 | yes |
 | Local predecoder (`rk_predecoder`), 5 µm macro halo, 25% | 22,698 (4 macros) | 4,113 (macros 1,101) | 26% | +544.8 ps | 0 | +35.5 ps | 0 | yes |
 | Lane engine unit (`rk_lane_engine`) | 18,522 (28 macros) | 9,795 (macros 7,705) | 42% | +192.9 ps | 0 | +22.2 ps | 0 | yes |
-| Lane peel unit (`rk_lane_peel`), 5 µm halo, 30% | 28,820 after global routing (30 macros) | | 32% | -11.5 ps at `o_touched_rd_en`, flow estimate after global routing | -11.5 ps | +23.0 ps, flow estimate after global routing | | in detailed routing when this table was written |
+| Lane peel unit (`rk_lane_peel`), 5 µm halo, 30% | 28,820 after global routing (30 macros) | | 32% | -11.5 ps at `o_touched_rd_en`, flow estimate after global routing | -11.5 ps | +23.0 ps, flow estimate after global routing | | stopped in detailed routing (fourth layout) |
 | Lane commit unit (`rk_lane_commit`) | 1,329 | 183 | 46% | +248.8 ps | 0 | +47.8 ps | 0 | yes |
 | Power and deadline controller | 15,432 | 2,111 | 41% | +307.1 ps | 0 | +48.9 ps | 0 | yes |
-| Pauli frame | | | | | | | | not run to the end |
-| Window manager | 40,112 after global routing (12 macros) | | 41% | -142.7 ps at `o_evt_ready`, flow estimate after global routing | | +24.9 ps, flow estimate after global routing | | stopped in detailed routing, twice |
+| Pauli frame | 29,386 after global routing | | 40% | -4.6 ps at `o_frame_rd_data`, flow estimate after global routing | -15.6 ps | +47.6 ps, flow estimate after global routing | | stopped in detailed routing, twice |
+| Window manager | 40,112 after global routing (12 macros) | | 41% | -142.7 ps at `o_evt_ready`, flow estimate after global routing | -142.7 ps | +24.9 ps, flow estimate after global routing | | stopped in detailed routing, twice |
 | Weight table and configuration | 37,013 after global routing (4 macros) | | 42% | +351.8 ps, flow estimate after global routing | 0 | +14.3 ps, flow estimate after global routing | | stopped for memory, twice |
 
 Figures without a stage are the signoff STA of `make pnr` on the routed design with extracted
 parasitics. The default macro halo is 2 µm and the default utilization 40%. The compressor ran
 before the TNS lines were added to the STA script, and its TNS is given as 0 because its worst slack
-is positive at both corners. The compressor, the ingress and the host registers were laid out on
-earlier code, the host registers before they gained the frame unit's wake (one output and its
-decode). The three lane units ran on the code as it stands. The power controller was laid out on the code
-before the long-wait fix of the lane budget (R5-2 and R5-3), and its layout on the fixed code had not
-finished when this table was written. The engine unit was laid out with the lane RAM shares of an earlier SDC (1,200 ps read,
-1,304 ps engine) and timed again against the current one with `make pnr-sta`, which gives its
+is positive at both corners. The compressor and the ingress were laid out on earlier code, and
+their own RTL has not changed since. The lane units, the predecoder, the power controller and the
+host registers ran on the code as it stands. The engine unit was laid out with the lane RAM shares
+of an earlier SDC (1,200 ps read, 1,304 ps engine) and timed again against the current one with `make pnr-sta`, which gives its
 setup figure. With the SDC it was laid out with, its setup slack was +342.9 ps.
 
 The predecoder's first layout routed with no DRC violation but stopped on the final power-grid
@@ -157,10 +155,13 @@ The weight table's layouts were both stopped in detailed routing, the second in 
 iteration at 8 GB beside two other routes, to keep memory for the predecoder's router. The window
 manager's second layout ran on the code before the drop of a disabled patch's round (R7-1, one flop
 and its decode) and was stopped when its detailed route began, because it could not have finished
-before the figures were recorded. Its global-routing stage shows a path that fails: the event at
-`i_evt` decides `o_evt_ready` in the same cycle through about 730 ps of logic, which does not fit
-between the generic 1,000 ps budgets on both ports. The rows of both units give the global-routing
-figures of their second runs.
+before the figures were recorded, and so was the Pauli frame's second layout, in the second
+iteration of its detailed route. The window manager's global-routing stage shows a path that
+fails: the event at `i_evt` decides `o_evt_ready` in the same cycle through about 730 ps of logic, which does not fit
+between the generic 1,000 ps budgets on both ports. The Pauli frame's shows -4.6 ps on the read of the frame
+bits from `i_frame_rd_addr` to `o_frame_rd_data`, a same-cycle path between two registers of the
+host block. The rows of the three
+units give the global-routing figures of their second runs.
 
 Before the split the lane backend was laid out whole, twice, and neither run reached detailed
 routing (clock skew between four clock roots, then memory). Since the split each lane unit has one
@@ -251,13 +252,15 @@ The rest of the list is here.
   with room. What is left: the peeler's scan still spends a cycle on every visited entry, the next
   frontier is not prefetched during the fuse, and a union takes 3 cycles on the one node-RAM read port.
 - `make pnr` does not pass. The defect compressor, the ingress, the local predecoder, the lane
-  engine unit, the lane commit unit and the power controller are routed with no DRC violation and
+  engine unit, the lane commit unit, the power controller and the host registers are routed with no DRC violation and
   positive slack at both corners (layout table). The lane peel unit has had four layouts. The first three stopped in clock-tree synthesis on its
   read share and on hold repair, and the fourth, with a larger read share and buffer cap, was in
   detailed routing when this was written, with one endpoint at -11.5 ps after global routing
   (`o_touched_rd_en`). By the two-attempt rule it stands here as a miss with those figures. The
-  weight table and the window manager had two layouts each that were stopped in detailed routing
-  (for memory, and for time), and stand here as misses with their global-routing figures. The window
+  weight table, the window manager and the Pauli frame had two layouts each that were stopped
+  before the end (for memory, and for time), and stand here as misses with their global-routing
+  figures. The Pauli frame's shows -4.6 ps on its frame-bit read from `i_frame_rd_addr` to
+  `o_frame_rd_data`. The window
   manager's also shows -142.7 ps on the same-cycle path from `i_evt` to `o_evt_ready`, which needs a
   register at the event input (or a budget on `i_evt` that follows from a registered source in the
   compressor, with its reason in the SDC) before a third layout.
