@@ -82,7 +82,7 @@ and gave the same figures.
 | Logical failures per round at p = 0.1%, d = 5, 7, 9 | falling with d, RTL equal to the model | 1.6e-6, 1.2e-8, 0 (95% intervals 7.2e-7 to 1.7e-4, 3.1e-9 to 1.5e-5, 0 to 3.9e-4, which overlap), RTL equal to the model in every stratum, predecoder off | `make threshold` |
 | Lane window time at d = 15, p = 0.1%, mean | <= 150 cycles | 181 (X), 183 (Z) | `make run-tb_lane_targets` |
 | Lane window time, 99.9th percentile | <= 340 cycles | 427 (X), 460 (Z) | `make run-tb_lane_targets` |
-| Line and branch coverage of the shipped RTL | >= 90% each | 98.9% of lines (3,071 of 3,104), 97.3% of branches (4,774 of 4,906), every file above 90% but `rk_engine_ports` (see known issues) | `make coverage` |
+| Line and branch coverage of the shipped RTL | >= 90% each | 98.9% of lines (3,076 of 3,109), 97.4% of branches (4,777 of 4,906), every file above 90% but `rk_engine_ports` (see known issues) | `make coverage` |
 | Cover points of the test plan hit | all | 79 of 79 | `make coverage` |
 | Planted faults killed | all, at most 2 waived | 32 of 34 killed, 2 waived as equivalent (lane, row 22, and power, row 36) | `make mutants` |
 | Window order, union-find roots and merges, ingress order and drop counts, predecoder leave order and pairs | proved | every proof, cover and harness simulation passes, bounded at the depths given in `formal/README.rst` and `formal/predecoder/README.rst`, 384 s at 8 jobs on a machine shared with layouts (load average about 9) | `make formal` |
