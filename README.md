@@ -252,18 +252,18 @@ The rest of the list is here.
   with room. What is left: the peeler's scan still spends a cycle on every visited entry, the next
   frontier is not prefetched during the fuse, and a union takes 3 cycles on the one node-RAM read port.
 - `make pnr` does not pass. The defect compressor, the ingress, the local predecoder, the lane
-  engine unit, the lane commit unit, the power controller and the host registers are routed with no DRC violation and
-  positive slack at both corners (layout table). The lane peel unit has had four layouts. The first three stopped in clock-tree synthesis on its
-  read share and on hold repair, and the fourth, with a larger read share and buffer cap, was in
-  detailed routing when this was written, with one endpoint at -11.5 ps after global routing
-  (`o_touched_rd_en`). By the two-attempt rule it stands here as a miss with those figures. The
-  weight table, the window manager and the Pauli frame had two layouts each that were stopped
-  before the end (for memory, and for time), and stand here as misses with their global-routing
-  figures. The Pauli frame's shows -4.6 ps on its frame-bit read from `i_frame_rd_addr` to
-  `o_frame_rd_data`. The window
-  manager's also shows -142.7 ps on the same-cycle path from `i_evt` to `o_evt_ready`, which needs a
-  register at the event input (or a budget on `i_evt` that follows from a registered source in the
-  compressor, with its reason in the SDC) before a third layout.
+  engine unit, the lane commit unit, the power controller and the host registers are routed with no
+  DRC violation and positive slack at both corners (layout table). The lane peel unit has had four
+  layouts. The first three stopped in clock-tree synthesis on its read share and on hold repair, and
+  the fourth, with a larger read share and buffer cap, was stopped in detailed routing, with one
+  endpoint at -11.5 ps after global routing (`o_touched_rd_en`). The weight table, the window
+  manager and the Pauli frame had two layouts each that were stopped before the end (for memory,
+  and for time). By the two-attempt rule these four units stand here as misses with their
+  global-routing figures. The Pauli frame's shows -4.6 ps on its frame-bit read from
+  `i_frame_rd_addr` to `o_frame_rd_data`. The window manager's shows -142.7 ps on the same-cycle
+  path from `i_evt` to `o_evt_ready`, which needs a register at the event input (or a budget on
+  `i_evt` that follows from a registered source in the compressor, with its reason in the SDC)
+  before a third layout.
 - The SDC credits a neighbouring unit with 500 ps of clock latency on min paths at both corners, but
   the lane engine unit's flops see about 200 ps at the fast corner (its clock-tree report), so the
   credit is optimistic for hold on inputs that reach a macro whose clock arrives late. This follows
