@@ -10,12 +10,14 @@ set output_ports [all_outputs]
 
 # NEIGHBOUR CLOCK LATENCY
 # A unit is laid out alone, so its inputs are timed from the ideal clock edge while its own flops see
-# the propagated tree. The neighbouring block hangs on the same tree and its flops see about the
-# same insertion delay as ours. The lane's tree reaches its flops after about 630 ps (make pnr, clock
-# skew report after CTS), and we credit the neighbour with 500 ps of it on min paths only. The 130 ps
-# left over covers the skew between the two trees. Max paths keep the ideal edge, which is
-# pessimistic for setup.
-set neighbour_min_latency 500
+# the propagated tree. The neighbouring unit hangs on the same tree, and its earliest flop is clocked
+# no sooner than the smallest insertion delay of any unit's tree. We credit the neighbour with that
+# delay less its skew on min paths only. The defect compressor has the smallest tree of the routed
+# units (make pnr, clock latency report): 59.8 ps earliest and 7.3 ps skew at the fast corner, 111.8
+# and 13.2 ps at the slow corner. An SDC has no input delay per corner, so the fast corner's figure,
+# rounded down, serves both. sta.tcl fails a routed unit whose earliest flop less its skew falls
+# below the credit. Max paths keep the ideal edge, which is pessimistic for setup.
+set neighbour_min_latency 50
 
 # INPUT DELAYS
 # Every input is launched by a flop of a neighbouring block in the same clock domain. The max delay
@@ -65,4 +67,16 @@ if {[llength $peel_ram_inputs] > 0} {
 }
 if {[llength $peel_ram_outputs] > 0} {
   set_output_delay -max [expr {$ram_period - $ram_read_share}] -clock core_clock $peel_ram_outputs
+}
+
+# The touched list sits in the engine unit, and the peeler's scan drives its read enable and address
+# from the peel unit. They reach the macros through the engine's port multiplexer and take the write
+# side's shares, as the engine's node and edge ports do.
+set peel_touched_outputs [get_ports -quiet {o_touched_rd_en o_touched_rd_addr*}]
+set engine_touched_inputs [get_ports -quiet {i_peel_touched_rd_en i_peel_touched_rd_addr*}]
+if {[llength $peel_touched_outputs] > 0} {
+  set_output_delay -max $ram_write_share -clock core_clock $peel_touched_outputs
+}
+if {[llength $engine_touched_inputs] > 0} {
+  set_input_delay -max [expr {$ram_period - $ram_write_share}] -clock core_clock $engine_touched_inputs
 }

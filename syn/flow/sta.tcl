@@ -109,6 +109,42 @@ if {!$power_only} {
       puts [format "%s %s slack %s ps" $corner [expr {$check == "max" ? "setup" : "hold"}] $slack]
     }
   }
+
+  # CLOCK TREE
+  # The SDC credits the flops of a neighbouring unit with a clock latency on min paths. That holds
+  # only while the earliest flop of every routed unit, less its tree's skew, sees at least as much.
+  if {$stage != "synth"} {
+    set sdc_path $::env(SDC_FILE)
+    if {[info exists ::env(RK_SDC)] && $::env(RK_SDC) != ""} {
+      set sdc_path $::env(RK_SDC)
+    }
+    set sdc_file [open $sdc_path]
+    set sdc_text [read $sdc_file]
+    close $sdc_file
+    if {![regexp {\nset neighbour_min_latency ([0-9.]+)} $sdc_text -> credit]} {
+      puts "clock tree: no neighbour_min_latency in $sdc_path"
+      set met 0
+      set credit none
+    }
+    foreach corner {slow fast} {
+      sta::redirect_string_begin
+      report_clock_latency -scenes $corner -digits 1
+      set text [sta::redirect_string_end]
+      puts "clock latency at the $corner corner"
+      puts $text
+      if {![regexp {\n\s*([0-9.]+)\s+([0-9.]+) latency\n\s*([0-9.]+) skew} $text -> earliest latest skew]} {
+        puts "clock tree $corner: no latency report"
+        set met 0
+        continue
+      }
+      puts [format "clock tree %s: earliest %s ps, latest %s ps, skew %s ps, SDC credit %s ps" \
+        $corner $earliest $latest $skew $credit]
+      if {$credit != "none" && $earliest - $skew < $credit} {
+        puts "clock tree $corner: earliest flop less the skew is below the SDC credit"
+        set met 0
+      }
+    }
+  }
   puts [expr {$met ? "timing: MET" : "timing: VIOLATED"}]
 
   # Total negative slack over both corners
