@@ -548,7 +548,8 @@ other than all ones gets OKAY and changes nothing.
    * - 0x064
      - LOGICAL_RESP
      - RO
-     - [0] valid, [1] result, [2] invalid, [3] expired, [4] busy (request outstanding)
+     - [0] valid, [1] result, [2] invalid, [3] expired, [4] busy (request outstanding). Bits [3:0]
+       read 0 while busy is 1
    * - 0x070
      - FRAME_ADDR
      - RW
@@ -570,8 +571,11 @@ other than all ones gets OKAY and changes nothing.
      - 16 latency bins of 128 cycles, the last bin holds every latency of 1,920 cycles or more
 
 The host block decodes a write in the cycle after the later of its AW and W handshakes, because only
-one write is in flight at a time. Below, H is the cycle of that later handshake. A read takes its
-value in the cycle after its AR handshake, and its data is valid from the cycle after that.
+one write is in flight at a time. Below, H is the cycle of that later handshake. A read whose AR
+handshake is in cycle A takes its value in cycle A + 1, and its data is valid from cycle A + 2. A
+FRAME_DATA read also takes its value in cycle A + 1, but its data is valid from cycle A + 3, because
+the frame bits are registered in the frame before they reach the host block. The next AR handshake
+comes at the earliest in the cycle after the R handshake.
 
 The write response is valid from the cycle given below. The AW and W handshakes of the next write
 come at the earliest in the cycle after the B handshake, so the H values of two writes are at least 3
@@ -712,10 +716,15 @@ cycle acts after it. The header handshake plays no part.
      - applied after the clear. The packet's toggles and history are in the frame, and a failed or
        discarded status sets the invalid flag
 
-The committed-through round is not cleared, so a waiting logical request still completes. A
-FRAME_DATA read returns the cleared bits when its AR handshake is in cycle H + 2 or later. When the
+The committed-through round is not cleared, so a waiting logical request still completes. When the
 packet in cycle T completes a waiting logical request, the result and the invalid flag are taken
 after the clear when H <= T - 1 and before it when H >= T.
+
+A FRAME_DATA read whose AR handshake is in cycle A returns the frame bits as they stand after the
+clears and update packets applied at the end of cycle A or earlier, although its data is valid only
+from cycle A + 3 (see Host registers). It returns the cleared bits when A >= H + 2 and the bits
+before the clear when A <= H + 1. It includes the toggles of the update packet in cycle T when
+A >= T + 1 and leaves them out when A <= T.
 
 Logical request
 ~~~~~~~~~~~~~~~
@@ -738,7 +747,7 @@ round, and k = H - t.
      - H + 5
 
 A LOGICAL_RESP read whose AR handshake is in the cycle before the one in the table, or later,
-returns the response. An earlier read from cycle H + 1 on returns busy.
+returns the response. An earlier read from cycle H + 1 on returns busy, with bits [3:0] at 0.
 
 The response is taken from the logical history, the committed-through round and the invalid flag as
 they stand after the update packets whose TLAST handshake is in cycle max(H + 1, t) or earlier. No
@@ -879,11 +888,9 @@ Requests that meet
      - as given under Frame clear
    * - LOGICAL_REQ near the TLAST handshake of the update packet that completes its round
      - as given under Logical request
-   * - FRAME_DATA read whose bits are taken in the cycle in which a window of that patch is
-       committed
-     - the read returns the frame bits without that window's toggles. A read takes its bits in the
-       cycle after its AR handshake, so it includes a window only when its AR handshake is at least
-       one cycle after the window's TLAST handshake
+   * - FRAME_DATA read near the TLAST handshake of an update packet of that patch
+     - as given under Frame clear. The read includes the packet's toggles only when its AR
+       handshake is at least one cycle after the packet's TLAST handshake
    * - STATS_CLEAR near a counted event
      - as given under Statistics clear
    * - IRQ_STATUS or STATUS write of 1 near an event that sets that bit
