@@ -172,11 +172,19 @@ module rk_pauli_frame
   end
 
   // FRAME READ
-  // Frame 0 holds the X frame bits, which the Z lane commits.
+  // Frame 0 holds the X frame bits, which the Z lane commits. The word is registered here to keep
+  // the select out of the host's read mux, and the host wakes this unit for the cycle in which a
+  // FRAME_DATA read takes it, so the register never holds a word of a gated cycle.
   logic [NUM_QUBITS-1:0] read_frame;
+  logic [FRM_DATA_W-1:0] read_data_r;
 
   assign read_frame = frame_r[i_frame_rd_addr.patch][!i_frame_rd_addr.frame];
-  assign o_frame_rd_data = read_frame[i_frame_rd_addr.word*FRM_DATA_W+:FRM_DATA_W];
+
+  always_ff @(posedge i_clk) begin
+    read_data_r <= read_frame[i_frame_rd_addr.word*FRM_DATA_W+:FRM_DATA_W];
+  end
+
+  assign o_frame_rd_data = read_data_r;
 
   // LOGICAL READOUT
   // A waiting request is checked only after it arrives and after each history change, so the

@@ -95,7 +95,10 @@ module tb_pauli_frame;
   logic lreq_ready;
   logic lresp_valid;
 
-  assign wake = (|commit_valid) || clear_valid || lreq_valid;
+  // The host wakes the frame in the cycle of a FRAME_DATA read's AR handshake.
+  logic frame_read = 1'b0;
+
+  assign wake = (|commit_valid) || clear_valid || lreq_valid || frame_read;
   assign commit_ready = commit_ready_raw & {NUM_TYPES{en}};
   assign clear_ready = clear_ready_raw && en;
   assign lreq_ready = lreq_ready_raw && en;
@@ -231,6 +234,7 @@ module tb_pauli_frame;
   int events_seen = 0;
   int frame_reads = 0;
   int frame_reads_set = 0;
+  int frame_reads_gated = 0;
 
   task automatic fail(string msg);
     $display("ERROR @%0d: %s", cycles, msg);
@@ -257,6 +261,11 @@ module tb_pauli_frame;
   bit stat_failed;
   bit stat_discarded;
   bit stat_late;
+  bit read_woken = 1'b0;
+  bit read_due = 1'b0;
+  bit read_asked = 1'b0;
+  logic [31:0] read_expected;
+  frame_addr_t read_addr;
 
   always @(posedge clk) begin
     cycles++;
@@ -278,6 +287,8 @@ module tb_pauli_frame;
       cand_valid = 1'b0;
       stat_due   = 1'b0;
       apply_due  = 1'b0;
+      read_due   = 1'b0;
+      read_woken = 1'b0;
       rx_words.delete();
       model_reset();
       in_reset = 1'b1;
@@ -302,18 +313,29 @@ module tb_pauli_frame;
         fail("stray event");
       stat_due = 1'b0;
 
-      // Frame read port, against the frame before this edge's commits and clears
-      begin
-        automatic int lane = frame_rd_addr.frame ? TYPE_X : TYPE_Z;
-        automatic logic [31:0] exp_word;
-        for (int b = 0; b < 32; b++) begin
-          exp_word[b] = frame_bits[frame_rd_addr.patch][lane][frame_rd_addr.word*32+b];
+      // Frame read port
+      // The word is registered in every cycle in which the clock runs, from the frame before that
+      // edge's commits and clears. A read woken by the host must find the clock running.
+      if (read_due) begin
+        if (read_asked) begin
+          frame_reads++;
+          if (read_expected != 0) frame_reads_set++;
         end
-        frame_reads++;
-        if (exp_word != 0) frame_reads_set++;
-        if (frame_rd_data !== exp_word)
+        if (frame_rd_data !== read_expected)
           fail($sformatf(
-               "frame read %p: %08h, expected %08h", frame_rd_addr, frame_rd_data, exp_word));
+               "frame read %p: %08h, expected %08h", read_addr, frame_rd_data, read_expected));
+      end
+      if (read_woken && !en) fail("frame clock gated in the cycle of a woken read");
+      if (!en) frame_reads_gated++;
+      read_due   = en;
+      read_asked = read_woken;
+      read_woken = frame_read;
+      if (en) begin
+        automatic int lane = frame_rd_addr.frame ? TYPE_X : TYPE_Z;
+        for (int b = 0; b < 32; b++) begin
+          read_expected[b] = frame_bits[frame_rd_addr.patch][lane][frame_rd_addr.word*32+b];
+        end
+        read_addr = frame_rd_addr;
       end
 
       // Logical response, checked against the model as of the previous cycle
@@ -616,8 +638,11 @@ module tb_pauli_frame;
     end
   end
 
-  // A new frame word is read every cycle.
-  always @(negedge clk) frame_rd_addr = frame_addr_t'($urandom);
+  // A new frame address every cycle, and a host read in about one cycle in eight
+  always @(negedge clk) begin
+    frame_rd_addr = frame_addr_t'($urandom);
+    frame_read = ($urandom_range(0, 7) == 0);
+  end
 
   // Requests stop restarts, so that a waiting round is reached again soon.
   always @(negedge clk) restart_ok = !req_open && !lreq_valid;
@@ -810,12 +835,13 @@ module tb_pauli_frame;
              both_lane_cycles, stall_cycles, clears, resets);
     $display("responses %0d (waited %0d, expired %0d, invalid %0d)", responses, waited_responses,
              expired_responses, invalid_responses);
-    $display("frame reads %0d, %0d of them with set bits", frame_reads, frame_reads_set);
+    $display("frame reads %0d, %0d of them with set bits, frame clock gated %0d cycles",
+             frame_reads, frame_reads_set, frame_reads_gated);
 
     if (packets != events_seen) fail("packet and event counts differ");
     if (both_lane_cycles == 0 || repeat_windows == 0 || expired_responses == 0 ||
         invalid_responses == 0 || waited_responses == 0 || clears == 0 || late_packets == 0 ||
-        frame_reads_set == 0)
+        frame_reads_set == 0 || frame_reads_gated == 0)
       fail("coverage goal missed");
     if (errors != 0) $fatal(1, "TEST FAILED: %0d errors", errors);
     $display("TEST PASSED");
