@@ -66,6 +66,10 @@ every statistics pulse of a unit with its enable, so that nothing is accepted or
 is stopped. The weight tables stay clocked while either growth engine is busy, because the engines read
 them. All enables are forced high during reset.
 
+The Pauli frame registers the word that FRAME_DATA reads, so the host wakes the frame in the cycle of
+the read's AR handshake. The frame's clock then runs in the cycle in which the word is taken, and the
+host loads the registered word one cycle later.
+
 A lane has three enables:
 
 - the predecoder with the commit merge,
@@ -208,6 +212,10 @@ outputs still pass logic from a unit input, and we keep them because the paths a
    * - ``rk_pauli_frame``, ``rk_host_regs``
      - the stream and AXI4-Lite ready outputs
      - gated by ``i_rst_n`` on purpose, so that nothing is accepted in reset
+   * - ``rk_host_regs``
+     - ``o_frame_wake``
+     - the AR handshake and a compare of the AR address with FRAME_DATA. The frame takes the word
+       in the next cycle, so the wake cannot wait for the registered address
    * - ``rk_weight_config``
      - ``o_busy``, ``o_seal_ready``, ``o_wcmd_ready``, table read data
      - two gate levels after a flop or the RAM wrapper

@@ -63,6 +63,7 @@ module rk_host_regs
   localparam logic [WORD_W-1:0] HIST_WORD = WORD_W'(REG_HIST_BASE >> 2);
   localparam logic [WORD_W-1:0] PATCH_CFG_WORD = WORD_W'(REG_PATCH_CFG >> 2);
   localparam logic [WORD_W-1:0] PATCH_ACTIVE_WORD = WORD_W'(REG_PATCH_ACTIVE >> 2);
+  localparam logic [WORD_W-1:0] FRAME_DATA_WORD = WORD_W'(REG_FRAME_DATA >> 2);
 
   typedef enum logic [2:0] {
     WR_IDLE,
@@ -349,8 +350,11 @@ module rk_host_regs
   end
 
   // The frame unit is woken in the execute cycle, so that a clear or a logical request is taken in
-  // the cycle after it whether or not the frame clock was running.
-  assign o_frame_wake = do_frame_clear || do_lreq;
+  // the cycle after it whether or not the frame clock was running. A FRAME_DATA read wakes it from
+  // the AR handshake, because the frame registers the word in the cycle after.
+  logic frame_read_start;
+
+  assign o_frame_wake = do_frame_clear || do_lreq || frame_read_start;
 
   assign o_wcmd_valid = (wr_state_r == WR_WCMD);
   assign o_wcmd = wcmd_r;
@@ -475,8 +479,10 @@ module rk_host_regs
   );
 
   // READ CHANNEL
-  // The address is registered before the decode, so a read takes two cycles.
+  // The address is registered before the decode, so a read takes two cycles. A FRAME_DATA read
+  // takes a third, in which the frame's registered word is loaded.
   logic                   ar_held_r;
+  logic                   frame_wait_r;
   logic [AXIL_ADDR_W-1:0] ar_addr_r;
   logic                   rvalid_r;
   logic [AXIL_DATA_W-1:0] rdata_r;
@@ -484,9 +490,14 @@ module rk_host_regs
   logic [AXIL_DATA_W-1:0] rd_value;
   logic                   rd_mapped;
   logic [     WORD_W-1:0] rd_word;
+  logic                   rd_frame;
+  logic [     WORD_W-1:0] ar_word;
 
-  assign o_axil_arready = i_rst_n && !ar_held_r && !rvalid_r;
+  assign o_axil_arready = i_rst_n && !ar_held_r && !frame_wait_r && !rvalid_r;
+  assign ar_word = word_of(i_axil_araddr);
+  assign frame_read_start = i_axil_arvalid && o_axil_arready && (ar_word == FRAME_DATA_WORD);
   assign rd_word = word_of(ar_addr_r);
+  assign rd_frame = (rd_word == FRAME_DATA_WORD);
 
   always_comb begin
     rd_value  = '0;
@@ -506,8 +517,9 @@ module rk_host_regs
       word_of(REG_BUDGET_Z): rd_value[FIELD_W-1:0] = budget_z_r;
       word_of(REG_DEADLINE): rd_value[FIELD_W-1:0] = deadline_r;
       word_of(REG_FRAME_ADDR): rd_value[FRAME_ADDR_W-1:0] = frame_addr_r;
-      word_of(REG_FRAME_DATA): rd_value = i_frame_data;
       word_of(
+          REG_FRAME_DATA
+      ), word_of(
           REG_FRAME_CLEAR
       ), word_of(
           REG_STATS_CLEAR
@@ -520,10 +532,13 @@ module rk_host_regs
       word_of(
           REG_LOGICAL_RESP
       ): begin
-        rd_value[LRESP_VALID_BIT] = lresp_valid_r;
-        rd_value[LRESP_RESULT_BIT] = lresp_r.result;
-        rd_value[LRESP_INVALID_BIT] = lresp_r.invalid;
-        rd_value[LRESP_EXPIRED_BIT] = lresp_r.expired;
+        // The last response stays hidden while a new request is outstanding
+        if (!lreq_outstanding_r) begin
+          rd_value[LRESP_VALID_BIT]   = lresp_valid_r;
+          rd_value[LRESP_RESULT_BIT]  = lresp_r.result;
+          rd_value[LRESP_INVALID_BIT] = lresp_r.invalid;
+          rd_value[LRESP_EXPIRED_BIT] = lresp_r.expired;
+        end
         rd_value[LRESP_BUSY_BIT] = lreq_outstanding_r;
       end
       default: begin
@@ -551,15 +566,20 @@ module rk_host_regs
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ar_held_r <= 1'b0;
-      rvalid_r  <= 1'b0;
-      rresp_r   <= RESP_OKAY;
+      frame_wait_r <= 1'b0;
+      rvalid_r <= 1'b0;
+      rresp_r <= RESP_OKAY;
     end else begin
       if (i_axil_arvalid && o_axil_arready) begin
         ar_held_r <= 1'b1;
       end else if (ar_held_r) begin
         ar_held_r <= 1'b0;
-        rvalid_r  <= 1'b1;
-        rresp_r   <= rd_mapped ? RESP_OKAY : RESP_SLVERR;
+        frame_wait_r <= rd_frame;
+        rvalid_r <= !rd_frame;
+        rresp_r <= rd_mapped ? RESP_OKAY : RESP_SLVERR;
+      end else if (frame_wait_r) begin
+        frame_wait_r <= 1'b0;
+        rvalid_r <= 1'b1;
       end else if (rvalid_r && i_axil_rready) begin
         rvalid_r <= 1'b0;
       end
@@ -572,6 +592,9 @@ module rk_host_regs
     end
     if (ar_held_r) begin
       rdata_r <= rd_mapped ? rd_value : '0;
+    end
+    if (frame_wait_r) begin
+      rdata_r <= i_frame_data;
     end
   end
 
@@ -626,7 +649,10 @@ module rk_host_regs
       i_wcmd_done |-> (wr_state_r == WR_WCMD_WAIT));
   a_frame_wake_before_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_frame_wake |=> o_clear_valid || o_lreq_valid);
+      do_frame_clear || do_lreq |=> o_clear_valid || o_lreq_valid);
+  a_frame_wake_before_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      frame_read_start |=> ar_held_r && rd_frame ##1 frame_wait_r);
   a_single_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (wr_state_r != WR_IDLE) |-> aw_held_r && w_held_r);

@@ -506,6 +506,8 @@ module rk_scd_top
   a_frame_awake_for_host :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       clear_valid || lreq_valid |-> unit_en[UNIT_FRAME]);
+  a_frame_awake_after_wake :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) frame_wake |=> unit_en[UNIT_FRAME]);
   a_irq_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_irq));
 `endif

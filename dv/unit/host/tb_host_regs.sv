@@ -33,10 +33,19 @@ module tb_host_regs;
   logic ready;
   stat_events_t events;
   frame_addr_t frame_addr;
-  logic [AXIL_DATA_W-1:0] frame_data;
+  logic [AXIL_DATA_W-1:0] frame_data = '0;
 
-  // The frame unit is stood in for by a pattern of the address it is given.
-  assign frame_data = {frame_addr, ~frame_addr, frame_addr, ~frame_addr, frame_addr, 2'b10};
+  // The frame unit is stood in for by a register of a pattern of the address it is given. Its clock
+  // runs in the cycle after a wake, as behind the frame's clock gate, and in a gated cycle the
+  // register takes the inverse pattern, so that a word loaded from a gated cycle is caught.
+  logic frame_clock_on = 1'b1;
+
+  always @(posedge clk) begin
+    if (frame_clock_on)
+      frame_data <= {frame_addr, ~frame_addr, frame_addr, ~frame_addr, frame_addr, 2'b10};
+    else frame_data <= ~{frame_addr, ~frame_addr, frame_addr, ~frame_addr, frame_addr, 2'b10};
+    frame_clock_on <= !rst_n || frame_wake;
+  end
 
   rk_host_regs dut (
       .i_clk          (clk),
@@ -217,16 +226,55 @@ module tb_host_regs;
     end
   end
 
-  // The frame unit is woken in the cycle before a clear or a logical request is first offered.
+  // The frame unit is woken in the cycle before a clear or a logical request is first offered, and
+  // in the cycle of a FRAME_DATA read's AR handshake.
   logic wake_before = 1'b0;
   logic offered_before = 1'b0;
+  logic read_wake;
 
-  always @(negedge clk) begin
+  assign read_wake = arvalid && arready &&
+      (araddr[AXIL_ADDR_W-1:2] == REG_FRAME_DATA[AXIL_ADDR_W-1:2]);
+
+  always @(posedge clk) begin
     if (rst_n && (clear_valid || lreq_valid) && !offered_before)
       check(wake_before, "clear or logical request offered without a frame wake before it");
-    if (rst_n && frame_wake) check(!clear_valid && !lreq_valid, "frame wake while a request waits");
+    if (rst_n && frame_wake && !read_wake)
+      check(!clear_valid && !lreq_valid, "frame wake while a request waits");
+    if (rst_n && read_wake) check(frame_wake, "FRAME_DATA read without a frame wake");
     wake_before = rst_n && frame_wake;
     offered_before = rst_n && (clear_valid || lreq_valid);
+  end
+
+  // Read data is valid two cycles after the AR handshake, three for FRAME_DATA.
+  int   read_cycle = 0;
+  int   ar_cycle = 0;
+  bit   ar_frame = 1'b0;
+  bit   read_open = 1'b0;
+  logic rvalid_before = 1'b0;
+  int   frame_latency_checks = 0;
+
+  always @(posedge clk) begin
+    read_cycle++;
+    if (!rst_n) begin
+      read_open = 1'b0;
+    end else begin
+      if (rvalid && !rvalid_before) begin
+        check(read_open, "read data without a read");
+        check(read_cycle - ar_cycle == (ar_frame ? 3 : 2), $sformatf(
+              "read data valid %0d cycles after the AR handshake, expected %0d",
+              read_cycle - ar_cycle,
+              ar_frame ? 3 : 2
+              ));
+        if (ar_frame) frame_latency_checks++;
+        read_open = 1'b0;
+      end
+      if (arvalid && arready) begin
+        ar_cycle  = read_cycle;
+        ar_frame  = (araddr[AXIL_ADDR_W-1:2] == REG_FRAME_DATA[AXIL_ADDR_W-1:2]);
+        read_open = 1'b1;
+      end
+    end
+    rvalid_before = rst_n && rvalid;
   end
 
   // AXI4-LITE MASTER
@@ -329,14 +377,15 @@ module tb_host_regs;
     read_expect(REG_LOGICAL_REQ, 0, OKAY, {what, " LOGICAL_REQ"});
     read_expect(REG_FRAME_ADDR, {26'd0, exp_frame_addr}, OKAY, {what, " FRAME_ADDR"});
     read_expect(REG_FRAME_DATA, frame_pattern(exp_frame_addr), OKAY, {what, " FRAME_DATA"});
-    read_expect(REG_LOGICAL_RESP, {
-                27'd0,
-                exp_lresp_busy,
-                exp_lresp.expired,
-                exp_lresp.invalid,
-                exp_lresp.result,
-                exp_lresp_valid
-                }, OKAY, {what, " LOGICAL_RESP"});
+    // Bits [3:0] read 0 while busy
+    if (exp_lresp_busy) begin
+      read_expect(REG_LOGICAL_RESP, 32'h0000_0010, OKAY, {what, " LOGICAL_RESP"});
+    end else begin
+      read_expect(
+          REG_LOGICAL_RESP, {
+          27'd0, 1'b0, exp_lresp.expired, exp_lresp.invalid, exp_lresp.result, exp_lresp_valid},
+          OKAY, {what, " LOGICAL_RESP"});
+    end
     for (int p = 0; p < NUM_PATCHES; p++) begin
       read_expect(12'h040 + 12'(4 * p), cfg_word(pending_cfg[p]), OKAY, {what, " PATCH_CFG"});
       read_expect(12'h050 + 12'(4 * p), cfg_word(active_cfg[p]), OKAY, {what, " PATCH_ACTIVE"});
@@ -758,12 +807,14 @@ module tb_host_regs;
             lreq_seen[0].round == word[31:16],
           "logical request fields");
       lreq_seen.delete();
+      read_expect(REG_LOGICAL_RESP, 32'h0000_0010, OKAY, "logical busy");
       check_all_registers("logical outstanding");
       write_expect(REG_LOGICAL_REQ, word, SLVERR, "second logical request");
       check(lreq_seen.size() == 0, "second request not forwarded");
       write_expect(REG_LOGICAL_REQ, word, OKAY, "logical request strobe", 4'b1100);
 
-      resp = logical_resp_t'($urandom);
+      // Every other response has all bits set, so the next busy read shows them hidden
+      resp = (n % 2 == 0) ? '1 : logical_resp_t'($urandom);
       @(negedge clk);
       lresp_valid = 1'b1;
       lresp = resp;
@@ -904,6 +955,8 @@ module tb_host_regs;
     test_reset_in_traffic();
     test_control_registers();
 
+    check(frame_latency_checks > 60, $sformatf(
+          "only %0d FRAME_DATA reads timed", frame_latency_checks));
     if (errors == 0) begin
       $display("TEST PASSED: %0d checks in %0d cycles", checks, cycles);
       $finish;
