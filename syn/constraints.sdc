@@ -70,13 +70,16 @@ if {[llength $peel_ram_outputs] > 0} {
 }
 
 # The touched list sits in the engine unit, and the peeler's scan drives its read enable and address
-# from the peel unit. They reach the macros through the engine's port multiplexer and take the write
-# side's shares, as the engine's node and edge ports do.
+# from the peel unit about 1,620 ps after the edge (its fourth layout). On the engine's side they pass only the port
+# multiplexer to the macros, so the cycle is split 1,800 ps to the peel unit and 804 ps to the
+# engine. The write side's 100 ps would leave the engine's macros a setup and hold window of under
+# 200 ps on these pins.
+set touched_scan_share 1800
 set peel_touched_outputs [get_ports -quiet {o_touched_rd_en o_touched_rd_addr*}]
 set engine_touched_inputs [get_ports -quiet {i_peel_touched_rd_en i_peel_touched_rd_addr*}]
 if {[llength $peel_touched_outputs] > 0} {
-  set_output_delay -max $ram_write_share -clock core_clock $peel_touched_outputs
+  set_output_delay -max [expr {$ram_period - $touched_scan_share}] -clock core_clock $peel_touched_outputs
 }
 if {[llength $engine_touched_inputs] > 0} {
-  set_input_delay -max [expr {$ram_period - $ram_write_share}] -clock core_clock $engine_touched_inputs
+  set_input_delay -max $touched_scan_share -clock core_clock $engine_touched_inputs
 }
