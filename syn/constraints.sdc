@@ -70,10 +70,10 @@ if {[llength $peel_ram_outputs] > 0} {
 }
 
 # The touched list sits in the engine unit, and the peeler's scan drives its read enable and address
-# from the peel unit about 1,620 ps after the edge (its fourth layout). On the engine's side they pass only the port
-# multiplexer to the macros, so the cycle is split 1,800 ps to the peel unit and 804 ps to the
-# engine. The write side's 100 ps would leave the engine's macros a setup and hold window of under
-# 200 ps on these pins.
+# from the peel unit about 1,620 ps after the edge (its fourth layout). On the engine's side they
+# pass only the port multiplexer to the macros, so the cycle is split 1,800 ps to the peel unit and
+# 804 ps to the engine. The write side's 100 ps would leave the engine's macros a setup and hold
+# window of under 200 ps on these pins.
 set touched_scan_share 1800
 set peel_touched_outputs [get_ports -quiet {o_touched_rd_en o_touched_rd_addr*}]
 set engine_touched_inputs [get_ports -quiet {i_peel_touched_rd_en i_peel_touched_rd_addr*}]
