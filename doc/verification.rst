@@ -78,6 +78,12 @@ written with H + 2 or earlier. The port assertions require every ready, ``o_frm_
 ``o_axil_bvalid``, ``o_axil_rvalid`` and ``o_irq`` to be low in every reset cycle, the first one
 included.
 
+A WEIGHT_CMD is refused while the pending entries and the entries sealed to closed windows fill
+the 16 slots of the patch. The model counts a sealed entry as in use while a write still belongs to
+the closing window (H <= T + 11), and as free from the header handshake of its lane's update packet
+on. The specification leaves the response open between the two, so there the model takes the
+design's response and the testbench prints it.
+
 A run can dump errors and corrections (``+DUMP=<file>``), and ``dv/scripts/residual_check.py``
 confirms zero residual syndrome and reports logical parity from the dump with NumPy.
 ``four_patch_d15`` writes its dump in every run, and ``make residual`` checks the dump of the last
@@ -254,6 +260,24 @@ binomial probability at p = 0.1%. A short d = 5 set (``threshold_d5``) runs in `
    * - ``logical_req_spacing``
      - a second LOGICAL_REQ at H = V - 2 of a waiting request gets SLVERR and leaves the first
        response, one at V - 1 is taken, with LOGICAL_RESP read at V - 1 and V
+   * - ``distance_flush_round_order``
+     - a distance-change flush followed by the next round in order, by a gap of three rounds, by
+       copies of the closing round and the round before it, and by both. Copies are dropped, a gap
+       counts lost rounds without a discard packet, and the next packet taken is the reference of
+       the new stream
+   * - ``weight_slots_at_header``
+     - a WEIGHT_CMD that finds the 16 slots of a patch full, from T + 2 after the close that seals
+       them to one cycle after the header handshake of a lane's update packet held at egress. It is
+       refused while it belongs to the closing window and taken from the header handshake of a lane
+       whose entries are sealed, and either response is accepted between the two
+   * - ``budget_write_at_start``
+     - BUDGET_X, BUDGET_Z and DEADLINE written from 3 cycles before to 40 cycles after the engine
+       start S of a single-round d = 15 window with 112 defects, with the old and the new value on
+       either side of its count. The window must run with the new value exactly when H <= S - 2
+   * - ``logical_resp_busy``
+     - LOGICAL_RESP read from H + 1 of a request until its response, each time after a response
+       with valid, result, invalid and expired set. Every read that returns busy must return 0 in
+       bits [3:0]
 
 Budget cases
 ~~~~~~~~~~~~

@@ -13,6 +13,12 @@ package rk_ref_model_pkg;
   localparam int STATUS_FAILED = 1;
   localparam int STATUS_DISCARDED = 2;
 
+  // A WEIGHT_CMD write whose response the specification leaves free
+  localparam int RESP_EITHER = -2;
+
+  // H - T up to which a write is taken before the close of the window that T closes
+  localparam int WRITE_LAST_IN_CLOSE = 11;
+
   // LATTICE
 
   function automatic int plaq_column(int stype, int i, int jj);
@@ -549,7 +555,7 @@ package rk_ref_model_pkg;
     bit [15:0] expected_round[NUM_PATCHES];
     stab_bits_t previous[NUM_PATCHES][NUM_TYPES];
     bit new_stream[NUM_PATCHES];
-    bit marked_reference[NUM_PATCHES];  // next packet follows a distance-change flush
+    bit marked_reference[NUM_PATCHES];  // distance-change flush, round order kept
     bit first_window[NUM_PATCHES];
     bit [15:0] base_round[NUM_PATCHES];
     bit [15:0] uncovered_round[NUM_PATCHES];  // first round in no closed window
@@ -560,6 +566,16 @@ package rk_ref_model_pkg;
     int weight_space[NUM_PATCHES][NUM_TYPES][256];
     int weight_time[NUM_PATCHES][NUM_TYPES][128];
     rk_weight_update weight_pending[NUM_PATCHES][$];
+
+    // Weight updates sealed to a window hold their slots until the lane of their type takes the
+    // window. The ports bound that by the header handshake of the lane's update packet.
+    int sealed_seq[NUM_PATCHES][NUM_TYPES][$];
+    int sealed_count[NUM_PATCHES][NUM_TYPES][$];
+    longint sealed_close[NUM_PATCHES][NUM_TYPES][$];  // TLAST of the closing packet
+    longint sealed_header[NUM_PATCHES][NUM_TYPES][$];  // -1 before the header handshake
+    rk_weight_update undecided;  // write whose response the design decides
+    longint undecided_taken;
+    int undecided_patch;
     stab_bits_t reference_for_residual[NUM_PATCHES][NUM_TYPES];
 
     // PATCH_CFG writes to a patch without an open stream that no packet has placed yet, and the
@@ -637,6 +653,10 @@ package rk_ref_model_pkg;
         clone.buffered_tags[p] = buffered_tags[p];
         clone.seq[p] = seq[p];
         clone.weight_pending[p] = weight_pending[p];
+        clone.sealed_seq[p] = sealed_seq[p];
+        clone.sealed_count[p] = sealed_count[p];
+        clone.sealed_close[p] = sealed_close[p];
+        clone.sealed_header[p] = sealed_header[p];
         clone.frame_invalid[p] = frame_invalid[p];
         clone.keep_packets[p] = keep_packets[p];
         clone.accepted[p] = accepted[p];
@@ -670,6 +690,9 @@ package rk_ref_model_pkg;
       clone.failures_allowed = failures_allowed;
       clone.failed_last = failed_last;
       clone.idle_free_placements = idle_free_placements;
+      clone.undecided = undecided;
+      clone.undecided_taken = undecided_taken;
+      clone.undecided_patch = undecided_patch;
       clone.verbose = verbose;
       clone.errors = errors;
       clone.request_open = request_open;
@@ -701,6 +724,12 @@ package rk_ref_model_pkg;
         frame_invalid[p] = 0;
         weight_pending[p].delete();
         clear_idle_writes(p);
+        for (int s = 0; s < NUM_TYPES; s++) begin
+          sealed_seq[p][s].delete();
+          sealed_count[p][s].delete();
+          sealed_close[p][s].delete();
+          sealed_header[p][s].delete();
+        end
         clear_buffer(p);
         for (int s = 0; s < NUM_TYPES; s++) begin
           jobs[p][s].delete();
@@ -716,6 +745,7 @@ package rk_ref_model_pkg;
       request_open = 0;
       request_answered = 0;
       clear_patches = 0;
+      undecided = null;
       clear_counters();
     endfunction
 
@@ -759,6 +789,7 @@ package rk_ref_model_pkg;
         cfg_pending[p] = 1;
         return 0;
       end
+      if (!value[0]) marked_reference[p] = 0;
       if (taken < 0) clear_idle_writes(p);
       else begin
         if (idle_base[p] == null) idle_base[p] = cfg_active[p].copy();
@@ -831,28 +862,97 @@ package rk_ref_model_pkg;
     endfunction
 
     // Weights stay pending until the next window close even on an idle patch, so they hold a slot.
-    function int write_weight(bit [31:0] value);
+    // A write with its AW and W handshake in cycle H is refused when the slots are surely in use,
+    // taken when they are surely free, and left to the design otherwise (RESP_EITHER), in which case
+    // settle_weight takes its response.
+    function int write_weight(bit [31:0] value, longint taken = -1);
       rk_weight_update update;
       int p = value[21:20];
-      if (value[2:0] == 0 || weight_pending[p].size() >= PENDING_WEIGHTS) begin
-        return 2;
-      end
+      int verdict;
+      if (value[2:0] == 0) return 2;
       update = new();
       update.stype = value[17];
       update.is_time = value[16];
       update.location = value[15:8];
       update.weight = value[2:0];
-      weight_pending[p].push_back(update);
-      return 0;
+      verdict = weight_verdict(p, taken);
+      if (verdict == 0) weight_pending[p].push_back(update);
+      if (verdict == RESP_EITHER) begin
+        undecided = update;
+        undecided_taken = taken;
+        undecided_patch = p;
+      end
+      return verdict;
     endfunction
 
-    local function void apply_weights(int p);
+    // Slots in use for a write taken in cycle H. A sealed entry is surely in use while the write
+    // still belongs to the closing window, and surely free from its lane's header handshake on.
+    local function int weight_verdict(int p, longint taken);
+      int sure = weight_pending[p].size();
+      int maybe = 0;
+      for (int s = 0; s < NUM_TYPES; s++)
+      foreach (sealed_count[p][s][k]) begin
+        if (taken >= 0 && sealed_header[p][s][k] >= 0 && sealed_header[p][s][k] <= taken) continue;
+        if (taken < 0 || taken <= sealed_close[p][s][k] + WRITE_LAST_IN_CLOSE)
+          sure += sealed_count[p][s][k];
+        else maybe += sealed_count[p][s][k];
+      end
+      if (sure >= PENDING_WEIGHTS) return 2;
+      if (sure + maybe < PENDING_WEIGHTS) return 0;
+      return RESP_EITHER;
+    endfunction
+
+    // Called with the design's response once it is seen, when every header handshake up to the
+    // write's H is known. Returns the response the specification gives, or RESP_EITHER.
+    function int settle_weight(int response);
+      int p = undecided_patch;
+      int verdict;
+      if (undecided == null) return response;
+      verdict = weight_verdict(p, undecided_taken);
+      if (verdict == 0 || (verdict == RESP_EITHER && response == 0))
+        weight_pending[p].push_back(undecided);
+      undecided = null;
+      return verdict;
+    endfunction
+
+    // Header handshake of an update packet, which frees the slots its window sealed in that lane
+    function void note_header(int p, int s, int window_seq, longint at);
+      foreach (sealed_seq[p][s][k])
+      if (sealed_header[p][s][k] < 0 && sealed_seq[p][s][k] == window_seq) begin
+        sealed_header[p][s][k] = at;
+        break;
+      end
+      while (sealed_header[p][s].size() != 0 && sealed_header[p][s][0] >= 0 &&
+             (undecided == null || sealed_header[p][s][0] <= undecided_taken)) begin
+        void'(sealed_seq[p][s].pop_front());
+        void'(sealed_count[p][s].pop_front());
+        void'(sealed_close[p][s].pop_front());
+        void'(sealed_header[p][s].pop_front());
+      end
+    endfunction
+
+    function int weight_slots_sealed(int p);
+      int n = 0;
+      for (int s = 0; s < NUM_TYPES; s++) foreach (sealed_count[p][s][k]) n += sealed_count[p][s][k];
+      return n;
+    endfunction
+
+    local function void apply_weights(int p, longint close_cycle);
+      int sealed[NUM_TYPES] = '{0, 0};
       foreach (weight_pending[p][k]) begin
         rk_weight_update u = weight_pending[p][k];
         if (u.is_time) weight_time[p][u.stype][u.location&127] = u.weight;
         else weight_space[p][u.stype][u.location] = u.weight;
+        sealed[u.stype]++;
       end
       weight_pending[p].delete();
+      for (int s = 0; s < NUM_TYPES; s++) begin
+        if (sealed[s] == 0) continue;
+        sealed_seq[p][s].push_back(seq[p] & 255);
+        sealed_count[p][s].push_back(sealed[s]);
+        sealed_close[p][s].push_back(close_cycle);
+        sealed_header[p][s].push_back(-1);
+      end
     endfunction
 
     function void frame_clear(bit [3:0] patches);
@@ -884,10 +984,26 @@ package rk_ref_model_pkg;
         place_idle_writes(pkt);
         cfg = cfg_active[p];
       end
+      if (!cfg.enable) marked_reference[p] = 0;
       if (pkt.beats != 8 || !cfg.enable) begin
         cnt_dropped++;
         if (idle_base[p] != null) drop_idle_writes(p, pkt.accept_cycle);
         return;
+      end
+
+      // After a distance-change flush the old stream's round order still holds. A gap makes the
+      // packet a reference of its own, whose events are not counted, and sends no discard.
+      if (!stream_open[p] && marked_reference[p]) begin
+        diff = pkt.round - expected_round[p];
+        if (diff >= 16'h8000) begin
+          cnt_dropped++;
+          if (idle_base[p] != null) drop_idle_writes(p, pkt.accept_cycle);
+          return;
+        end
+        if (diff != 0) begin
+          cnt_lost_rounds += diff;
+          marked_reference[p] = 0;
+        end
       end
       if (idle_base[p] != null) open_after_idle_writes(p);
 
@@ -983,7 +1099,7 @@ package rk_ref_model_pkg;
       bit top_open = 0;
       bit keep_cut = 0;
 
-      if (kind != CLOSE_DISCARD) apply_weights(p);
+      if (kind != CLOSE_DISCARD) apply_weights(p, close_cycle);
       if (kind == CLOSE_NORMAL && !cfg.single_round) begin
         commit_len = cfg.distance;
         top_open   = 1;
@@ -1059,7 +1175,6 @@ package rk_ref_model_pkg;
           marked_reference[p] = cfg_active[p].enable && cfg_active[p].distance != cfg.distance;
           stream_open[p] = 0;
           clear_buffer(p);
-          apply_weights(p);
         end
       end
     endfunction

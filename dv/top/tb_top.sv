@@ -256,6 +256,7 @@ module tb_top;
           error("frame payload changed while stalled");
       end
       if (frm_tvalid && frm_tready) begin
+        if (egress_words.size() == 0) note_header_handshake(frm_tdata, cycle);
         egress_words.push_back(frm_tdata);
         if (frm_tlast) begin
           if (verbose) $display("[%0d] out %p", cycle, egress_words);
@@ -309,7 +310,7 @@ module tb_top;
     if (word >= REG_PATCH_CFG && word < REG_PATCH_CFG + 16)
       return target.write_patch_cfg((word - REG_PATCH_CFG) >> 2, data, cycle);
     case (word)
-      REG_WEIGHT_CMD: return target.write_weight(data);
+      REG_WEIGHT_CMD: return target.write_weight(data, cycle);
       REG_DEADLINE: begin
         if (target == model) frame_check.write_deadline(data[15:0], cycle);
         return RESP_OKAY;
@@ -340,6 +341,7 @@ module tb_top;
     if (selfcheck) begin
       @(negedge clk);
       resp = host_write_effect(addr, data, strb);
+      if (resp == RESP_EITHER) resp = response_expected(resp, RESP_OKAY);
       wait_cycles(4);
       return;
     end
@@ -368,6 +370,7 @@ module tb_top;
     resp = axil_bresp;
     @(negedge clk);
     axil_bready = 0;
+    expected = response_expected(expected, resp);
     if (check && expected >= 0 && resp != expected)
       error($sformatf("write %03h = %08h: response %0d, expected %0d", addr, data, resp, expected));
   endtask
@@ -651,6 +654,7 @@ module tb_top;
   `include "tb_top_tests_host.svh"
   `include "tb_top_tests_meet.svh"
   `include "tb_top_tests_budget.svh"
+  `include "tb_top_tests_model.svh"
   `include "tb_top_cover.svh"
 
   initial begin : main

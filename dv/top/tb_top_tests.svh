@@ -666,7 +666,7 @@ task automatic test_logical_readout();
   value[LREQ_ROUND_LSB+:16] = final_round;
   value[LREQ_RAW_BIT] = 1;
   write_reg(REG_LOGICAL_REQ, value);
-  expect_reg(REG_LOGICAL_RESP, 32'h10, 32'h11);
+  expect_reg(REG_LOGICAL_RESP, 32'h10, 32'h1F);
   axil_write(REG_LOGICAL_REQ, value, resp);
   send_round(0, 0, 1);
   wait_cycles(2000);

@@ -61,6 +61,7 @@ task automatic axil_write_at(bit [11:0] addr, bit [31:0] data, longint at, outpu
     if (axil_bvalid) break;
     @(negedge clk);
   end
+  expected = response_expected(expected, axil_bresp);
   if (axil_bresp != expected)
     error($sformatf("write %03h answered %0d, expected %0d", addr, axil_bresp, expected));
   @(negedge clk);
@@ -108,6 +109,7 @@ task automatic place_write(input bit [11:0] addr, input bit [31:0] data, input l
   axil_bready = 0;
   if (taken != at)
     error($sformatf("write %03h taken at cycle %0d, presented at %0d", addr, taken, at));
+  expected = response_expected(expected, resp);
   if (resp != expected)
     error($sformatf("write %03h = %08h: response %0d, expected %0d", addr, data, resp, expected));
 endtask

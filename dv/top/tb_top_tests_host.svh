@@ -646,6 +646,30 @@ function automatic void alternate_tick(longint at);
   if (alt_model != null) alt_model.frame_tick(at);
 endfunction
 
+// The header handshake of an update packet frees the weight slots that its window sealed.
+function automatic void note_header_handshake(bit [31:0] header, longint at);
+  model.note_header(header[25:24], header[26], header[23:16], at);
+  if (alt_model != null) alt_model.note_header(header[25:24], header[26], header[23:16], at);
+endfunction
+
+int weight_either_writes;
+int weight_either_refused;
+
+// A WEIGHT_CMD whose slots may or may not have been freed takes the design's response, once every
+// header handshake up to its H has been seen. Other writes keep their expected response.
+function automatic int response_expected(int expected, int resp);
+  int settled;
+  if (expected != RESP_EITHER) return expected;
+  settled = model.settle_weight(resp);
+  if (alt_model != null) void'(alt_model.settle_weight(resp));
+  if (selfcheck) void'(shadow.settle_weight(resp));
+  if (settled != RESP_EITHER) return settled;
+  weight_either_writes++;
+  weight_either_refused += resp == RESP_SLVERR;
+  $display("[%0d] WEIGHT_CMD where a sealed window may hold the slots: response %0d", cycle, resp);
+  return resp;
+endfunction
+
 // Called after the frame checker has taken an update packet.
 function automatic void note_update(bit [31:0] words[$], longint tlast_cycle);
   if (alt_check != null) void'(alt_check.check_packet(words, tlast_cycle));
@@ -765,6 +789,7 @@ task automatic present_write(bit [11:0] addr, bit [31:0] data);
     if (axil_bvalid) break;
     @(negedge clk);
   end
+  expected = response_expected(expected, axil_bresp);
   if (axil_bresp != expected)
     error($sformatf(
           "write %03h = %08h: response %0d, expected %0d", addr, data, axil_bresp, expected));

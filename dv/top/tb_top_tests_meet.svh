@@ -1766,13 +1766,11 @@ task automatic spacing_probe(int second_offset, int read_offset);
     error($sformatf("%s: response %0d", name, resp));
   check_bvalid(name, taken, bvalid_at, taken_second ? 3 : 2, taken_second ? 3 : 2);
 
-  // The read placed next to V. A busy read is compared on its valid and busy bits only, because
-  // the specification gives no other field for it.
+  // The read placed next to V. A busy read returns 0 in valid, result, invalid and expired.
   expected = '0;
   compared = 5'h1F;
   if (taken_second && ar_cycle >= taken + 1) begin
     expected[LRESP_BUSY_BIT] = 1;
-    compared = 5'h11;
   end else begin
     expected[LRESP_VALID_BIT]   = 1;
     expected[LRESP_RESULT_BIT]  = first_result;
