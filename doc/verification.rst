@@ -251,8 +251,9 @@ binomial probability at p = 0.1%. A short d = 5 set (``threshold_d5``) runs in `
        the first frame word is a header
    * - ``register_rw_cycles``
      - reads of IRQ_ENABLE, DEADLINE, FRAME_ADDR and FRAME_DATA with their AR handshake in H and
-       H + 1 of a write, PATCH_CFG and PATCH_ACTIVE of an idle patch at their bounds, and the first
-       cycle of ``o_axil_bvalid`` for every row of the write-response table
+       H + 1 of a write, PATCH_CFG and PATCH_ACTIVE of an idle patch at their bounds, the first
+       cycle of ``o_axil_rvalid`` of each read (A + 3 for FRAME_DATA, A + 2 otherwise), and the
+       first cycle of ``o_axil_bvalid`` for every row of the write-response table
    * - ``irq_clear_meets_event``
      - a W1C of the late-window bit from H = T - 2 to T + 4 around a granted late TLAST, kept exactly
        when T >= H - 1, and refused WEIGHT_CMD writes (weight 0, full pending buffer) whose weight

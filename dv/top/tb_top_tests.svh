@@ -1152,8 +1152,8 @@ task automatic test_idle_weight_buffer();
     run_patch(0, 60);
     begin
 
-      // After the first close the buffer is free again
-      while (model.seq[0] == 0) @(negedge clk);
+      // The buffer is free again once both lanes have taken the first window
+      while (model.seq[0] == 0 || model.weight_slots_sealed(0) != 0) @(negedge clk);
       wait_cycles(100);
       write_random_weights(0, 5, 16);
     end

@@ -1010,6 +1010,8 @@ function automatic bit [31:0] frame_word_at(int p, int frame_select, int word, l
   return bits[word*32+:32];
 endfunction
 
+longint read_valid_cycle;  // first cycle of o_axil_rvalid of the last placed read
+
 // Starts the AR channel in the current cycle, past the falling edge and before the sample point.
 task automatic present_read(input bit [11:0] addr, output bit [31:0] data, output int resp,
                             output longint ar_cycle);
@@ -1029,11 +1031,25 @@ task automatic present_read(input bit [11:0] addr, output bit [31:0] data, outpu
     if (axil_rvalid) break;
     @(negedge clk);
   end
+  read_valid_cycle = cycle;
   data = axil_rdata;
   resp = axil_rresp;
   @(negedge clk);
   axil_rready = 0;
 endtask
+
+// Read data is valid from A + 2, A being the AR handshake. FRAME_DATA takes one cycle more,
+// because the frame registers the bits before they reach the host block.
+function automatic void check_read_valid(string name, bit [11:0] addr, longint ar_cycle);
+  int latency = ({addr[11:2], 2'b00} == REG_FRAME_DATA) ? 3 : 2;
+  if (read_valid_cycle != ar_cycle + latency)
+    error($sformatf(
+          "%s: o_axil_rvalid rose in A + %0d, expected A + %0d",
+          name,
+          read_valid_cycle - ar_cycle,
+          latency
+          ));
+endfunction
 
 // True in a cycle whose frame word is the TLAST of an update packet of the patch and type.
 function automatic bit frame_tlast_now(int p, int s);
@@ -1097,6 +1113,7 @@ task automatic test_frame_read_race();
         #2;
       end
       present_read(REG_FRAME_DATA, data, resp, ar_cycle);
+      check_read_valid("FRAME_DATA", REG_FRAME_DATA, ar_cycle);
       expected   = frame_word_at(p, f, 0, ar_cycle);
       other_word = frame_word_at(p, f, 0, (offset == 0) ? ar_cycle + 1 : ar_cycle - 1);
       if (offset >= 0) aimed[offset]++;
@@ -1328,6 +1345,7 @@ task automatic rw_probe(string name, bit [11:0] write_addr, bit [31:0] old_value
     place_write(write_addr, new_value, at, taken, bvalid_at, resp);
     read_reg_at(read_addr, at + offset, data, ar_cycle);
   join
+  check_read_valid(name, read_addr, ar_cycle);
   if ((data & mask) != (expected & mask))
     error($sformatf(
           "%s: read with AR at H + %0d returns %08h, expected %08h",

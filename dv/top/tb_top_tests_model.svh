@@ -378,6 +378,7 @@ task automatic busy_probe(string name, bit [15:0] round, int basis, bit raw, int
     place_write(REG_LOGICAL_REQ, logical_word(0, basis, raw, round), at, taken, bvalid_at, resp);
     read_reg_at(REG_LOGICAL_RESP, at + read_offset, data, ar_cycle);
   join
+  check_read_valid(name, REG_LOGICAL_RESP, ar_cycle);
   if (resp != RESP_OKAY) error($sformatf("%s: LOGICAL_REQ answered %0d", name, resp));
   forever begin
     answered = model.logical_response(result, invalid, expired, valid_from);
