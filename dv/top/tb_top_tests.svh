@@ -666,7 +666,7 @@ task automatic test_logical_readout();
   value[LREQ_ROUND_LSB+:16] = final_round;
   value[LREQ_RAW_BIT] = 1;
   write_reg(REG_LOGICAL_REQ, value);
-  expect_reg(REG_LOGICAL_RESP, 32'h10, 32'h11);
+  expect_reg(REG_LOGICAL_RESP, 32'h10, 32'h1F);
   axil_write(REG_LOGICAL_REQ, value, resp);
   send_round(0, 0, 1);
   wait_cycles(2000);
@@ -1152,8 +1152,8 @@ task automatic test_idle_weight_buffer();
     run_patch(0, 60);
     begin
 
-      // After the first close the buffer is free again
-      while (model.seq[0] == 0) @(negedge clk);
+      // The buffer is free again once both lanes have taken the first window
+      while (model.seq[0] == 0 || model.weight_slots_sealed(0) != 0) @(negedge clk);
       wait_cycles(100);
       write_random_weights(0, 5, 16);
     end
