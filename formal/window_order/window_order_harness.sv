@@ -99,6 +99,7 @@ module window_order_harness
       .o_seal_patch      (seal_patch),
       .o_seal_seq        (seal_seq),
       .o_stream_idle     (stream_idle),
+      .o_round_taken     (),
       .o_job_valid       (job_valid),
       .i_job_ready       (job_ready),
       .o_job             (job),

@@ -18,6 +18,7 @@ module rk_window_intake
     output patch_t                       o_seal_patch,
     output seq_t                         o_seal_seq,
     output logic       [NUM_PATCHES-1:0] o_stream_idle,
+    output logic       [NUM_PATCHES-1:0] o_round_taken,
     // Job list
     output logic                         o_insert_valid,
     output patch_t                       o_insert_patch,
@@ -205,6 +206,8 @@ module rk_window_intake
         evt_accept = 1'b1;
       end else if (i_evt.final_round || evt_active.single_round || (count_new == evt_two_d)) begin
         enter_seal = i_list_has_room && !disc_valid_r[evt_patch];
+        seal_done  = enter_seal && i_seal_ready;
+        evt_accept = seal_done;
       end else begin
         advance = 1'b1;
         evt_accept = 1'b1;
@@ -215,8 +218,10 @@ module rk_window_intake
     end
   end
 
+  // The seal is offered in the cycle the closing round's end arrives and waits in IN_SEAL only
+  // when the weight unit is not ready.
   assign o_evt_ready  = evt_accept;
-  assign o_seal_valid = (intake_r == IN_SEAL);
+  assign o_seal_valid = (intake_r == IN_SEAL) || enter_seal;
   assign o_seal_patch = evt_patch;
   assign o_seal_seq   = seq_r[evt_patch];
 
@@ -338,10 +343,10 @@ module rk_window_intake
       dropped_r  <= drop_round;
 
       // Seal handshake
-      if (enter_seal) begin
-        intake_r <= IN_SEAL;
-      end else if (seal_done) begin
+      if (seal_done) begin
         intake_r <= IN_RUN;
+      end else if (enter_seal) begin
+        intake_r <= IN_SEAL;
       end
 
       // Discard queued
@@ -503,6 +508,12 @@ module rk_window_intake
   assign o_overflow = overflow_r;
   assign o_dropped = dropped_r;
   assign o_stream_idle = ~open_r;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PATCHES; p++) begin
+      o_round_taken[p] = i_evt_valid && evt_accept && evt_is_end && (evt_patch == patch_t'(p));
+    end
+  end
   assign o_busy = (intake_r == IN_SEAL) || (|disc_valid_r) || overflow_r || dropped_r;
 
   // ASSERTIONS

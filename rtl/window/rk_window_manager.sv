@@ -18,6 +18,7 @@ module rk_window_manager
     output patch_t                       o_seal_patch,
     output seq_t                         o_seal_seq,
     output logic       [NUM_PATCHES-1:0] o_stream_idle,
+    output logic       [NUM_PATCHES-1:0] o_round_taken,
     // Lanes, index TYPE_X and TYPE_Z
     output logic       [  NUM_TYPES-1:0] o_job_valid,
     input  logic       [  NUM_TYPES-1:0] i_job_ready,
@@ -80,6 +81,32 @@ module rk_window_manager
       .o_empty       (list_empty)
   );
 
+  // EVENT SKID BUFFER
+  // The intake decides its ready from the event itself, so o_evt_ready comes from this queue's
+  // count instead. Two entries keep one event per cycle.
+  localparam int SKID_DEPTH = 2;
+  localparam int SKID_COUNT_W = $clog2(SKID_DEPTH + 1);
+
+  logic intake_valid;
+  logic intake_ready;
+  evt_t intake_evt;
+  logic [SKID_COUNT_W-1:0] skid_count;
+
+  rk_fifo #(
+      .WIDTH($bits(evt_t)),
+      .DEPTH(SKID_DEPTH)
+  ) u_evt_skid (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(i_evt_valid),
+      .o_push_ready(o_evt_ready),
+      .i_push_data (i_evt),
+      .o_pop_valid (intake_valid),
+      .i_pop_ready (intake_ready),
+      .o_pop_data  (intake_evt),
+      .o_count     (skid_count)
+  );
+
   // INTAKE
   logic close_valid;
   patch_t close_patch;
@@ -100,9 +127,9 @@ module rk_window_manager
   rk_window_intake u_intake (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
-      .i_evt_valid     (i_evt_valid),
-      .o_evt_ready     (o_evt_ready),
-      .i_evt           (i_evt),
+      .i_evt_valid     (intake_valid),
+      .o_evt_ready     (intake_ready),
+      .i_evt           (intake_evt),
       .i_active_cfg    (i_active_cfg),
       .i_pending_cfg   (i_pending_cfg),
       .i_cfg_structural(i_cfg_structural),
@@ -111,6 +138,7 @@ module rk_window_manager
       .o_seal_patch    (o_seal_patch),
       .o_seal_seq      (o_seal_seq),
       .o_stream_idle   (o_stream_idle),
+      .o_round_taken   (o_round_taken),
       .o_insert_valid  (list_insert),
       .o_insert_patch  (list_insert_patch),
       .o_insert_entry  (list_insert_entry),
@@ -331,7 +359,7 @@ module rk_window_manager
   assign o_stamp_id = '{patch: list_insert_entry.job.patch, seq: list_insert_entry.job.seq};
   assign o_stamp_time = list_insert_entry.job.close_time;
 
-  assign o_busy = intake_busy || !list_empty || (|offer_valid_r) || !(&loader_idle) || commit_busy;
+  assign o_busy = (skid_count != '0) || intake_busy || !list_empty || (|offer_valid_r) || !(&loader_idle) || commit_busy;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -454,7 +482,7 @@ module rk_window_manager
     a_nothing_left :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         !o_busy && (held_count_r[t] == '0) |->
-        (sealed_r[t][i_evt.patch] == '0) && (next_seq_r[t][i_evt.patch] == o_seal_seq));
+        (sealed_r[t][intake_evt.patch] == '0) && (next_seq_r[t][intake_evt.patch] == o_seal_seq));
   end
 
 `endif

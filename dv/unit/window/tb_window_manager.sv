@@ -51,6 +51,7 @@ module tb_window_manager;
       .o_seal_patch      (seal_patch),
       .o_seal_seq        (seal_seq),
       .o_stream_idle     (stream_idle),
+      .o_round_taken     (),
       .o_job_valid       (job_valid),
       .i_job_ready       (job_ready),
       .o_job             (job),
@@ -661,8 +662,9 @@ module tb_window_manager;
         if (job_valid[t] && job_ready[t]) check_job(t, job[t]);
       end
 
-      if (evt_valid && evt_ready) begin
-        model_event(evt, seal_valid && seal_ready);
+      // The model follows the intake, which takes events from the skid buffer behind the port.
+      if (u_dut.intake_valid && u_dut.intake_ready) begin
+        model_event(u_dut.intake_evt, seal_valid && seal_ready);
       end
 
       // A resync requested by a second failure is taken once the patch has no round in flight.
