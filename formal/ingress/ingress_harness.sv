@@ -65,6 +65,15 @@ module ingress_harness
   round_t                       ev_lost_count;
   logic       [            6:0] ev_outside_bits;
   logic                         busy;
+  logic       [NUM_PATCHES-1:0] round_taken;
+
+  // No change is ever pending here, so rounds never wait for their take, which is the last beat.
+  always_comb begin
+    for (int p = 0; p < NUM_PATCHES; p++) begin
+      round_taken[p] = det_valid && i_det_ready && (det_beat.beat == BEAT_W'(BEATS_PER_PACKET - 1)) &&
+          (det_beat.patch == patch_t'(p));
+    end
+  end
 
   rk_ingress #(
       .NUM_SLOTS(NUM_SLOTS)
@@ -78,6 +87,8 @@ module ingress_harness
       .i_syn_tuser      (syn_user_r),
       .i_active_cfg     (active_cfg),
       .i_now            (i_now),
+      .i_cfg_change     ('0),
+      .i_round_taken    (round_taken),
       .o_patch_idle     (patch_idle),
       .o_det_valid      (det_valid),
       .i_det_ready      (i_det_ready),

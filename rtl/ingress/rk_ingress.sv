@@ -15,6 +15,8 @@ module rk_ingress
     // Configuration and time
     input  patch_cfg_t [NUM_PATCHES-1:0] i_active_cfg,
     input  stamp_t                       i_now,
+    input  logic       [NUM_PATCHES-1:0] i_cfg_change,
+    input  logic       [NUM_PATCHES-1:0] i_round_taken,
     output logic       [NUM_PATCHES-1:0] o_patch_idle,
     // Detection beats
     output logic                         o_det_valid,
@@ -40,6 +42,7 @@ module rk_ingress
   localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam int OUTSIDE_W = 7;
   localparam int DROP_OWED_W = SLOT_COUNT_W + 1;
+  localparam int ARRIVAL_W = SLOT_COUNT_W + 1;
   localparam int NUM_DISTANCES = 1 << DIST_W;
   localparam logic [BEAT_W-1:0] LAST_BEAT = BEAT_W'(BEATS_PER_PACKET - 1);
 
@@ -115,6 +118,13 @@ module rk_ingress
   logic [SLOT_W-1:0] wr_slot_r;
   logic [SLOT_W-1:0] rd_slot_r;
   logic [SLOT_COUNT_W-1:0] slot_count_r;
+  logic [NUM_SLOTS-1:0] slot_used_r;
+  logic [ARRIVAL_W-1:0] arrival_r[NUM_SLOTS];  // commit order across patches
+  logic [ARRIVAL_W-1:0] arrival_next_r;
+  logic [SLOT_W-1:0] queue_r[NUM_PATCHES][NUM_SLOTS];  // slots of each patch in commit order
+  logic [SLOT_W-1:0] queue_head_r[NUM_PATCHES];
+  logic [SLOT_COUNT_W-1:0] queue_count_r[NUM_PATCHES];
+  logic [SLOT_COUNT_W-1:0] passed_r[NUM_PATCHES];  // issued, end not yet taken by the window manager
 
   logic [BEAT_W-1:0] issue_beat_r;
   dist_t round_dist_r;
@@ -250,6 +260,28 @@ module rk_ingress
     if (commit) begin
       desc_r[wr_slot_r].header <= header_r;
       desc_r[wr_slot_r].stamp  <= i_now;
+      arrival_r[wr_slot_r]     <= arrival_next_r;
+    end
+  end
+
+  // Slots are taken lowest free first, because a held round can leave after later ones.
+  logic [SLOT_W-1:0] free_slot;
+  logic [SLOT_W-1:0] write_slot;
+
+  always_comb begin
+    free_slot = '0;
+    for (int k = NUM_SLOTS - 1; k >= 0; k--) begin
+      if (!slot_used_r[k]) free_slot = SLOT_W'(k);
+    end
+  end
+
+  assign write_slot = first_beat ? free_slot : wr_slot_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_slot_r <= '0;
+    end else if (syn_fire && first_beat) begin
+      wr_slot_r <= free_slot;
     end
   end
 
@@ -261,7 +293,7 @@ module rk_ingress
   logic [SYN_DATA_W-1:0] buf_rd_data;
 
   assign buf_wr_en   = syn_fire && !beat_index[BEAT_W];
-  assign buf_wr_addr = {wr_slot_r, beat_index[BEAT_W-1:0]};
+  assign buf_wr_addr = {write_slot, beat_index[BEAT_W-1:0]};
 
   rk_sram_1r1w #(
       .DEPTH(BUF_DEPTH),
@@ -293,10 +325,39 @@ module rk_ingress
   logic out_push_ready;
   logic [OUT_COUNT_W-1:0] out_count;
 
-  assign head_desc = desc_r[rd_slot_r];
+  // Round choice
+  // A patch with a change of enable, distance or mode pending holds its next round until the
+  // window manager has taken its previous one, so that the round is judged under the
+  // configuration of that round's close. Rounds of other patches pass it, oldest first. A round
+  // held for more commits than the age counter spans only loses its place.
+  logic [NUM_PATCHES-1:0] queue_held;
+  logic [NUM_PATCHES-1:0] queue_ready;
+  logic [SLOT_W-1:0] queue_slot[NUM_PATCHES];
+  logic [ARRIVAL_W-1:0] queue_age[NUM_PATCHES];
+  patch_t pick_patch;
+  logic [SLOT_W-1:0] head_slot;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PATCHES; p++) begin
+      queue_slot[p]  = queue_r[p][queue_head_r[p]];
+      queue_age[p]   = arrival_next_r - arrival_r[queue_slot[p]];
+      queue_held[p]  = i_cfg_change[p] && (passed_r[p] != '0);
+      queue_ready[p] = (queue_count_r[p] != '0) && !queue_held[p];
+    end
+    pick_patch = '0;
+    for (int p = NUM_PATCHES - 1; p >= 0; p--) begin
+      if (queue_ready[p]) pick_patch = patch_t'(p);
+    end
+    for (int p = 0; p < NUM_PATCHES; p++) begin
+      if (queue_ready[p] && (queue_age[p] > queue_age[pick_patch])) pick_patch = patch_t'(p);
+    end
+  end
+
+  assign head_slot = (issue_beat_r == '0) ? queue_slot[pick_patch] : rd_slot_r;
+  assign head_desc = desc_r[head_slot];
   assign head_patch = head_desc.header.patch;
   assign head_first = head_desc.header.first;
-  assign head_valid = (slot_count_r != '0);
+  assign head_valid = (issue_beat_r != '0) || (|queue_ready);
   assign head_drop = (issue_beat_r == '0) &&
       (!enabled[head_patch] || (skip_r[head_patch] && !head_first));
   assign issue = head_valid && !head_drop && (in_flight_r != OUT_COUNT_W'(OUT_DEPTH));
@@ -305,27 +366,53 @@ module rk_ingress
   assign issue_dist = (issue_beat_r == '0) ? i_active_cfg[head_patch].distance : round_dist_r;
 
   assign buf_rd_en = issue;
-  assign buf_rd_addr = {rd_slot_r, issue_beat_r};
+  assign buf_rd_addr = {head_slot, issue_beat_r};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      wr_slot_r    <= '0;
-      rd_slot_r    <= '0;
-      slot_count_r <= '0;
-      issue_beat_r <= '0;
-      in_flight_r  <= '0;
+      rd_slot_r      <= '0;
+      slot_count_r   <= '0;
+      slot_used_r    <= '0;
+      arrival_next_r <= '0;
+      issue_beat_r   <= '0;
+      in_flight_r    <= '0;
+      for (int p = 0; p < NUM_PATCHES; p++) begin
+        queue_head_r[p]  <= '0;
+        queue_count_r[p] <= '0;
+        passed_r[p]      <= '0;
+      end
     end else begin
       if (commit) begin
-        wr_slot_r <= wr_slot_r + 1'b1;
+        slot_used_r[wr_slot_r] <= 1'b1;
+        arrival_next_r <= arrival_next_r + 1'b1;
       end
       if (release_slot) begin
-        rd_slot_r <= rd_slot_r + 1'b1;
+        slot_used_r[head_slot]   <= 1'b0;
+        queue_head_r[head_patch] <= queue_head_r[head_patch] + 1'b1;
+      end
+      for (int p = 0; p < NUM_PATCHES; p++) begin
+        queue_count_r[p] <= queue_count_r[p]
+            + SLOT_COUNT_W'(commit && (header_r.patch == patch_t'(p)))
+            - SLOT_COUNT_W'(release_slot && (head_patch == patch_t'(p)));
+        passed_r[p] <= passed_r[p]
+            + SLOT_COUNT_W'(issue && (issue_beat_r == '0) && (head_patch == patch_t'(p)))
+            - SLOT_COUNT_W'(i_round_taken[p]);
       end
       slot_count_r <= slot_count_r + SLOT_COUNT_W'(commit) - SLOT_COUNT_W'(release_slot);
       if (issue) begin
         issue_beat_r <= issue_beat_r + 1'b1;
       end
+      if (issue && (issue_beat_r == '0)) begin
+        rd_slot_r <= head_slot;
+      end
       in_flight_r <= in_flight_r + OUT_COUNT_W'(issue) - OUT_COUNT_W'(out_pop);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (commit) begin
+      queue_r[header_r.patch][queue_head_r[header_r.patch]+SLOT_W'(queue_count_r[header_r.patch])]
+          <= wr_slot_r;
     end
   end
 
@@ -484,20 +571,43 @@ module rk_ingress
   assign o_ev_lost_count = ev_lost_count_r;
   assign o_ev_outside_bits = outside_r;
 
+  // Rounds past the buffer keep the unit clocked, so that their take by the window manager is seen.
+  logic passed_any;
+
+  always_comb begin
+    passed_any = 1'b0;
+    for (int p = 0; p < NUM_PATCHES; p++) begin
+      passed_any |= (passed_r[p] != '0);
+    end
+  end
+
   assign o_busy = in_packet_r || (slot_count_r != '0) || s1_valid_r || s2_valid_r ||
       (out_count != '0) || ev_dropped_r || (drop_owed_r != '0) || ev_lost_r ||
-      (outside_r != '0) || |(stream_open_r & ~enabled);
+      (outside_r != '0) || |(stream_open_r & ~enabled) || passed_any;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   logic [SLOT_COUNT_W+1:0] pending_total;
   logic [BEAT_W-1:0] out_next_beat_r;
 
+  int queue_total;
+
   always_comb begin
     pending_total = '0;
+    queue_total   = 0;
     for (int p = 0; p < NUM_PATCHES; p++) begin
       pending_total = pending_total + (SLOT_COUNT_W + 2)'(pending_r[p]);
+      queue_total   = queue_total + 32'(queue_count_r[p]);
     end
+  end
+
+  for (genvar p = 0; p < NUM_PATCHES; p++) begin : g_assert_patch
+    a_passed_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        passed_r[p] <= SLOT_COUNT_W'(NUM_SLOTS));
+    a_taken_was_passed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_round_taken[p] |-> (passed_r[p] != '0));
   end
 
   always_ff @(posedge i_clk) begin
@@ -526,9 +636,21 @@ module rk_ingress
   a_slot_count_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       slot_count_r <= SLOT_COUNT_W'(NUM_SLOTS));
-  a_slot_pointers :
+  a_slots_used :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ($countones(
+      slot_used_r
+  ) == 32'(slot_count_r)) && (queue_total == 32'(slot_count_r)));
+  a_commit_to_free_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) commit |-> !slot_used_r[wr_slot_r]);
+  a_release_used_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) release_slot |-> slot_used_r[head_slot]);
+  // A round of a patch with a change pending leaves only after the previous round was taken
+  a_hold_until_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      wr_slot_r == rd_slot_r + SLOT_W'(slot_count_r));
+      issue && (issue_beat_r == '0) && i_cfg_change[head_patch] |-> passed_r[head_patch] == '0);
+  a_hold_passes_others :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (issue_beat_r == '0) && (|queue_ready) |-> head_valid && !queue_held[head_patch]);
   a_no_commit_when_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       commit |-> (slot_count_r != SLOT_COUNT_W'(NUM_SLOTS)) || release_slot);

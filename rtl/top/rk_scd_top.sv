@@ -90,6 +90,7 @@ module rk_scd_top
   logic [NUM_PATCHES-1:0] cfg_structural;
   logic [NUM_PATCHES-1:0] ingress_idle;
   logic [NUM_PATCHES-1:0] stream_idle;
+  logic [NUM_PATCHES-1:0] round_taken;
   stamp_t now;
 
   // INGRESS
@@ -112,6 +113,8 @@ module rk_scd_top
       .i_syn_tuser      (i_syn_tuser),
       .i_active_cfg     (active_cfg),
       .i_now            (now),
+      .i_cfg_change     (cfg_structural),
+      .i_round_taken    (round_taken & {NUM_PATCHES{unit_en[UNIT_WINDOW]}}),
       .o_patch_idle     (ingress_idle),
       .o_det_valid      (det_valid),
       .i_det_ready      (det_ready_raw && unit_en[UNIT_COMPRESSOR]),
@@ -180,6 +183,7 @@ module rk_scd_top
       .o_seal_patch      (seal_patch),
       .o_seal_seq        (seal_seq),
       .o_stream_idle     (stream_idle),
+      .o_round_taken     (round_taken),
       .o_job_valid       (job_valid),
       .i_job_ready       (job_ready_raw & unit_en[UNIT_PRE_Z:UNIT_PRE_X]),
       .o_job             (job),

@@ -54,6 +54,7 @@ module tb_front;
   patch_cfg_t [NUM_PATCHES-1:0] active_cfg;
   stamp_t now;
   logic [NUM_PATCHES-1:0] patch_idle;
+  logic [NUM_PATCHES-1:0] round_taken;
   logic det_valid;
   logic det_ready_raw;
   det_beat_t det_beat;
@@ -69,6 +70,14 @@ module tb_front;
   logic ev_defect_z;
   logic compressor_busy;
 
+  // The bench takes every event, so a round end leaving the compressor is the round's take.
+  always_comb begin
+    for (int p = 0; p < NUM_PATCHES; p++) begin
+      round_taken[p] = evt_valid && evt_ready && (evt.kind == EVT_ROUND_END) &&
+          (evt.patch == patch_t'(p));
+    end
+  end
+
   rk_ingress u_ingress (
       .i_clk            (ingress_clk),
       .i_rst_n          (rst_n),
@@ -79,6 +88,8 @@ module tb_front;
       .i_syn_tuser      (syn_tuser),
       .i_active_cfg     (active_cfg),
       .i_now            (now),
+      .i_cfg_change     ('0),
+      .i_round_taken    (round_taken & {NUM_PATCHES{en_lat[UNIT_INGRESS_EN]}}),
       .o_patch_idle     (patch_idle),
       .o_det_valid      (det_valid),
       .i_det_ready      (det_ready_raw && en_lat[UNIT_COMPRESSOR_EN]),
