@@ -17,16 +17,17 @@ Units
      - Holds
    * - Ingress
      - ``rk_ingress``
-     - round-order state per patch, a 16-packet round buffer (one ``fakeregfile_128x64``), the previous
-       outcomes of every patch, the distance masks
+     - round-order state per patch, a 16-packet round buffer (one ``fakeregfile_128x64``) with a slot
+       queue per patch, the previous outcomes of every patch, the distance masks
    * - Defect compressor
      - ``rk_defect_compressor``
      - one beat at a time and a 64-bit find-first-set
    * - Window manager
      - ``rk_window_manager``, ``rk_window_intake``, ``rk_window_jobs``, ``rk_window_loader``,
        ``rk_window_commit``, package ``rk_window_pkg``
-     - per-patch stream and window state, defect rings per patch and type, erasure rings, an 8-entry
-       job list shared by both types, one loader per lane, the cut bitmaps
+     - a two-entry event skid buffer, per-patch stream and window state, defect rings per patch and
+       type, erasure rings, an 8-entry job list shared by both types, one loader per lane, the cut
+       bitmaps
    * - Decode lane (x2)
      - ``rk_decode_lane``, ``rk_lane_backend``, ``rk_lane_engine``, ``rk_lane_peel``,
        ``rk_lane_commit``, ``rk_lane_merge``, ``rk_cluster_engine``, ``rk_engine_load``,
@@ -82,6 +83,23 @@ engine or the peeler. Inside the lane a handshake between two of these units mas
 enable and the ready with the receiver's, so both sides see the same transfer. The peeler starts from
 the level of the engine's commit state and holds its done until the engine has left that state,
 because either clock may be stopped when the other changes.
+
+Front end
+---------
+
+The ingress writes each accepted packet into the lowest free slot of the round buffer and appends the
+slot to its patch's queue. The read side takes the oldest queue head, so rounds leave in arrival order
+while nothing is held. While a change of enable, distance or mode is pending for a patch, its queue
+head waits until the window manager reports that its intake has taken the end of the patch's previous
+round (``o_round_taken``), and the heads of other patches pass it. The ingress counts per patch the
+rounds between its read side and that report. The count keeps the ingress clocked and keeps the patch
+from counting as idle, so a pending enable cannot come into force under a round that is on its way.
+
+The window manager takes events through a two-entry skid buffer, so ``o_evt_ready`` comes from a flop
+and the compressor's queue pop does not wait on the intake's decisions. The buffer adds one cycle from
+the port to the intake at one event per cycle. The intake offers the seal in the cycle in which the
+closing round's end reaches it and waits in ``IN_SEAL`` only while the weight unit is not ready, so
+the close is still taken one cycle after the round's end reaches the window manager.
 
 Decode lane
 -----------
@@ -199,8 +217,9 @@ outputs still pass logic from a unit input, and we keep them because the paths a
      - Outputs
      - Why the path is short
    * - ``rk_window_manager``
-     - ``o_evt_ready``, ``o_seal_patch``, ``o_seal_seq``
-     - a compare of the presented event and a 4:1 mux, +1,183 ps at the worst endpoint
+     - ``o_seal_valid``, ``o_round_taken``, ``o_stamp_valid``, ``o_stamp_id``, ``o_stamp_time``
+     - the close decision from the active configuration (a distance compare) and ``i_seal_ready``.
+       The event comes from the skid buffer's flops, so ``o_evt_ready`` is a flop output
    * - ``rk_ingress``
      - ``o_busy``, ``o_patch_idle``
      - one enable bit and the first beat of the stream. Registering ``o_patch_idle`` would change

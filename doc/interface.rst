@@ -173,8 +173,23 @@ diff = (round - e) modulo 2^16.
 
 A dropped packet changes no state besides the counters. A packet longer than 8 beats is consumed up to
 its TLAST. When a patch is disabled, rounds of it that still wait in the round buffer are dropped and
-counted, even if the patch is enabled again before they are reached, because their reference is gone. A
-round that arrives with the first flag of a new stream while the window manager still holds the old
+counted, even if the patch is enabled again before they are reached, because their reference is gone.
+
+While a change of enable, distance or mode is pending for a patch, a round of that patch leaves the
+round buffer only after the window manager has taken the patch's previous round. The round is then
+judged under the configuration in force after the close that the previous round makes, and rounds of
+other patches pass it meanwhile. When that close is the flush window of a disable, the held round is
+dropped and counted as a dropped packet, none of its detection events or outside bits are counted
+whatever the timing of a later enable, and the first packet of the patch after the enable opens a new
+stream. When the close is the flush window of a distance change, the held round is the reference of the
+new stream. The hold acts on a change that is pending when the round would leave. Let T2 be the cycle
+of the TLAST handshake of the round. A write with H <= T2 - 3 is pending in time, and a write with
+H <= T2 - 2 also when the weight unit is awake. A later write can find the round already past the round
+buffer. Such a round of a disabled patch is dropped and counted by the window manager after its
+detection events and outside bits have been counted, and a later enable still comes into force only
+after that drop.
+
+A round that arrives with the first flag of a new stream while the window manager still holds the old
 stream open is handled as a gap. After a distance-change flush the patch's stream stays open for the
 round order, so its next packet is checked against the old stream's next round. A gap there counts lost
 rounds with ``IRQ_LOST_ROUNDS`` as any gap and the packet becomes the reference of the new stream
@@ -185,7 +200,10 @@ outcomes.
 Backpressure
     ``o_syn_tready`` is low while the round buffer (16 packets) is full and during reset. It may also be
     low for one cycle while the ingress wakes from idle. A packet needs a free slot to start, even one
-    that will be dropped. Nothing is dropped inside the block because of backpressure.
+    that will be dropped. Nothing is dropped inside the block because of backpressure. The hold under
+    Streams and round order costs throughput only while a change of enable, distance or mode is
+    pending. A held round waits about 7 cycles when it directly follows the previous round of its
+    patch, and its slot stays in use meanwhile.
 
 Windows
 -------
@@ -667,9 +685,11 @@ counters before F. Between the two bounds the order is free.
      - F <= H + 1, F the header handshake of either discard packet that follows
 
 Rounds pass the round buffer, the compressor and the window manager in order, so a window that a
-later packet closes cannot send its header before the events of an earlier packet are counted. Drops
-that meet in one cycle are counted one per cycle. A write-side drop can therefore be counted up to 17
-cycles late while rounds of a disabled patch are dropped at the read side.
+later packet closes cannot send its header before the events of an earlier packet are counted. The
+only exception is a round held under Streams and round order, which rounds of other patches pass, so
+for its events F is taken from windows of its own patch. Drops that meet in one cycle are counted one
+per cycle. A write-side drop can therefore be counted up to 17 cycles late while rounds of a disabled
+patch are dropped at the read side.
 
 An event that has an interrupt bit (dropped packet, lost rounds, ring overflow, overrun, failed
 window, late window) reaches the counters in the cycle before its IRQ_STATUS bit is set. It is
@@ -817,10 +837,10 @@ Writes near a close
       belongs to the next window in every case.
 
 When a patch has no open stream anywhere in the block (after reset, after its final round's window has
-closed, or while disabled) and none of its rounds waits in the round buffer, a pending configuration
-takes effect at once, before the next stream's first packet is processed. Weight updates are not
-applied this way. They stay in the pending buffer, and take its slots, until the patch's next window
-close.
+closed, or while disabled) and none of its rounds waits in the round buffer or is on its way from there
+to the window manager, a pending configuration takes effect at once, before the next stream's first
+packet is processed. Weight updates are not applied this way. They stay in the pending buffer, and take
+its slots, until the patch's next window close.
 
 Writes before a first packet
     On such a patch a write is placed against the patch's next packet by F, the cycle of that packet's

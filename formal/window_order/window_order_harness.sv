@@ -417,8 +417,8 @@ module window_order_harness
         offer_ok[t][p] = !(job_valid[t] && (job[t].patch == patch_t'(p))) || !held_p[t][p];
         done_p[t][p] = done_take[t] && (held_r[t][0].patch == patch_t'(p));
         done_ok[t][p] = !done_p[t][p] || (held_r[t][0].seq == done_seq_r[t][p]);
-        // o_seal_seq shows the next number of the patch of the presented event, seal or not.
-        quiet_p[t][p] = !busy && (held_count_r[t] == '0) && (evt_r.patch == patch_t'(p));
+        // o_seal_seq shows the next number of the patch that o_seal_patch names, seal or not.
+        quiet_p[t][p] = !busy && (held_count_r[t] == '0) && (seal_patch == patch_t'(p));
         drained_ok[t][p] = !quiet_p[t][p] ||
             ((sealed_r[t][p] == '0) && (next_seq_r[t][p] == seal_seq));
       end

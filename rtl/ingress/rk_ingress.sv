@@ -119,12 +119,12 @@ module rk_ingress
   logic [SLOT_W-1:0] rd_slot_r;
   logic [SLOT_COUNT_W-1:0] slot_count_r;
   logic [NUM_SLOTS-1:0] slot_used_r;
-  logic [ARRIVAL_W-1:0] arrival_r[NUM_SLOTS];  // commit order across patches
+  logic [NUM_SLOTS-1:0][ARRIVAL_W-1:0] arrival_r;  // commit order across patches
   logic [ARRIVAL_W-1:0] arrival_next_r;
-  logic [SLOT_W-1:0] queue_r[NUM_PATCHES][NUM_SLOTS];  // slots of each patch in commit order
-  logic [SLOT_W-1:0] queue_head_r[NUM_PATCHES];
-  logic [SLOT_COUNT_W-1:0] queue_count_r[NUM_PATCHES];
-  logic [SLOT_COUNT_W-1:0] passed_r[NUM_PATCHES];  // issued, end not yet taken by the window manager
+  logic [NUM_PATCHES-1:0][NUM_SLOTS-1:0][SLOT_W-1:0] queue_r;  // slots of each patch in commit order
+  logic [NUM_PATCHES-1:0][SLOT_W-1:0] queue_head_r;
+  logic [NUM_PATCHES-1:0][SLOT_COUNT_W-1:0] queue_count_r;
+  logic [NUM_PATCHES-1:0][SLOT_COUNT_W-1:0] passed_r;  // issued, end not yet taken by the window manager
 
   logic [BEAT_W-1:0] issue_beat_r;
   dist_t round_dist_r;
@@ -332,8 +332,8 @@ module rk_ingress
   // held for more commits than the age counter spans only loses its place.
   logic [NUM_PATCHES-1:0] queue_held;
   logic [NUM_PATCHES-1:0] queue_ready;
-  logic [SLOT_W-1:0] queue_slot[NUM_PATCHES];
-  logic [ARRIVAL_W-1:0] queue_age[NUM_PATCHES];
+  logic [NUM_PATCHES-1:0][SLOT_W-1:0] queue_slot;
+  logic [NUM_PATCHES-1:0][ARRIVAL_W-1:0] queue_age;
   patch_t pick_patch;
   logic [SLOT_W-1:0] head_slot;
 
@@ -534,7 +534,7 @@ module rk_ingress
 
   always_comb begin
     for (int p = 0; p < NUM_PATCHES; p++) begin
-      o_patch_idle[p] = !stream_open_r[p] && (pending_r[p] == '0) &&
+      o_patch_idle[p] = !stream_open_r[p] && (pending_r[p] == '0) && (passed_r[p] == '0) &&
           !(in_packet_r && (header_r.patch == patch_t'(p))) &&
           !(syn_fire && first_beat && (syn_patch == patch_t'(p)));
     end

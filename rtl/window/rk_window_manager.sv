@@ -478,7 +478,7 @@ module rk_window_manager
         o_cut_ready[t] |-> held_count_r[t] != '0);
     a_load_taken :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) o_load_valid[t] |-> loading_r[t]);
-    // o_seal_seq shows the next number of the presented event's patch, seal or not
+    // o_seal_seq shows the next number of the patch of the intake's event, seal or not
     a_nothing_left :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         !o_busy && (held_count_r[t] == '0) |->
