@@ -202,8 +202,9 @@ Backpressure
     low for one cycle while the ingress wakes from idle. A packet needs a free slot to start, even one
     that will be dropped. Nothing is dropped inside the block because of backpressure. The hold under
     Streams and round order costs throughput only while a change of enable, distance or mode is
-    pending. A held round waits about 7 cycles when it directly follows the previous round of its
-    patch, and its slot stays in use meanwhile.
+    pending. A held round leaves at the earliest in the cycle after the window manager takes the
+    previous round of its patch, 7 cycles later than it could have when the two rounds come back to
+    back, and its slot stays in use meanwhile.
 
 Windows
 -------
