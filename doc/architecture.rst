@@ -122,9 +122,14 @@ pass over the fusion list until no cluster is odd without boundary contact.
 - The peeler scans the touched list once, walks every tree from its first listed node with a RAM stack,
   and emits the corrections that pass the region filter. Edges between a tree's start and its boundary
   edge are held back until the tree's parity is known, so the result equals a walk rooted at the
-  boundary.
+  boundary. A node costs a scan step, a push and a pop, and one replay step more when it lies on the
+  held-back path, so a chain walked from its far end to its boundary edge takes 4 cycles a node.
 - The peel unit (``rk_lane_peel``) clears every touched node and its six edges behind the
-  peeler's scan, so the clear mostly overlaps the peel.
+  peeler's scan, so the clear mostly overlaps the peel. The clear and the peeler's visited marks
+  share the node RAM's write port. A run of two-node trees whose second nodes are listed later marks a
+  node in every cycle and fills the clear's 16-entry FIFO, and the clear then reads the rest of the
+  list again after the scan, one entry a cycle. The peel and clear together therefore take up to
+  5 cycles a touched entry.
 - The commit merge takes the predecoder's order records in job order. For an engine job it passes the
   peeler's packet, adds the predecoder's toggles before the END and its cut toggles before the
   CUT_DONE, and drops them when the window failed. For a window without the engine it makes the whole
