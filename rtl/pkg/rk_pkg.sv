@@ -18,7 +18,8 @@ package rk_pkg;
   localparam int RC_W = 4;
   localparam int QUBIT_W = 2 * RC_W;  // r * 16 + c
   localparam int SEQ_W = 8;
-  localparam int TIME_W = 16;  // free-running cycle stamp
+  localparam int TIME_W = 16;  // deadline, budget and latency registers
+  localparam int STAMP_W = 32;  // free-running cycle stamp
   localparam int WEIGHT_W = 3;
   localparam int WEIGHT_DEFAULT = 2;
   localparam int RADIUS_W = 4;
@@ -50,7 +51,7 @@ package rk_pkg;
   typedef logic [NODE_W-1:0] node_t;
   typedef logic [QUBIT_W-1:0] qubit_t;
   typedef logic [SEQ_W-1:0] seq_t;
-  typedef logic [TIME_W-1:0] stamp_t;
+  typedef logic [STAMP_W-1:0] stamp_t;
   typedef logic [WEIGHT_W-1:0] weight_t;
   typedef logic [RADIUS_W-1:0] radius_t;
 
@@ -263,7 +264,7 @@ package rk_pkg;
     logic engine_on_z;
     logic [6:0] outside_bits;  // set bits outside the lattice in one beat
     logic latency_valid;
-    stamp_t latency;
+    logic [TIME_W-1:0] latency;  // held at 65,535
   } stat_events_t;
 
   // LOGICAL READOUT
