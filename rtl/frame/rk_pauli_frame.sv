@@ -33,7 +33,7 @@ module rk_pauli_frame
     output logic                            o_ev_committed_window,
     output logic                            o_ev_late_window,
     output logic                            o_ev_latency_valid,
-    output stamp_t                          o_ev_latency,
+    output logic          [     TIME_W-1:0] o_ev_latency,
     output logic                            o_busy
 );
 
@@ -278,7 +278,7 @@ module rk_pauli_frame
       if (grant_valid) begin
         out_last_r <= word_last[grant];
         locked_r <= !word_last[grant];
-        owner_r  <= grant;
+        owner_r <= grant;
       end
     end
   end
@@ -298,11 +298,14 @@ module rk_pauli_frame
   // STATISTICS
   logic packet_sent;
   stamp_t latency;
+  logic latency_over;  // 65,536 cycles or more
+  logic [TIME_W-1:0] latency_held;
+  logic late;
   logic ev_committed_r;
   logic ev_failed_r;
   logic ev_late_r;
   logic ev_latency_valid_r;
-  stamp_t ev_latency_r;
+  logic [TIME_W-1:0] ev_latency_r;
 
   frame_header_t out_header;
   logic packet_discarded;
@@ -319,7 +322,12 @@ module rk_pauli_frame
       end
     end
   end
+  // A latency past the 16-bit registers is held at 65,535 for the histogram and is late against
+  // any deadline.
   assign latency = i_now - out_close_time_r;
+  assign latency_over = |latency[STAMP_W-1:TIME_W];
+  assign latency_held = latency_over ? '1 : latency[TIME_W-1:0];
+  assign late = latency_over || (latency[TIME_W-1:0] > i_deadline);
 
   // A discard is sent as a lone header, so its TLAST word carries the status.
   assign out_header = frame_header_t'(out_data_r);
@@ -335,10 +343,10 @@ module rk_pauli_frame
     end else begin
       ev_committed_r <= packet_sent && !out_failed_r;
       ev_failed_r <= packet_sent && out_failed_r;
-      ev_late_r <= packet_sent && !packet_discarded && (latency > i_deadline);
+      ev_late_r <= packet_sent && !packet_discarded && late;
       ev_latency_valid_r <= packet_sent && !packet_discarded;
       if (packet_sent) begin
-        ev_latency_r <= latency;
+        ev_latency_r <= latency_held;
       end
     end
   end

@@ -293,7 +293,7 @@ module rk_scd_top
   logic ev_committed_window;
   logic ev_late_window;
   logic ev_latency_valid;
-  stamp_t ev_latency;
+  logic [TIME_W-1:0] ev_latency;
 
   logic frm_tvalid_raw;
 

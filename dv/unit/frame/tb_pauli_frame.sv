@@ -55,7 +55,7 @@ module tb_pauli_frame;
   logic ev_committed_raw;
   logic ev_late_raw;
   logic ev_latency_valid_raw;
-  stamp_t ev_latency;
+  logic [TIME_W-1:0] ev_latency;
   frame_addr_t frame_rd_addr = '0;
   logic [FRM_DATA_W-1:0] frame_rd_data;
 
@@ -213,12 +213,14 @@ module tb_pauli_frame;
   bit restart_ok = 1'b1;
 
   // STATISTICS AND COVERAGE
+  localparam int LATENCY_HELD = 65_535;
   int errors = 0;
   int cycles = 0;
   int packets = 0;
   int toggle_words = 0;
   int failed_packets = 0;
   int late_packets = 0;
+  int held_latencies = 0;  // 65,536 cycles or more
   int repeat_windows = 0;
   int both_lane_cycles = 0;
   int stall_cycles = 0;
@@ -253,7 +255,7 @@ module tb_pauli_frame;
   bit stat_due = 1'b0;
   bit in_reset = 1'b0;
   logical_resp_t resp_log[$];
-  stamp_t stat_latency;
+  logic [TIME_W-1:0] stat_latency;
   bit stat_failed;
   bit stat_discarded;
   bit stat_late;
@@ -431,6 +433,7 @@ module tb_pauli_frame;
     automatic int lane = rx_words[0][26];
     automatic packet_t exp;
     automatic bit seen[int];
+    automatic stamp_t latency;
     packets++;
     if (!rx_words[0][31]) begin
       fail("packet does not start with a header");
@@ -457,10 +460,12 @@ module tb_pauli_frame;
     if (seen.size() != exp.toggles.size())
       fail($sformatf("%0d toggle words, expected %0d", seen.size(), exp.toggles.size()));
     stat_due = 1'b1;
-    stat_latency = now - exp.close_time;
+    latency = now - exp.close_time;
+    stat_latency = (latency > stamp_t'(LATENCY_HELD)) ? TIME_W'(LATENCY_HELD) : TIME_W'(latency);
     stat_failed = exp.failed;
     stat_discarded = exp.discarded;
-    stat_late = !exp.discarded && (stat_latency > deadline);
+    stat_late = !exp.discarded && (latency > stamp_t'(deadline));
+    if (!exp.discarded && latency > stamp_t'(LATENCY_HELD)) held_latencies++;
     if (exp.failed) failed_packets++;
     if (stat_late) late_packets++;
   endtask
@@ -483,6 +488,8 @@ module tb_pauli_frame;
     b.status = status;
     b.flush = flush;
     b.close_time = now - stamp_t'($urandom_range(0, 1600));
+    if ($urandom_range(0, 39) == 0) b.close_time -= stamp_t'($urandom_range(65_535, 70_000));
+    if ($urandom_range(0, 199) == 0) b.close_time -= stamp_t'(1) << 31;
     beats[lane].push_back(b);
     foreach (qubits[k]) begin
       b.kind = COMMIT_TOGGLE;
@@ -806,6 +813,7 @@ module tb_pauli_frame;
 
     $display("packets %0d, toggle words %0d, failed %0d, late %0d, windows with repeats %0d",
              packets, toggle_words, failed_packets, late_packets, repeat_windows);
+    $display("latencies held at 65,535: %0d", held_latencies);
     $display("both lanes at once %0d cycles, egress stalled %0d cycles, clears %0d, resets %0d",
              both_lane_cycles, stall_cycles, clears, resets);
     $display("responses %0d (waited %0d, expired %0d, invalid %0d)", responses, waited_responses,
@@ -815,7 +823,7 @@ module tb_pauli_frame;
     if (packets != events_seen) fail("packet and event counts differ");
     if (both_lane_cycles == 0 || repeat_windows == 0 || expired_responses == 0 ||
         invalid_responses == 0 || waited_responses == 0 || clears == 0 || late_packets == 0 ||
-        frame_reads_set == 0)
+        held_latencies == 0 || frame_reads_set == 0)
       fail("coverage goal missed");
     if (errors != 0) $fatal(1, "TEST FAILED: %0d errors", errors);
     $display("TEST PASSED");
