@@ -29,7 +29,8 @@ module rk_power_ctrl
     output stamp_t                                  o_now
 );
 
-  localparam int SLACK_W = TIME_W + 5;  // signed, holds deadline - 80 - 65,536 - 7 x budget
+  localparam int OFFSET_W = TIME_W + 5;  // signed, a close less the engine's start, held at 2^20
+  localparam int SLACK_W = OFFSET_W + 1;  // signed, holds deadline - 80 - 2^20 - 7 x budget
   localparam int IO_RESERVE = 80;  // ingress and egress share of the deadline
   localparam int BEHIND = 7;  // waiting windows that the limit counts
   localparam int POS_W = $clog2(STAMP_DEPTH + 1);
@@ -38,7 +39,6 @@ module rk_power_ctrl
   localparam int CHARGE_SHIFT = 4;
   localparam int SPENT_W = TIME_W + 1;
   localparam int NO_TERM = 1 << (SLACK_W - 2);  // term of an empty place behind, above any limit
-  localparam int PAST_TERM = -NO_TERM;  // term of a window past its deadline, below any budget
 
   // UNIT ENABLES
   // Enables reset to ones so that every unit sees the reset and the first cycle after it.
@@ -55,17 +55,29 @@ module rk_power_ctrl
   assign o_unit_en = en_r | {NUM_UNITS{!i_rst_n}};
 
   // CYCLE STAMP
-  stamp_t now_r;
+  // The count has one bit above the stamp. A listed stamp takes that bit from the count, less one
+  // when the stamp is above the count's low bits, so that a difference of two stamps keeps its sign
+  // for any wait below 2^32 cycles.
+  logic [STAMP_W:0] now_r;
+  logic [STAMP_W:0] close_placed;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       now_r <= '0;
     end else begin
-      now_r <= now_r + TIME_W'(1);
+      now_r <= now_r + (STAMP_W + 1)'(1);
     end
   end
 
-  assign o_now = now_r;
+  assign o_now = now_r[STAMP_W-1:0];
+  assign close_placed = {now_r[STAMP_W] ^ (i_close_time > now_r[STAMP_W-1:0]), i_close_time};
+
+  // A difference of placed stamps, held at the signed range of OFFSET_W bits
+  function automatic logic signed [OFFSET_W-1:0] held_offset(input logic [STAMP_W:0] gap);
+    if (!gap[STAMP_W] && (|gap[STAMP_W-1:OFFSET_W-1])) return {1'b0, {(OFFSET_W - 1) {1'b1}}};
+    if (gap[STAMP_W] && !(&gap[STAMP_W-1:OFFSET_W-1])) return {1'b1, {(OFFSET_W - 1) {1'b0}}};
+    return gap[OFFSET_W-1:0];
+  endfunction
 
   // LANE BUDGETS
   // Every closed window waits in the list of each lane, oldest close first, from its close until
@@ -73,25 +85,15 @@ module rk_power_ctrl
   // The count alone is held to the engine window's own deadline. The count with the touched-list
   // charge is held to the tightest term of the seven oldest windows behind, where the k-th term is
   // that window's deadline less k budgets.
-  // Stamps are 16 bits, so every difference is taken where its sign is known. The terms count from
-  // the engine's start, not from the engine window's close, and each entry carries whether it closed
-  // at or after the start. An entry is marked wrapped in the cycle in which the stamp counter comes
-  // round to its own stamp, which is when it has waited 65,536 cycles, and a window that has waited
-  // that long is past any deadline the register can hold.
+  // The terms count from the engine's start, not from the engine window's close. Differences of
+  // stamps are held where they are narrowed, the age at 65,535 and a close less the start at
+  // 21 bits. Neither hold changes a limit, and the slack arithmetic after them stays narrow.
   logic [NUM_TYPES-1:0][POS_W-1:0] used_r;
   window_id_t id_r[NUM_TYPES][STAMP_DEPTH];
-  stamp_t stamp_r[NUM_TYPES][STAMP_DEPTH];
+  logic [STAMP_W:0] stamp_r[NUM_TYPES][STAMP_DEPTH];
   logic [NUM_TYPES-1:0][STAMP_DEPTH-1:0] engine_r;  // the entry of the engine's window
-  logic [NUM_TYPES-1:0][STAMP_DEPTH-1:0] wrapped_r;  // waited 65,536 cycles or more
-  logic [NUM_TYPES-1:0][STAMP_DEPTH-1:0] after_start_r;  // closed at or after the engine's start
-  logic [NUM_TYPES-1:0][STAMP_DEPTH-1:0] stale_r;  // had waited 65,536 cycles at the engine's start
-  logic [NUM_TYPES-1:0][STAMP_DEPTH-1:0] listed_mask;
-  logic [NUM_TYPES-1:0] lane_waiting;
-  logic [NUM_TYPES-1:0] lane_fresh;  // holds a window that has waited less than 65,536 cycles
-  logic close_wrapped;
-  stamp_t [NUM_TYPES-1:0] start_r;
-  logic [NUM_TYPES-1:0] start_wrapped_r;  // the count began 65,536 cycles ago or more
-  logic [NUM_TYPES-1:0][SLACK_W-1:0] own_base_r;  // deadline - age - 80
+  logic [NUM_TYPES-1:0][STAMP_W:0] start_r;
+  logic [NUM_TYPES-1:0][TIME_W-1:0] age_r;  // held at 65,535
   logic [NUM_TYPES-1:0][SLACK_W-1:0] base_r;  // deadline - 80
   logic [NUM_TYPES-1:0][TIME_W-1:0] floor_r;
   logic [SLACK_W-1:0] multiple_r[NUM_TYPES][1:BEHIND];  // k x budget
@@ -113,34 +115,21 @@ module rk_power_ctrl
 
   for (genvar lane = 0; lane < NUM_TYPES; lane++) begin : g_lane
     stamp_t age;
-    stamp_t close_age;
-    stamp_t start_elapsed;
-    logic start_passed;
-    logic engine_wrapped;
-    logic [SLACK_W-1:0] own_base_nxt;
+    logic [TIME_W-1:0] age_held;
+    logic signed [SLACK_W-1:0] own_slack;
     logic [STAMP_DEPTH-1:0] listed;
     logic [STAMP_DEPTH-1:0] leaving;
     logic [STAMP_DEPTH-1:0] starting;
     logic [STAMP_DEPTH-1:0] shifted;  // takes the entry above, a leaving entry lies at or below
     logic [STAMP_DEPTH-1:0] engine_mark;
-    logic [STAMP_DEPTH-1:0] wrapped_now;
-    logic [STAMP_DEPTH-1:0] after_mark;
-    logic [STAMP_DEPTH-1:0] stale_mark;
     logic [POS_W-1:0] kept;
     logic list_load;
-    logic flag_load;
     window_id_t id_nxt[STAMP_DEPTH];
-    stamp_t stamp_nxt[STAMP_DEPTH];
+    logic [STAMP_W:0] stamp_nxt[STAMP_DEPTH];
     logic [STAMP_DEPTH-1:0] engine_nxt;
-    logic [STAMP_DEPTH-1:0] wrapped_nxt;
-    logic [STAMP_DEPTH-1:0] after_nxt;
-    logic [STAMP_DEPTH-1:0] stale_nxt;
-    logic close_after;
     logic [POS_W-1:0] used_nxt;
-    stamp_t behind_stamp[1:BEHIND];
+    logic [STAMP_W:0] behind_stamp[1:BEHIND];
     logic [BEHIND:1] behind_valid;
-    logic [BEHIND:1] behind_after;
-    logic [BEHIND:1] behind_stale;
     logic signed [SLACK_W-1:0] term_nxt[1:BEHIND];
     logic signed [SLACK_W-1:0] pair_min[4];
     logic signed [SLACK_W-1:0] quad_min[2];
@@ -153,26 +142,13 @@ module rk_power_ctrl
     logic [TIME_W-1:0] charge_nxt;
 
     // Job start
-    // The age is exact below 65,536, and a window that waited longer is held to the budget.
-    assign age = now_r - i_job_close_time[lane];
-    assign engine_wrapped = |(starting & wrapped_now);
-    assign own_base_nxt = engine_wrapped ? '0 :
-        SLACK_W'(i_deadline) - SLACK_W'(age) - SLACK_W'(IO_RESERVE);
-
-    // Place of a new close against the engine's start
-    // Both differences are below 65,536 until the start has wrapped, and every close after that
-    // is later than the start.
-    assign close_age = now_r - i_close_time;
-    assign start_elapsed = i_job_start[lane] ? '0 : now_r - start_r[lane];
-    assign start_passed = !i_job_start[lane] && (start_wrapped_r[lane] || (now_r == start_r[lane]));
-    assign close_after = !close_wrapped && (start_passed || (close_age <= start_elapsed));
+    // An age of 65,535 or more leaves the own limit at the budget whatever the deadline.
+    assign age = now_r[STAMP_W-1:0] - i_job_close_time[lane];
+    assign age_held = (|age[STAMP_W-1:TIME_W]) ? '1 : age[TIME_W-1:0];
 
     // Waiting list
     always_comb begin
-      for (int k = 0; k < STAMP_DEPTH; k++) begin
-        listed[k] = POS_W'(k) < used_r[lane];
-        wrapped_now[k] = listed[k] && (wrapped_r[lane][k] || (stamp_r[lane][k] == now_r));
-      end
+      for (int k = 0; k < STAMP_DEPTH; k++) listed[k] = POS_W'(k) < used_r[lane];
     end
 
     always_comb begin
@@ -185,46 +161,30 @@ module rk_power_ctrl
         shifted[k] = below;
       end
       engine_mark = i_job_start[lane] ? starting : engine_r[lane];
-      after_mark = i_job_start[lane] ? '0 : after_start_r[lane];
-      stale_mark = i_job_start[lane] ? wrapped_now : stale_r[lane];
       kept = used_r[lane] - POS_W'(|leaving);
       used_nxt = kept + POS_W'(i_close_valid);
       list_load = i_close_valid || i_commit_start[lane] || i_job_start[lane];
-      flag_load = i_close_valid || (used_r[lane] != '0);
 
       for (int k = 0; k < STAMP_DEPTH; k++) begin
         id_nxt[k] = id_r[lane][k];
         stamp_nxt[k] = stamp_r[lane][k];
         engine_nxt[k] = engine_mark[k];
-        wrapped_nxt[k] = wrapped_now[k];
-        after_nxt[k] = after_mark[k];
-        stale_nxt[k] = stale_mark[k];
       end
       for (int k = 0; k < STAMP_DEPTH - 1; k++) begin
         if (shifted[k]) begin
           id_nxt[k] = id_r[lane][k+1];
           stamp_nxt[k] = stamp_r[lane][k+1];
           engine_nxt[k] = engine_mark[k+1];
-          wrapped_nxt[k] = wrapped_now[k+1];
-          after_nxt[k] = after_mark[k+1];
-          stale_nxt[k] = stale_mark[k+1];
         end
       end
       for (int k = 0; k < STAMP_DEPTH; k++) begin
         if (i_close_valid && (POS_W'(k) == kept)) begin
           id_nxt[k] = i_close_id;
-          stamp_nxt[k] = i_close_time;
+          stamp_nxt[k] = close_placed;
           engine_nxt[k] = 1'b0;
-          wrapped_nxt[k] = close_wrapped;
-          after_nxt[k] = close_after;
-          stale_nxt[k] = close_wrapped;
         end
       end
     end
-
-    assign listed_mask[lane]  = listed;
-    assign lane_waiting[lane] = used_r[lane] != '0;
-    assign lane_fresh[lane]   = |(listed & ~wrapped_now);
 
     // The seven oldest windows behind the engine's own
     always_comb begin
@@ -233,25 +193,19 @@ module rk_power_ctrl
       for (int k = 1; k <= BEHIND; k++) begin
         skip = skip || engine_r[lane][k-1];
         behind_stamp[k] = skip ? stamp_r[lane][k] : stamp_r[lane][k-1];
-        behind_after[k] = skip ? after_start_r[lane][k] : after_start_r[lane][k-1];
-        behind_stale[k] = skip ? stale_r[lane][k] : stale_r[lane][k-1];
         behind_valid[k] = (POS_W'(k) + POS_W'(skip)) <= used_r[lane];
       end
     end
 
     // Deadline terms of the windows behind
-    // A window's close less the engine's start is exact in 17 bits with the sign from its flag.
+    // A close 2^20 cycles or more before the start gives a slack below zero with any register
+    // values, and one as far after it a slack above the hold of 65,535.
     always_comb begin
       for (int k = 1; k <= BEHIND; k++) begin
-        stamp_t gap;
-        logic signed [TIME_W:0] offset;
-        gap = behind_stamp[k] - start_r[lane];
-        offset = {!behind_after[k], gap};
+        logic signed [OFFSET_W-1:0] offset;
+        offset = held_offset(behind_stamp[k] - start_r[lane]);
         term_nxt[k] = SLACK_W'(NO_TERM);
-        if (behind_valid[k]) begin
-          term_nxt[k] = behind_stale[k] ? SLACK_W'(PAST_TERM) :
-              SLACK_W'(offset) - signed'(multiple_r[lane][k]);
-        end
+        if (behind_valid[k]) term_nxt[k] = SLACK_W'(offset) - signed'(multiple_r[lane][k]);
       end
     end
 
@@ -268,8 +222,9 @@ module rk_power_ctrl
 
     // Limits
     // A term can be positive, so the limit of the windows behind is held at the largest count.
-    assign own_limit_nxt = (signed'(own_base_r[lane]) > signed'(SLACK_W'(floor_r[lane]))) ?
-        own_base_r[lane][TIME_W-1:0] : floor_r[lane];
+    assign own_slack = signed'(base_r[lane]) - signed'(SLACK_W'(age_r[lane]));
+    assign own_limit_nxt = (own_slack > signed'(SLACK_W'(floor_r[lane]))) ?
+        own_slack[TIME_W-1:0] : floor_r[lane];
     assign slack = signed'(base_r[lane]) + tightest_r[lane];
     assign above_floor = slack > signed'(SLACK_W'(floor_r[lane]));
     assign above_range = slack > signed'(SLACK_W'({TIME_W{1'b1}}));
@@ -289,19 +244,14 @@ module rk_power_ctrl
         id_r[lane] <= id_nxt;
         stamp_r[lane] <= stamp_nxt;
       end
-      if (flag_load) begin
-        wrapped_r[lane] <= wrapped_nxt;
-        after_start_r[lane] <= after_nxt;
-        stale_r[lane] <= stale_nxt;
-      end
       if (used_r[lane] != '0) begin
         term_r[lane] <= term_nxt;
         tightest_r[lane] <= tightest_nxt;
       end
       if (i_job_start[lane]) begin
         start_r[lane] <= now_r;
-        own_base_r[lane] <= own_base_nxt;
-        base_r[lane] <= SLACK_W'(i_deadline) - SLACK_W'(IO_RESERVE);
+        age_r[lane]   <= age_held;
+        base_r[lane]  <= SLACK_W'(i_deadline) - SLACK_W'(IO_RESERVE);
         floor_r[lane] <= i_budget[lane];
         for (int k = 1; k <= BEHIND; k++)
         multiple_r[lane][k] <= SLACK_W'(k) * SLACK_W'(i_budget[lane]);
@@ -316,7 +266,6 @@ module rk_power_ctrl
       if (!i_rst_n) begin
         used_r[lane] <= '0;
         engine_r[lane] <= '0;
-        start_wrapped_r[lane] <= 1'b0;
         term_behind_r[lane] <= 1'b0;
         tightest_behind_r[lane] <= 1'b0;
         limit_behind_r[lane] <= 1'b0;
@@ -329,11 +278,6 @@ module rk_power_ctrl
         if (list_load) begin
           used_r[lane]   <= used_nxt;
           engine_r[lane] <= engine_nxt;
-        end
-        if (i_job_start[lane]) begin
-          start_wrapped_r[lane] <= 1'b0;
-        end else if (used_r[lane] != '0) begin
-          start_wrapped_r[lane] <= start_passed;
         end
         if (used_r[lane] != '0) begin
           term_behind_r[lane] <= behind_valid[1];
@@ -366,10 +310,6 @@ module rk_power_ctrl
     end
   end
 
-  // A new close is later than every waiting one. If every waiting window of both lanes has waited
-  // 65,536 cycles, the new one may have too, so it is marked wrapped to keep its limits low.
-  assign close_wrapped = (|lane_waiting) && !(|lane_fresh);
-
   assign o_overrun = overrun_r;
 
   // ASSERTIONS
@@ -387,7 +327,7 @@ module rk_power_ctrl
       i_rst_n
   ) |-> o_now == $past(
       o_now
-  ) + TIME_W'(1));
+  ) + STAMP_W'(1));
 
   // These checks use module-level arrays because Verilator 5.052 gets $past and $stable of a
   // generate-local signal wrong in every loop iteration but the first.
@@ -426,12 +366,6 @@ module rk_power_ctrl
     a_engine_entry_listed :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         (engine_r[lane] >> used_r[lane]) == '0);
-    a_engine_entry_before_start :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (engine_r[lane] & after_start_r[lane]) == '0);
-    a_stale_before_start :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (stale_r[lane] & after_start_r[lane] & listed_mask[lane]) == '0);
   end
 
   a_inputs_known :

@@ -2,8 +2,8 @@
 module tb_power_ctrl
   import rk_pkg::*;
 #(
-    parameter bit LONG_WAITS = 1'b0,  // only the cases with waits and stamp distances past 16 bits
-    parameter bit WRAP_MARKS = 1'b0  // with LONG_WAITS, only the cases of the wrapped mark
+    parameter bit LONG_WAITS = 1'b0,  // only the cases with waits and stamp distances past 2^15
+    parameter bit WRAP_MARKS = 1'b0   // with LONG_WAITS, only the cases of R6-1 and R6-2
 );
 
   int seed = 11;  // +seed=N overrides
@@ -19,7 +19,7 @@ module tb_power_ctrl
   localparam int CHARGE_DEN = 16;
   localparam int LIMIT_MAX = 65535;  // the limit of the windows behind is held here
   localparam int NO_LIMIT = 1 << 30;  // no window behind
-  localparam int STAMP_RANGE = 1 << TIME_W;
+  localparam int SPAN_16 = 1 << 16;  // where a 16-bit stamp would wrap
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -33,7 +33,7 @@ module tb_power_ctrl
   logic close_valid = 1'b0;
   window_id_t close_id = '0;
   stamp_t close_time = '0;
-  int close_cycle = 0;  // close_time before it wraps
+  int close_cycle = 0;  // close_time as a cycle count from reset
   logic [NUM_TYPES-1:0] job_start = '0;
   window_id_t [NUM_TYPES-1:0] job_id = '0;
   stamp_t [NUM_TYPES-1:0] job_close_time = '0;
@@ -82,7 +82,6 @@ module tb_power_ctrl
   int cycles = 0;
   int since_reset = 0;
   int last_close = 0;  // latest close listed since reset
-  bit late_listing = 1'b0;  // a directed case lists windows 65,536 cycles or more after their close
   logic [NUM_UNITS-1:0] expect_en = '1;
   entry_t listed[NUM_TYPES][$];  // waiting windows, oldest close first
   int snapshots[NUM_TYPES][$];  // stamps behind the engine, one group per cycle, size first
@@ -168,22 +167,29 @@ module tb_power_ctrl
     return (at < 0) ? 0 : listed[lane][at].close;
   endfunction
 
-  // Lane protocol. The window manager lists windows in close order, after their close and well
-  // within the range of the 16-bit stamp, and a job start comes before its counted cycles.
+  // Lane protocol. The window manager lists windows in close order and after their close, and a
+  // job start comes before its counted cycles. The bench runs far below the 2^32 cycles that the
+  // stamps tell apart.
   task automatic check_protocol();
     if (close_valid) begin
       if (close_time !== stamp_t'(close_cycle))
         fail($sformatf("stimulus: stamp %0d is not close %0d", close_time, close_cycle));
-      if (close_cycle < last_close || close_cycle > since_reset ||
-          (since_reset - close_cycle >= STAMP_RANGE && !late_listing))
-        fail($sformatf("stimulus: close %0d listed at %0d after close %0d", close_cycle,
-                       since_reset, last_close));
+      if (close_cycle < last_close || close_cycle > since_reset)
+        fail($sformatf(
+             "stimulus: close %0d listed at %0d after close %0d",
+             close_cycle,
+             since_reset,
+             last_close
+             ));
     end
     for (int lane = 0; lane < NUM_TYPES; lane++) begin
       if (job_start[lane] && budget_run[lane])
         fail($sformatf("stimulus: lane %0d counts in its job start cycle", lane));
-      if (job_start[lane] && (find_listed(lane, int'(job_id[lane])) < 0 ||
-                              job_close_time[lane] !== stamp_t'(close_of(lane, job_id[lane]))))
+      if (job_start[lane] && (find_listed(
+              lane, int'(job_id[lane])
+          ) < 0 || job_close_time[lane] !== stamp_t'(close_of(
+              lane, job_id[lane]
+          ))))
         fail($sformatf("stimulus: lane %0d starts a window not listed with this stamp", lane));
     end
   endtask
@@ -216,7 +222,7 @@ module tb_power_ctrl
   // Stamps behind the engine as the list stood LIST_DELAY cycles before
   function automatic void behind_seen(int lane, output int behind[$]);
     int at = 0;
-    int starts[$];
+    int starts [$];
     while (at < snapshots[lane].size()) begin
       starts.push_back(at);
       at += 1 + snapshots[lane][at];
@@ -233,7 +239,9 @@ module tb_power_ctrl
     if (!job_seen[lane]) return;
     if (took_floor[lane]) floor_wins++;
     if (took_formula[lane]) formula_wins++;
-    if (!expect_overrun[lane] && !first_eval[lane] && past_limits(lane, own[lane], first_limit[lane]))
+    if (!expect_overrun[lane] && !first_eval[lane] && past_limits(
+            lane, own[lane], first_limit[lane]
+        ))
       rescued++;
   endtask
 
@@ -242,8 +250,13 @@ module tb_power_ctrl
 
     cycles++;
     if (cycles > WATCHDOG)
-      $fatal(1, "TEST FAILED: watchdog at %0d cycles, jobs %0d and %0d", cycles, jobs_done[0],
-             jobs_done[1]);
+      $fatal(
+          1,
+          "TEST FAILED: watchdog at %0d cycles, jobs %0d and %0d",
+          cycles,
+          jobs_done[0],
+          jobs_done[1]
+      );
 
     if (!rst_n) begin
       if (unit_en !== '1) fail("enables low in reset");
@@ -267,8 +280,10 @@ module tb_power_ctrl
       for (int lane = 0; lane < NUM_TYPES; lane++) begin
         if (overrun[lane] !== expect_overrun[lane] && !mismatch_told[lane]) begin
           fail($sformatf(
-               {"lane %0d overrun %0d, expected %0d ",
-                "(age %0d count %0d charge %0d own %0d limit %0d)"},
+               {
+                 "lane %0d overrun %0d, expected %0d ",
+                 "(age %0d count %0d charge %0d own %0d limit %0d)"
+               },
                lane,
                overrun[lane],
                expect_overrun[lane],
@@ -394,7 +409,7 @@ module tb_power_ctrl
   function automatic window_id_t new_id();
     window_id_t id;
     id.patch = patch_t'(next_window % NUM_PATCHES);
-    id.seq = seq_t'(next_window / NUM_PATCHES);
+    id.seq   = seq_t'(next_window / NUM_PATCHES);
     next_window++;
     return id;
   endfunction
@@ -449,7 +464,7 @@ module tb_power_ctrl
     close = since_reset + 2 * offsets.size() + 3 - window_age;
     for (int k = 0; k <= offsets.size(); k++) begin
       if (k == engine_at) close_at(close, engine);
-      else close_at(close + offsets[(k < engine_at) ? k : k - 1], other);
+      else close_at(close + offsets[(k<engine_at)?k : k-1], other);
     end
     @(negedge clk);
     take_job(lane, window_budget, engine, close);
@@ -479,7 +494,7 @@ module tb_power_ctrl
     close = since_reset + LIST_LAG;
     if (engine_at > 0) close -= offsets[0];
     for (int k = 0; k <= offsets.size(); k++)
-      closes.push_back((k == engine_at) ? close : close + offsets[(k < engine_at) ? k : k - 1]);
+      closes.push_back((k == engine_at) ? close : close + offsets[(k<engine_at)?k : k-1]);
     foreach (closes[k]) begin
       while (since_reset + 1 < closes[k] + LIST_LAG) @(negedge clk);
       if (k == engine_at) close_at(closes[k], engine);
@@ -641,6 +656,7 @@ module tb_power_ctrl
 
   // Ages and stamp distances past 2^15 and 2^16 cycles, with the deadline register at 65,535
   // unless noted. Each window waits in real cycles, so a lane takes about a million of them.
+  // R6-1 and R6-2 of the design review
   task automatic wrapped_mark_cases(int lane);
     window_id_t held;
     window_id_t first;
@@ -648,16 +664,15 @@ module tb_power_ctrl
     window_id_t third;
     int close;
 
-    // A window that has waited 65,536 cycles marks the next close as wrapped, which the
-    // specification allows. The mark then passes from close to close while any marked window
-    // waits, so the third window here, which waits 100 cycles behind windows that waited a few
-    // dozen, is held to the register instead of its own 1,440 - 100 - 80 = 1,260.
+    // One window waits over 65,536 cycles, and two more are listed behind it in turn while the one
+    // ahead still waits. The third waits 100 cycles behind windows that waited a few dozen, so
+    // its own limit is 1,440 - 100 - 80 = 1,260.
     deadline = 16'd1440;
     empty_lists();
     close = since_reset;
     close_at(close, held);
     commit_one(1 - lane, held);
-    while (since_reset < close + STAMP_RANGE + 20) @(negedge clk);
+    while (since_reset < close + SPAN_16 + 20) @(negedge clk);
     close_at(since_reset - 5, first);
     commit_one(lane, held);
     repeat (20) @(negedge clk);
@@ -674,16 +689,13 @@ module tb_power_ctrl
     check_at_limit(lane, 1260, "mark passed on to a window of age 100");
     empty_lists();
 
-    // The third case under Budget covers a window listed 65,536 cycles after its close while no
-    // window waits. A second window listed as late behind it starts 65,664 cycles after its close
-    // and must be held to the register, but its 16-bit age reads 128.
+    // Two windows are listed 65,736 cycles after the first closes, while no window waits. The
+    // second starts 65,664 cycles after its close and is held to the register.
     deadline = 16'd65535;
     close = since_reset;
-    while (since_reset < close + STAMP_RANGE + 200) @(negedge clk);
-    late_listing = 1'b1;
+    while (since_reset < close + SPAN_16 + 200) @(negedge clk);
     close_at(close, first);
     close_at(close + 100, second);
-    late_listing = 1'b0;
     commit_one(lane, first);
     commit_one(1 - lane, first);
     repeat (20) @(negedge clk);
@@ -799,12 +811,15 @@ module tb_power_ctrl
       close_valid = 1'b0;
 
       // A lane may take a window once the list holds it
-      foreach (closed[k]) for (int lane = 0; lane < NUM_TYPES; lane++) fresh[lane].push_back(closed[k]);
+      foreach (closed[k])
+      for (int lane = 0; lane < NUM_TYPES; lane++) fresh[lane].push_back(closed[k]);
       closed.delete();
       if (!rst_n) continue;
 
       if (listed[0].size() < STAMP_DEPTH - 1 && listed[1].size() < STAMP_DEPTH - 1 &&
-          $urandom_range(0, (listed[0].size() < 4 || listed[1].size() < 4) ? 59 : 299) == 0) begin
+          $urandom_range(
+              0, (listed[0].size() < 4 || listed[1].size() < 4) ? 59 : 299
+          ) == 0) begin
         closed.push_back(new_id());
         close_valid = 1'b1;
         close_id = closed[0];
@@ -914,7 +929,7 @@ module tb_power_ctrl
           @(negedge clk);
         end
         commit_start[lane] = 1'b0;
-        budget_run[lane] = 1'b0;
+        budget_run[lane]   = 1'b0;
         repeat ($urandom_range(0, 12)) @(negedge clk);
         commit_start[lane] = 1'b1;
         commit_id[lane] = engine;
@@ -979,11 +994,13 @@ module tb_power_ctrl
 
     $display("overruns X %0d Z %0d, budget floor taken %0d, formula taken %0d, largest age %0d",
              overruns[0], overruns[1], floor_wins, formula_wins, largest_age);
-    $display("overruns raised by a close %0d, by the charge %0d, windows saved by a commit start %0d",
-             queue_overruns, charge_overruns, rescued);
+    $display(
+        "overruns raised by a close %0d, by the charge %0d, windows saved by a commit start %0d",
+        queue_overruns, charge_overruns, rescued);
     $display("charged counts past the own deadline with no window behind %0d", charge_spared);
-    $display("commit starts behind an older waiting window %0d, full lists %0d, cycles with more than seven behind %0d",
-             out_of_order, full_lists, beyond_seven);
+    $display(
+        "commit starts behind an older waiting window %0d, full lists %0d, cycles with more than seven behind %0d",
+        out_of_order, full_lists, beyond_seven);
     $display("directed checks %0d, quiet-lane cycles checked %0d", directed_checks, quiet_checks);
     $display("gated unit-cycles %0d of %0d", gated_cycles, cycles * NUM_UNITS);
     if (overruns[0] == 0 || overruns[1] == 0 || floor_wins == 0 || formula_wins == 0 ||
