@@ -31,6 +31,7 @@ module rk_power_ctrl
 
   localparam int OFFSET_W = TIME_W + 5;  // signed, a close less the engine's start, held at 2^20
   localparam int SLACK_W = OFFSET_W + 1;  // signed, holds deadline - 80 - 2^20 - 7 x budget
+  localparam int MULTIPLE_W = TIME_W + 3;  // 7 x budget
   localparam int IO_RESERVE = 80;  // ingress and egress share of the deadline
   localparam int BEHIND = 7;  // waiting windows that the limit counts
   localparam int POS_W = $clog2(STAMP_DEPTH + 1);
@@ -69,8 +70,20 @@ module rk_power_ctrl
     end
   end
 
+  // Stamps compare a byte at a time to keep the close input's path short
+  function automatic logic stamp_above(input stamp_t a, input stamp_t b);
+    logic above;
+    above = 1'b0;
+    for (int g = 0; g < STAMP_W / 8; g++) begin
+      if (a[8*g+:8] != b[8*g+:8]) above = a[8*g+:8] > b[8*g+:8];
+    end
+    return above;
+  endfunction
+
   assign o_now = now_r[STAMP_W-1:0];
-  assign close_placed = {now_r[STAMP_W] ^ (i_close_time > now_r[STAMP_W-1:0]), i_close_time};
+  assign close_placed = {
+    now_r[STAMP_W] ^ stamp_above(i_close_time, now_r[STAMP_W-1:0]), i_close_time
+  };
 
   // A difference of placed stamps, held at the signed range of OFFSET_W bits
   function automatic logic signed [OFFSET_W-1:0] held_offset(input logic [STAMP_W:0] gap);
@@ -93,10 +106,11 @@ module rk_power_ctrl
   logic [STAMP_W:0] stamp_r[NUM_TYPES][STAMP_DEPTH];
   logic [NUM_TYPES-1:0][STAMP_DEPTH-1:0] engine_r;  // the entry of the engine's window
   logic [NUM_TYPES-1:0][STAMP_W:0] start_r;
+  stamp_t [NUM_TYPES-1:0] job_close_r;
   logic [NUM_TYPES-1:0][TIME_W-1:0] age_r;  // held at 65,535
   logic [NUM_TYPES-1:0][SLACK_W-1:0] base_r;  // deadline - 80
   logic [NUM_TYPES-1:0][TIME_W-1:0] floor_r;
-  logic [SLACK_W-1:0] multiple_r[NUM_TYPES][1:BEHIND];  // k x budget
+  logic [MULTIPLE_W-1:0] multiple_r[NUM_TYPES][1:BEHIND];  // k x budget
   logic signed [SLACK_W-1:0] term_r[NUM_TYPES][1:BEHIND];
   logic signed [SLACK_W-1:0] tightest_r[NUM_TYPES];
   logic [NUM_TYPES-1:0] term_behind_r;  // a window behind in the terms
@@ -141,9 +155,11 @@ module rk_power_ctrl
     logic [TIME_W-1:0] own_limit_nxt;
     logic [TIME_W-1:0] charge_nxt;
 
-    // Job start
-    // An age of 65,535 or more leaves the own limit at the budget whatever the deadline.
-    assign age = now_r[STAMP_W-1:0] - i_job_close_time[lane];
+    // Age at the job start
+    // The close time arrives late in the start cycle, so the age is taken in the cycle after it,
+    // still ahead of the first limit. An age of 65,535 or more leaves the own limit at the budget
+    // whatever the deadline.
+    assign age = start_r[lane][STAMP_W-1:0] - job_close_r[lane];
     assign age_held = (|age[STAMP_W-1:TIME_W]) ? '1 : age[TIME_W-1:0];
 
     // Waiting list
@@ -205,7 +221,9 @@ module rk_power_ctrl
         logic signed [OFFSET_W-1:0] offset;
         offset = held_offset(behind_stamp[k] - start_r[lane]);
         term_nxt[k] = SLACK_W'(NO_TERM);
-        if (behind_valid[k]) term_nxt[k] = SLACK_W'(offset) - signed'(multiple_r[lane][k]);
+        if (behind_valid[k]) begin
+          term_nxt[k] = SLACK_W'(offset) - signed'(SLACK_W'(multiple_r[lane][k]));
+        end
       end
     end
 
@@ -250,11 +268,14 @@ module rk_power_ctrl
       end
       if (i_job_start[lane]) begin
         start_r[lane] <= now_r;
-        age_r[lane]   <= age_held;
-        base_r[lane]  <= SLACK_W'(i_deadline) - SLACK_W'(IO_RESERVE);
+        job_close_r[lane] <= i_job_close_time[lane];
+        base_r[lane] <= SLACK_W'(i_deadline) - SLACK_W'(IO_RESERVE);
         floor_r[lane] <= i_budget[lane];
         for (int k = 1; k <= BEHIND; k++)
-        multiple_r[lane][k] <= SLACK_W'(k) * SLACK_W'(i_budget[lane]);
+        multiple_r[lane][k] <= MULTIPLE_W'(k) * MULTIPLE_W'(i_budget[lane]);
+      end
+      if (pending_r[lane][0]) begin
+        age_r[lane] <= age_held;
       end
       if ((|pending_r[lane]) || i_budget_run[lane]) begin
         own_limit_r[lane] <= own_limit_nxt;
