@@ -47,7 +47,7 @@ Units
      - AXI4-Lite slave, registers, counters, latency histogram
    * - Power and deadline controller
      - ``rk_power_ctrl``
-     - unit enables, the cycle stamp, per-lane budget counters
+     - unit enables, the 32-bit cycle stamp, per-lane budget counters
 
 Every RAM sits behind ``rk_sram_1r1w`` or ``rk_sram_1rw``. Arrays over 4,096 bits are tiled onto the
 ASAP7 ``fakeregfile_128x64`` and ``fakeram7_256x32`` macros, smaller ones stay in flops. A macro's read

@@ -374,21 +374,9 @@ Budget
     moves again. A window that is listed after the count of the window ahead has stopped does not
     shorten that window.
 
-    Stamps are 16 bits. A window's wait is read from its stamp in the cycle in which it is listed, as
-    0 to 65,535 cycles, and is followed from there, so the limits equal the formulas however long
-    the windows then wait or the count runs. A window that has waited 65,536 cycles or more is past
-    every deadline the register can hold, so the formulas give B for its own L0, and for L of the
-    window in the engine while it waits behind. Three cases cannot be told apart with 16-bit
-    stamps:
-
-    - A window that is listed while every window waiting in either lane has waited 65,536 cycles or
-      more is taken to have waited as long. Its limits can then be below the formulas.
-    - A window that closes 65,536 cycles or more after the engine's start is taken to have closed
-      a multiple of 65,536 cycles earlier, which can only lower L.
-    - A window that is listed 65,536 cycles or more after its close while no window waits in either
-      lane is taken to have been listed within 65,535 cycles, and its limits can then be above the
-      formulas. A closing round waits before the window manager only while the job list is full,
-      and a full job list holds a window that waits in a lane unless every entry is a discard.
+    Stamps are 32 bits. The limits equal the formulas as long as every window's commit starts
+    less than 2^32 cycles after its close, however late the window is listed. This is the only
+    limit of the stamps. Past it, L0 and L still lie between B and 65,535.
 
 Failures under backpressure
     A window that the model corrects can still fail by overrun when windows wait behind it, for
@@ -398,11 +386,10 @@ Failures under backpressure
     their closing TLAST cycles from the oldest, and L(t) the formula of L above with Tk in place of
     Sk and every such window counted, not only seven, taken only at cycles with q >= 1. The ports
     see every window close no later and commit no earlier than the limit does, and a further term
-    only lowers the formula, so L(t - 5) is never above the design's L at t, except in the first two
-    cases under Budget that 16-bit stamps cannot tell apart. A correctable window may
-    therefore fail only when its final count is larger than L0, or its final charged count is larger
-    than the least L(t) over the cycles from 5 before its engine start to the TLAST handshake of its
-    own update packet.
+    only lowers the formula, so L(t - 5) is never above the design's L at t within the limit of
+    the stamps under Budget. A correctable window may therefore fail only when its final count is
+    larger than L0, or its final charged count is larger than the least L(t) over the cycles from 5
+    before its engine start to the TLAST handshake of its own update packet.
 
     The count, the touched list and the engine's start are not seen at the ports. A testbench reads
     them from the power and deadline controller's lane inputs: the job start, the close time of the
@@ -470,7 +457,8 @@ Update packets of the two lanes are interleaved at packet boundaries only.
 
 Latency runs from the handshake of the TLAST beat of a window's closing round to the handshake of the
 window's TLAST word. A latency over the deadline register, as it stands in the cycle of that TLAST
-handshake, counts a late window and the window still commits.
+handshake, counts a late window and the window still commits. Latencies are taken from 32-bit
+stamps, so a latency of 2^32 cycles or more is counted modulo 2^32.
 
 Host registers
 --------------

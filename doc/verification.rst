@@ -324,8 +324,10 @@ length of every peel and clear with its touched list.
 Long waits
 ~~~~~~~~~~
 
-The Budget formula has plain differences of cycle counts, while the stamps at the controller's ports
-have 16 bits. We check the two review cases R5-2 and R5-3 and their neighbours on their own:
+The Budget formula has plain differences of cycle counts. The stamps at the controller's ports have
+32 bits, and the controller holds their differences where it narrows them to the 16-bit age and the
+21-bit distance from the engine's start. We check the review cases R5-2, R5-3, R6-1 and R6-2 and
+their neighbours on their own:
 
 - ``tb_power_ctrl_long_waits`` runs the controller bench with 16 windows per lane, each started after
   a wait in real cycles. The engine windows wait 20,000 to 66,000 cycles, mostly with the deadline
@@ -337,11 +339,11 @@ have 16 bits. We check the two review cases R5-2 and R5-3 and their neighbours o
   order, each about 20 cycles after its close, and its model keeps closes and ages as cycle counts
   from reset that never wrap. It takes about two million cycles, so it runs apart from
   ``tb_power_ctrl``.
-- ``tb_power_ctrl_wrap_marks`` runs the same bench on the two cases of the wrapped mark that the
-  sixth review reading found (R6-1 and R6-2): a mark passed on from a marked window to a window of
-  age 100, and a window listed 65,536 cycles late behind another listed as late. Both fail and are
-  listed as known issues. They run apart so that ``tb_power_ctrl_long_waits`` keeps checking the
-  cases that pass.
+- ``tb_power_ctrl_wrap_marks`` runs the same bench on R6-1 and R6-2. In the first, one window
+  waits over 65,536 cycles and two more are listed behind it in turn, and a third starts at age 100
+  with the reset deadline. In the second, two windows are listed 65,736 cycles after the first of
+  them closed, and the second starts 65,664 cycles after its close. Both are checked at their
+  formula limits (1,260 and the budget register of 340) and one cycle past them.
 - ``long_wait_far_behind_d15`` builds R5-2 at the ports. The deadline register is 65,535 and egress
   is held from the start. Four windows of patch 1 (d = 3, no predecoder) close just before the
   heavy window of patch 0. Three of them fill the X lane's commit path and the held egress stops
@@ -353,8 +355,9 @@ have 16 bits. We check the two review cases R5-2 and R5-3 and their neighbours o
   did not wait behind it from more than 32,767 cycles after its close, or when the heavy window
   committed with a charged count that the budget register alone allows.
 
-Both tests pass on the controller as it stands. Before its fix they failed, and in the unit bench 11
-of the 16 windows per lane overran at the wrong count:
+``tb_power_ctrl_long_waits`` and ``long_wait_far_behind_d15`` pass on the controller as it stands.
+Before the fix of R5-2 and R5-3 they failed, and in the unit bench 11 of the 16 windows per lane
+overran at the wrong count:
 
 - A window behind that closed 32,768 or more cycles after the engine window cut the limit to the
   budget register (R5-2). The window held at 65,535 overran as soon as that window was listed.
