@@ -3,7 +3,7 @@ module tb_power_ctrl
   import rk_pkg::*;
 #(
     parameter bit LONG_WAITS = 1'b0,  // only the cases with waits and stamp distances past 2^15
-    parameter bit WRAP_MARKS = 1'b0   // with LONG_WAITS, only the cases of R6-1 and R6-2
+    parameter bit WRAP_MARKS = 1'b0  // with LONG_WAITS, only the cases of R6-1 and R6-2
 );
 
   int seed = 11;  // +seed=N overrides
@@ -175,21 +175,14 @@ module tb_power_ctrl
       if (close_time !== stamp_t'(close_cycle))
         fail($sformatf("stimulus: stamp %0d is not close %0d", close_time, close_cycle));
       if (close_cycle < last_close || close_cycle > since_reset)
-        fail($sformatf(
-             "stimulus: close %0d listed at %0d after close %0d",
-             close_cycle,
-             since_reset,
-             last_close
-             ));
+        fail($sformatf("stimulus: close %0d listed at %0d after close %0d", close_cycle,
+                       since_reset, last_close));
     end
     for (int lane = 0; lane < NUM_TYPES; lane++) begin
       if (job_start[lane] && budget_run[lane])
         fail($sformatf("stimulus: lane %0d counts in its job start cycle", lane));
-      if (job_start[lane] && (find_listed(
-              lane, int'(job_id[lane])
-          ) < 0 || job_close_time[lane] !== stamp_t'(close_of(
-              lane, job_id[lane]
-          ))))
+      if (job_start[lane] && (find_listed(lane, int'(job_id[lane])) < 0 ||
+                              job_close_time[lane] !== stamp_t'(close_of(lane, job_id[lane]))))
         fail($sformatf("stimulus: lane %0d starts a window not listed with this stamp", lane));
     end
   endtask
@@ -222,7 +215,7 @@ module tb_power_ctrl
   // Stamps behind the engine as the list stood LIST_DELAY cycles before
   function automatic void behind_seen(int lane, output int behind[$]);
     int at = 0;
-    int starts [$];
+    int starts[$];
     while (at < snapshots[lane].size()) begin
       starts.push_back(at);
       at += 1 + snapshots[lane][at];
@@ -239,9 +232,7 @@ module tb_power_ctrl
     if (!job_seen[lane]) return;
     if (took_floor[lane]) floor_wins++;
     if (took_formula[lane]) formula_wins++;
-    if (!expect_overrun[lane] && !first_eval[lane] && past_limits(
-            lane, own[lane], first_limit[lane]
-        ))
+    if (!expect_overrun[lane] && !first_eval[lane] && past_limits(lane, own[lane], first_limit[lane]))
       rescued++;
   endtask
 
@@ -250,13 +241,8 @@ module tb_power_ctrl
 
     cycles++;
     if (cycles > WATCHDOG)
-      $fatal(
-          1,
-          "TEST FAILED: watchdog at %0d cycles, jobs %0d and %0d",
-          cycles,
-          jobs_done[0],
-          jobs_done[1]
-      );
+      $fatal(1, "TEST FAILED: watchdog at %0d cycles, jobs %0d and %0d", cycles, jobs_done[0],
+             jobs_done[1]);
 
     if (!rst_n) begin
       if (unit_en !== '1) fail("enables low in reset");
@@ -280,10 +266,8 @@ module tb_power_ctrl
       for (int lane = 0; lane < NUM_TYPES; lane++) begin
         if (overrun[lane] !== expect_overrun[lane] && !mismatch_told[lane]) begin
           fail($sformatf(
-               {
-                 "lane %0d overrun %0d, expected %0d ",
-                 "(age %0d count %0d charge %0d own %0d limit %0d)"
-               },
+               {"lane %0d overrun %0d, expected %0d ",
+                "(age %0d count %0d charge %0d own %0d limit %0d)"},
                lane,
                overrun[lane],
                expect_overrun[lane],
@@ -409,7 +393,7 @@ module tb_power_ctrl
   function automatic window_id_t new_id();
     window_id_t id;
     id.patch = patch_t'(next_window % NUM_PATCHES);
-    id.seq   = seq_t'(next_window / NUM_PATCHES);
+    id.seq = seq_t'(next_window / NUM_PATCHES);
     next_window++;
     return id;
   endfunction
@@ -464,7 +448,7 @@ module tb_power_ctrl
     close = since_reset + 2 * offsets.size() + 3 - window_age;
     for (int k = 0; k <= offsets.size(); k++) begin
       if (k == engine_at) close_at(close, engine);
-      else close_at(close + offsets[(k<engine_at)?k : k-1], other);
+      else close_at(close + offsets[(k < engine_at) ? k : k - 1], other);
     end
     @(negedge clk);
     take_job(lane, window_budget, engine, close);
@@ -494,7 +478,7 @@ module tb_power_ctrl
     close = since_reset + LIST_LAG;
     if (engine_at > 0) close -= offsets[0];
     for (int k = 0; k <= offsets.size(); k++)
-      closes.push_back((k == engine_at) ? close : close + offsets[(k<engine_at)?k : k-1]);
+      closes.push_back((k == engine_at) ? close : close + offsets[(k < engine_at) ? k : k - 1]);
     foreach (closes[k]) begin
       while (since_reset + 1 < closes[k] + LIST_LAG) @(negedge clk);
       if (k == engine_at) close_at(closes[k], engine);
@@ -811,15 +795,12 @@ module tb_power_ctrl
       close_valid = 1'b0;
 
       // A lane may take a window once the list holds it
-      foreach (closed[k])
-      for (int lane = 0; lane < NUM_TYPES; lane++) fresh[lane].push_back(closed[k]);
+      foreach (closed[k]) for (int lane = 0; lane < NUM_TYPES; lane++) fresh[lane].push_back(closed[k]);
       closed.delete();
       if (!rst_n) continue;
 
       if (listed[0].size() < STAMP_DEPTH - 1 && listed[1].size() < STAMP_DEPTH - 1 &&
-          $urandom_range(
-              0, (listed[0].size() < 4 || listed[1].size() < 4) ? 59 : 299
-          ) == 0) begin
+          $urandom_range(0, (listed[0].size() < 4 || listed[1].size() < 4) ? 59 : 299) == 0) begin
         closed.push_back(new_id());
         close_valid = 1'b1;
         close_id = closed[0];
@@ -929,7 +910,7 @@ module tb_power_ctrl
           @(negedge clk);
         end
         commit_start[lane] = 1'b0;
-        budget_run[lane]   = 1'b0;
+        budget_run[lane] = 1'b0;
         repeat ($urandom_range(0, 12)) @(negedge clk);
         commit_start[lane] = 1'b1;
         commit_id[lane] = engine;
@@ -994,13 +975,11 @@ module tb_power_ctrl
 
     $display("overruns X %0d Z %0d, budget floor taken %0d, formula taken %0d, largest age %0d",
              overruns[0], overruns[1], floor_wins, formula_wins, largest_age);
-    $display(
-        "overruns raised by a close %0d, by the charge %0d, windows saved by a commit start %0d",
-        queue_overruns, charge_overruns, rescued);
+    $display("overruns raised by a close %0d, by the charge %0d, windows saved by a commit start %0d",
+             queue_overruns, charge_overruns, rescued);
     $display("charged counts past the own deadline with no window behind %0d", charge_spared);
-    $display(
-        "commit starts behind an older waiting window %0d, full lists %0d, cycles with more than seven behind %0d",
-        out_of_order, full_lists, beyond_seven);
+    $display("commit starts behind an older waiting window %0d, full lists %0d, cycles with more than seven behind %0d",
+             out_of_order, full_lists, beyond_seven);
     $display("directed checks %0d, quiet-lane cycles checked %0d", directed_checks, quiet_checks);
     $display("gated unit-cycles %0d of %0d", gated_cycles, cycles * NUM_UNITS);
     if (overruns[0] == 0 || overruns[1] == 0 || floor_wins == 0 || formula_wins == 0 ||
