@@ -2,8 +2,8 @@
 module tb_power_ctrl
   import rk_pkg::*;
 #(
-    parameter bit LONG_WAITS = 1'b0,  // only the cases with waits and stamp distances past 16 bits
-    parameter bit WRAP_MARKS = 1'b0  // with LONG_WAITS, only the cases of the wrapped mark
+    parameter bit LONG_WAITS = 1'b0,  // only the cases with waits and stamp distances past 2^15
+    parameter bit WRAP_MARKS = 1'b0  // with LONG_WAITS, only the cases of R6-1 and R6-2
 );
 
   int seed = 11;  // +seed=N overrides
@@ -19,7 +19,7 @@ module tb_power_ctrl
   localparam int CHARGE_DEN = 16;
   localparam int LIMIT_MAX = 65535;  // the limit of the windows behind is held here
   localparam int NO_LIMIT = 1 << 30;  // no window behind
-  localparam int STAMP_RANGE = 1 << TIME_W;
+  localparam int SPAN_16 = 1 << 16;  // where a 16-bit stamp would wrap
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -33,7 +33,7 @@ module tb_power_ctrl
   logic close_valid = 1'b0;
   window_id_t close_id = '0;
   stamp_t close_time = '0;
-  int close_cycle = 0;  // close_time before it wraps
+  int close_cycle = 0;  // close_time as a cycle count from reset
   logic [NUM_TYPES-1:0] job_start = '0;
   window_id_t [NUM_TYPES-1:0] job_id = '0;
   stamp_t [NUM_TYPES-1:0] job_close_time = '0;
@@ -82,7 +82,6 @@ module tb_power_ctrl
   int cycles = 0;
   int since_reset = 0;
   int last_close = 0;  // latest close listed since reset
-  bit late_listing = 1'b0;  // a directed case lists windows 65,536 cycles or more after their close
   logic [NUM_UNITS-1:0] expect_en = '1;
   entry_t listed[NUM_TYPES][$];  // waiting windows, oldest close first
   int snapshots[NUM_TYPES][$];  // stamps behind the engine, one group per cycle, size first
@@ -168,14 +167,14 @@ module tb_power_ctrl
     return (at < 0) ? 0 : listed[lane][at].close;
   endfunction
 
-  // Lane protocol. The window manager lists windows in close order, after their close and well
-  // within the range of the 16-bit stamp, and a job start comes before its counted cycles.
+  // Lane protocol. The window manager lists windows in close order and after their close, and a
+  // job start comes before its counted cycles. The bench runs far below the 2^32 cycles that the
+  // stamps tell apart.
   task automatic check_protocol();
     if (close_valid) begin
       if (close_time !== stamp_t'(close_cycle))
         fail($sformatf("stimulus: stamp %0d is not close %0d", close_time, close_cycle));
-      if (close_cycle < last_close || close_cycle > since_reset ||
-          (since_reset - close_cycle >= STAMP_RANGE && !late_listing))
+      if (close_cycle < last_close || close_cycle > since_reset)
         fail($sformatf("stimulus: close %0d listed at %0d after close %0d", close_cycle,
                        since_reset, last_close));
     end
@@ -641,6 +640,7 @@ module tb_power_ctrl
 
   // Ages and stamp distances past 2^15 and 2^16 cycles, with the deadline register at 65,535
   // unless noted. Each window waits in real cycles, so a lane takes about a million of them.
+  // R6-1 and R6-2 of the design review
   task automatic wrapped_mark_cases(int lane);
     window_id_t held;
     window_id_t first;
@@ -648,16 +648,15 @@ module tb_power_ctrl
     window_id_t third;
     int close;
 
-    // A window that has waited 65,536 cycles marks the next close as wrapped, which the
-    // specification allows. The mark then passes from close to close while any marked window
-    // waits, so the third window here, which waits 100 cycles behind windows that waited a few
-    // dozen, is held to the register instead of its own 1,440 - 100 - 80 = 1,260.
+    // One window waits over 65,536 cycles, and two more are listed behind it in turn while the one
+    // ahead still waits. The third waits 100 cycles behind windows that waited a few dozen, so
+    // its own limit is 1,440 - 100 - 80 = 1,260.
     deadline = 16'd1440;
     empty_lists();
     close = since_reset;
     close_at(close, held);
     commit_one(1 - lane, held);
-    while (since_reset < close + STAMP_RANGE + 20) @(negedge clk);
+    while (since_reset < close + SPAN_16 + 20) @(negedge clk);
     close_at(since_reset - 5, first);
     commit_one(lane, held);
     repeat (20) @(negedge clk);
@@ -674,16 +673,13 @@ module tb_power_ctrl
     check_at_limit(lane, 1260, "mark passed on to a window of age 100");
     empty_lists();
 
-    // The third case under Budget covers a window listed 65,536 cycles after its close while no
-    // window waits. A second window listed as late behind it starts 65,664 cycles after its close
-    // and must be held to the register, but its 16-bit age reads 128.
+    // Two windows are listed 65,736 cycles after the first closes, while no window waits. The
+    // second starts 65,664 cycles after its close and is held to the register.
     deadline = 16'd65535;
     close = since_reset;
-    while (since_reset < close + STAMP_RANGE + 200) @(negedge clk);
-    late_listing = 1'b1;
+    while (since_reset < close + SPAN_16 + 200) @(negedge clk);
     close_at(close, first);
     close_at(close + 100, second);
-    late_listing = 1'b0;
     commit_one(lane, first);
     commit_one(1 - lane, first);
     repeat (20) @(negedge clk);
