@@ -222,6 +222,13 @@ binomial probability at p = 0.1%. A short d = 5 set (``threshold_d5``) runs in `
      - a disable pending at a window close, and at a final round, with the next rounds of the patch
        back to back behind the closing one. They are dropped and counted, and a later enable opens a
        new stream
+   * - ``disable_race_d3``, ``disable_race_d7``
+     - a quiet closing round with a disable pending, and right behind it a round with a detection
+       event, an outcome bit and an erasure flag outside the lattice. An enable is written at every H
+       from T + 5 to T + 32. Up to T + 11 it cancels the flush, from T + 14 the round is dropped
+       with none of its events or outside bits counted and the next round opens a new stream. Also
+       with no enable, and with a distance change pending, where the round is the reference of the
+       new stream at the new distance. Each case starts from reset and checks every counter
    * - ``cfg_before_first_packet``
      - enable, disable, distance and mode written to an idle patch 7 and 2 cycles before the first
        beat of its next packet, and a dropped packet followed by the next one 1 and 3 cycles after

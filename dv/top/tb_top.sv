@@ -651,6 +651,7 @@ module tb_top;
   `include "tb_top_tests_host.svh"
   `include "tb_top_tests_meet.svh"
   `include "tb_top_tests_budget.svh"
+  `include "tb_top_tests_race.svh"
   `include "tb_top_cover.svh"
 
   initial begin : main

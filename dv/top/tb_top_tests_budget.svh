@@ -358,6 +358,8 @@ task automatic quiet_after_heavy_pass(int plaquettes, output longint heavy_close
   drain();
 endtask
 
+localparam int CALIBRATION_DEADLINE = 65535;
+
 task automatic test_quiet_after_touched();
   int plaquettes = 40;
   int count;
@@ -371,6 +373,9 @@ task automatic test_quiet_after_touched();
   budget_setup();
   read_reg(REG_BUDGET_X, budget);
 
+  // A heavy window with a long touched list runs past its limit at the reset deadline, so the
+  // calibration pass runs at the largest deadline.
+  set_deadline("quiet_after_touched", CALIBRATION_DEADLINE);
   quiet_after_heavy_pass(plaquettes, heavy_close, quiet_close);
   heavy_figures("quiet_after_touched", heavy_close, count, age);
   set_deadline("quiet_after_touched", count + 20 + age + 80 - int'(quiet_close - heavy_close) +

@@ -1,0 +1,176 @@
+// ROUNDS BEHIND A FLUSH CLOSE
+
+typedef enum {
+  RACE_ENABLE,
+  RACE_NO_ENABLE,
+  RACE_DISTANCE
+} race_e;
+
+localparam int RACE_FIRST_OFFSET = 5;
+localparam int RACE_LAST_OFFSET = 32;
+
+int race_probes;
+int race_wrong;
+
+// Streams patch 0 up to the round before a window close. The round before the closing one is sent
+// quiet, so that a quiet closing round has no detection event and its close is fast.
+task automatic race_to_close();
+  if (next_round_closes(0)) begin
+    send_round(0);
+    wait_cycles(ROUND_CYCLES);
+  end
+  while (!next_round_closes(0)) begin
+    int d = model.cfg_active[0].distance;
+    bit quiet = model.stream_open[0] && model.buffered_tags[0].size() == 2 * d - 2;
+    send_round(0, quiet);
+    wait_cycles(ROUND_CYCLES);
+  end
+endtask
+
+// The round behind the closing one carries a detection event, an outcome bit and an erasure flag
+// outside the lattice, so that a round that is dropped and still counted shows in the counters.
+function automatic rk_syn_packet race_round(int d);
+  rk_syn_packet pkt;
+  plants[0].set_distance(d);
+  plants[0].inject_meas[0][plants[0].round] = 128'(1) << stab(1, 1);
+  pkt = plants[0].next_round();
+  pkt.outcomes[0][(d+1)*8] = 1'b1;
+  pkt.erasures[qubit(d, 0)] = 1'b1;
+  return pkt;
+endfunction
+
+// The conditions of a fast close as the model sees them before the closing round is offered
+function automatic bit race_close_fast(rk_syn_packet pkt);
+  int d = model.cfg_active[0].distance;
+  if (cycle - last_accept_cycle < MEET_QUIET_CYCLES) return 0;
+  if (model.total_pending_jobs() != 0) return 0;
+  if ((pkt.erasures & qubit_mask(d)) != 0) return 0;
+  for (int s = 0; s < NUM_TYPES; s++)
+  if (((pkt.outcomes[s] & plaq_mask(s, d)) ^ model.previous[0][s]) != 0) return 0;
+  return 1;
+endfunction
+
+// Counters that a dropped round must leave alone, as the design and the model hold them
+task automatic race_figures(string name, string order);
+  bit [31:0] dropped;
+  bit [31:0] defects_x;
+  bit [31:0] defects_z;
+  bit [31:0] outside;
+  read_reg(REG_CNT_DROPPED_PACKETS, dropped);
+  read_reg(REG_CNT_DEFECTS_X, defects_x);
+  read_reg(REG_CNT_DEFECTS_Z, defects_z);
+  read_reg(REG_CNT_OUTSIDE_BITS, outside);
+  $display(
+      "FIGURE race %s, %s: dropped %0d of %0d, defects X %0d of %0d, Z %0d of %0d, outside bits %0d of %0d",
+      name, order, dropped, model.cnt_dropped, defects_x, model.cnt_defects[0], defects_z,
+      model.cnt_defects[1], outside, model.cnt_outside_bits);
+  if (dropped != model.cnt_dropped || defects_x != model.cnt_defects[0] ||
+      defects_z != model.cnt_defects[1] || outside != model.cnt_outside_bits)
+    race_wrong++;
+endtask
+
+// A change is pending on patch 0 when the closing round of its window comes, and the next round
+// follows back to back. For a disable, that round is dropped and none of its events or outside
+// bits are counted, and an enable written at H = T + offset only decides whether the disable still
+// stands. Up to T + 11 it restores the configuration in force before the close, so the window
+// closes as usual and the round is a window round. After a fast close it is taken from T + 14 and
+// the next round opens a new stream. For a distance change the round is the reference of the new
+// stream at the new distance.
+task automatic race_probe(race_e kind, int d, int offset);
+  rk_syn_packet closing;
+  rk_syn_packet next;
+  bit predecoder = predecoder_patches[0];
+  bit [31:0] enable = cfg_word(1, 0, d, predecoder);
+  bit [31:0] change = (kind == RACE_DISTANCE) ? cfg_word(1, 0, d + 2, predecoder) :
+      cfg_word(0, 0, d, predecoder);
+  int next_distance = (kind == RACE_DISTANCE) ? d + 2 : d;
+  int drops = (kind == RACE_NO_ENABLE) ? 2 : (kind == RACE_DISTANCE) ? 0 : -1;
+  int waited = 0;
+  longint taken;
+  string name;
+  string order = "no write";
+
+  case (kind)
+    RACE_ENABLE: name = $sformatf("d %0d, disable, enable at T+%0d", d, offset);
+    RACE_NO_ENABLE: name = $sformatf("d %0d, disable, no enable", d);
+    default: name = $sformatf("d %0d, distance %0d to %0d", d, d, next_distance);
+  endcase
+
+  // Every case starts from reset, so that a wrong outcome cannot carry into the next one
+  apply_reset();
+  configure(0, 1, 0, d);
+  wait_ready();
+  race_to_close();
+  write_reg(REG_PATCH_CFG, change);
+  while (model.total_pending_jobs() != 0 && waited++ < 20_000) @(negedge clk);
+  wait_cycles(MEET_QUIET_CYCLES);
+
+  plants[0].set_distance(d);
+  closing = plants[0].next_round(1);
+  next = race_round(next_distance);
+  if (!race_close_fast(closing))
+    error($sformatf("%s: case not built, the closing round does not close fast", name));
+  if (kind == RACE_ENABLE) begin
+    tracked_packet = closing;
+    tracked_addr = REG_PATCH_CFG;
+    tracked_data = enable;
+    tracked_packet_seen = 0;
+    tracked_write_seen = 0;
+    tracked_armed = 1;
+  end
+  offer(closing);
+  offer(next);
+  wait_accepted_packet(closing);
+  expect_model_job(name, 0, 1, 1, d);
+  if (kind == RACE_ENABLE)
+    axil_write_at(REG_PATCH_CFG, enable, closing.accept_cycle + offset, taken, 1);
+  wait_accepted_packet(next);
+  if (next.first_cycle != closing.accept_cycle + 1)
+    error($sformatf(
+          "%s: the next round's first beat came %0d cycles after the closing TLAST, not 1",
+          name,
+          next.first_cycle - closing.accept_cycle
+          ));
+  wait_cycles(ROUND_CYCLES);
+
+  // With no enable a later round is dropped as well, and the enable comes after it
+  if (kind == RACE_NO_ENABLE) begin
+    send_and_wait(plant_round(0));
+    wait_cycles(ROUND_CYCLES);
+    configure(0, 1, 0, d);
+  end
+
+  // A window of the stream that follows, and its end
+  run_patch(0, 2 * next_distance + 1, 1, 0, 0);
+  settle_patch_zero();
+  if (kind == RACE_ENABLE) begin
+    order = tracked_order.name();
+    if (!tracked_fast) error($sformatf("%s: case not built, the model saw no fast close", name));
+    if (tracked_order == ORDER_WRITE_FIRST) drops = 0;
+    if (tracked_order == ORDER_CLOSE_FIRST) drops = 1;
+  end
+  race_probes++;
+  race_figures(name, order);
+  if (drops >= 0) expect_model_drops(name, 0, drops);
+  expect_drops(name, 0);
+  check_counters();
+  expect_active(0);
+endtask
+
+// Patch 0 alone at the distance given by +D
+task automatic test_disable_race();
+  int d = 3;
+  void'($value$plusargs("D=%d", d));
+  set_noise(0, 0.003, 0.003);
+  race_probe(RACE_NO_ENABLE, d, 0);
+  for (int offset = RACE_FIRST_OFFSET; offset <= RACE_LAST_OFFSET; offset++)
+    race_probe(RACE_ENABLE, d, offset);
+  race_probe(RACE_DISTANCE, d, 0);
+  drain(30_000);
+  $display("FIGURE disable_race: %0d probes, %0d with a counter off the model, %0d writes meeting a close, %0d free",
+           race_probes, race_wrong, meet_cases, meet_cases_free);
+endtask
+
+// DISPATCH
+
+`RK_TEST("disable_race", test_disable_race())
