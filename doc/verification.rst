@@ -228,7 +228,10 @@ binomial probability at p = 0.1%. A short d = 5 set (``threshold_d5``) runs in `
        from T + 5 to T + 32. Up to T + 11 it cancels the flush, from T + 14 the round is dropped
        with none of its events or outside bits counted and the next round opens a new stream. Also
        with no enable, and with a distance change pending, where the round is the reference of the
-       new stream at the new distance. Each case starts from reset and checks every counter
+       new stream at the new distance. Each case starts from reset and checks every counter. Both
+       fail on the current design, which counts the dropped round's events and outside bits, at
+       some H from T + 13 on opens a stream with the round, and takes the round after a distance
+       change at the old distance
    * - ``cfg_before_first_packet``
      - enable, disable, distance and mode written to an idle patch 7 and 2 cycles before the first
        beat of its next packet, and a dropped packet followed by the next one 1 and 3 cycles after
@@ -279,8 +282,9 @@ so that window is slow in the X engine. A later X window closes while it works:
 - ``quiet_after_touched_d15``: the closing round of a quiet patch 1 window (d = 3, no predecoder)
   follows the heavy closing round at once.
 
-The first pass runs at the reset deadline and measures the heavy window's charged count (its count
-plus 45/16 cycles per touched entry) and its age. The second pass writes a deadline from them. In
+The first pass runs at the reset deadline, or at the largest deadline in ``quiet_after_touched_d15``,
+and measures the heavy window's charged count (its count plus 45/16 cycles per touched entry) and its
+age. The second pass writes a deadline from them. In
 the first two tests the heavy window's formula, with the later window counted from its close, then
 falls short of its charged count, so the heavy window must fail. In the second the heavy window must
 still work when the late round reaches the window manager, which it does at ``+HEAVY=40``. In the
@@ -323,6 +327,14 @@ buffer). Over the windows of ``four_patch_d15`` the peel and clear took about 12
 2.8 per entry. The charge first counted against the engine window's own deadline as well, which
 made ``predecoder_d7_seed107`` fail (R4-7 in the design review). It now counts only in the limit of
 the windows behind.
+
+``quiet_after_touched_d15`` runs at ``+HEAVY=112``, a measurement error on every X plaquette of the
+patch, which is the heaviest window of this pattern. At the reset deadline the heavy window of
+``+HEAVY=60`` and more fails its first pass. With the quiet window behind it its limit is 998, and it
+overran at a charged count of 1,007 or 1,008 at every load from 60 to 112, so the calibration pass
+runs at a deadline of 65,535. At ``+HEAVY=112`` the heavy window counts 2,179 with 224 touched entries
+(charged count 2,809). Its peel and clear take 683 cycles where 630 are charged, 3.05 per entry, and
+the quiet window is left 376 of its 340.
 
 ``+BUDGET_TRACE`` prints every engine start, change of the waiting windows and overrun of both lanes
 with the controller's count, charge and limit and the windows that the ports show waiting, and the
