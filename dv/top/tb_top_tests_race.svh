@@ -161,6 +161,12 @@ endtask
 task automatic test_disable_race();
   int d = 3;
   void'($value$plusargs("D=%d", d));
+
+  // The round behind the close marks bits one row past the lattice of d + 2
+  if (d < 3 || d > 11 || d % 2 == 0) begin
+    error($sformatf("disable_race runs at an odd distance from 3 to 11, not %0d", d));
+    return;
+  end
   set_noise(0, 0.003, 0.003);
   race_probe(RACE_NO_ENABLE, d, 0);
   for (int offset = RACE_FIRST_OFFSET; offset <= RACE_LAST_OFFSET; offset++)
