@@ -334,8 +334,8 @@ window's count, where the discard, counted from its close, would pull it about h
 The heavy window must commit, and a failure must have run past the least limit that the ports
 allow, which leaves discards out. The test fails as not built when the discard closed outside the
 heavy window's count, or when the formula with the discard would not have fallen below the count.
-It fails on the current budget, which counts the discard. The heavy window failed at count 579,
-where the least formula without the discard is 897, and the test is listed as a known issue.
+It failed on an earlier budget, which counted the discard (the heavy window failed at count 579,
+where the least formula without the discard is 897), and passes on the current one.
 
 The three tests failed on the earlier budget rule (R4-2 to R4-4 in the design review). In
 ``flush_behind_heavy_d15`` the window of patch 1 stays queued behind the heavy window until that
