@@ -282,10 +282,20 @@ interface specification against the ports wherever two requests meet, added the 
      - The heavy window of the budget tests took 251 cycles of peel and clear for 80 touched entries,
        3.1 per entry and 26 more than charged. The 80-cycle reserve covered it, but a window with a
        few hundred entries of that shape would leave the window behind short.
-     - low
-     - Open. Charge about 3.25 cycles per entry, or add a fixed term per window, after measuring the
-       peel of heavier windows.
-     - ``quiet_after_touched_d15`` at ``+HEAVY=40``. Heavier windows fail the test's first pass.
+     - medium
+     - Open. Measured since on shaped windows at d = 15 with the lane bench and the model: up to 5
+       cycles per entry and 11 per window, where a chain peeled from its far end to its boundary
+       edge takes 4 per node and 14 per window, and the clear's reread (R8-12) adds up to 1 per
+       entry. A charge of 5 per entry and 11 per window was built and run. It made the first pass
+       of ``quiet_after_touched_d15``, ``flush_behind_heavy_d15`` and ``close_behind_buffer_d15`` at
+       ``+HEAVY=40`` overrun at the reset deadline, and two Z windows of
+       ``four_patch_d15_long_seed104`` overran with three quiet windows behind (charged 551 against
+       a limit of 549). A charge of 4 per entry and 14 per window still overran seed 104 by 12
+       cycles. Both were left out, because the limit counts a full budget for every window behind
+       and cannot pay the worst peel of a window ahead on that run. The charge stays at 45/16.
+     - ``quiet_after_touched_d15``, now at ``+HEAVY=112`` (224 entries) with its first pass at
+       deadline 65,535: peel and clear 683 cycles against 630 charged, and the quiet window behind
+       was left 376 cycles against its 340
    * - R5-1
      - The engine unit reads the node and edge RAMs, which the split places in the peel unit, and its
        root lookup runs from the read data at its inputs to the next read address at its outputs.
@@ -334,12 +344,10 @@ interface specification against the ports wherever two requests meet, added the 
        limit is 1,260. A marked window behind the engine also holds the limit of the windows behind
        to B. After a 65,536-cycle stall this can last as long as the backlog keeps a window waiting.
      - medium
-     - Open. The 16-bit stamp of such a close cannot show its wait, so the controller cannot
-       resolve it alone. Carry a wider close stamp from the ingress, or a flag from the window
-       manager on a close whose round waited while its job list was full for 65,536 cycles, and
-       mark from that. Otherwise state the chain under Budget and count it in the bound under
-       Failures under backpressure.
-     - ``tb_power_ctrl_wrap_marks`` (mark passed on to a window of age 100), fails
+     - Fixed. The close stamp is 32 bits from the ingress TLAST handshake to the controller's lists,
+       and the marks and flags are gone. The limits equal the formulas while every commit starts
+       within 2^32 cycles of its close (interface specification, Budget).
+     - ``tb_power_ctrl_wrap_marks`` (mark passed on to a window of age 100), passes
    * - R6-2
      - The third case under Budget covers a window listed 65,536 cycles or more after its close
        while no window waits. A second window listed as late behind it is not marked either,
@@ -347,10 +355,8 @@ interface specification against the ports wherever two requests meet, added the 
        after the first and starts 65,664 cycles after its close reads an age of 128, so its own
        limit is 65,327 where the formula gives the budget register of 340.
      - low
-     - Open. It needs the same job list of discards for 65,536 cycles as the third case. Extend
-       that case in the specification to a window listed while every waiting window was listed
-       that late, or take the wider stamp of R6-1.
-     - ``tb_power_ctrl_wrap_marks`` (listed late behind a window listed late), fails
+     - Fixed by the 32-bit close stamp of R6-1.
+     - ``tb_power_ctrl_wrap_marks`` (listed late behind a window listed late), passes
    * - R7-1
      - At d = 3 a disable is pending when the closing round of a window has its TLAST handshake at
        T0, and the next round of the patch follows back to back (TLAST at T0 + 8 to T0 + 16). That

@@ -29,7 +29,7 @@ module rk_power_ctrl
     output stamp_t                                  o_now
 );
 
-  localparam int OFFSET_W = TIME_W + 5;  // signed, a close less the engine's start, held at 2^20
+  localparam int OFFSET_W = TIME_W + 5;  // signed, a close less the engine's start, held to +-2^20
   localparam int SLACK_W = OFFSET_W + 1;  // signed, holds deadline - 80 - 2^20 - 7 x budget
   localparam int MULTIPLE_W = TIME_W + 3;  // 7 x budget
   localparam int IO_RESERVE = 80;  // ingress and egress share of the deadline
@@ -93,10 +93,11 @@ module rk_power_ctrl
   endfunction
 
   // LANE BUDGETS
-  // Every closed window waits in the list of each lane, oldest close first, from its close until
-  // its commit starts in that lane. The engine's own window is marked at its start and skipped.
+  // Every closed window waits in the list of each lane, in listing order, from its close until its
+  // commit starts in that lane. Listing order is close order except behind a round that the ingress
+  // holds for a pending change. The engine's own window is marked at its start and skipped.
   // The count alone is held to the engine window's own deadline. The count with the touched-list
-  // charge is held to the tightest term of the seven oldest windows behind, where the k-th term is
+  // charge is held to the tightest term of the first seven windows behind, where the k-th term is
   // that window's deadline less k budgets.
   // The terms count from the engine's start, not from the engine window's close. Differences of
   // stamps are held where they are narrowed, the age at 65,535 and a close less the start at
