@@ -11,13 +11,14 @@ set output_ports [all_outputs]
 # NEIGHBOUR CLOCK LATENCY
 # A unit is laid out alone, so its inputs are timed from the ideal clock edge while its own flops see
 # the propagated tree. The neighbouring unit hangs on the same tree, and its earliest flop is clocked
-# no sooner than the smallest insertion delay of any unit's tree. We credit the neighbour with that
-# delay less its skew on min paths only. The defect compressor has the smallest tree of the routed
-# units (make pnr, clock latency report): 59.8 ps earliest and 7.3 ps skew at the fast corner, 111.8
-# and 13.2 ps at the slow corner. An SDC has no input delay per corner, so the fast corner's figure,
-# rounded down, serves both. sta.tcl fails a routed unit whose earliest flop less its skew falls
-# below the credit. Max paths keep the ideal edge, which is pessimistic for setup.
-set neighbour_min_latency 50
+# no sooner than the smallest insertion delay of any unit's tree. We credit the neighbour on min
+# paths only with the least, over the routed units, of a tree's earliest flop less its skew (make
+# pnr, clock latency report). The weight table and configuration unit gives it: 144.2 ps earliest
+# and 104.1 ps skew at the fast corner, 40.1 ps (the defect compressor gives 59.8 less 7.3 ps). The
+# slow corner's figures are larger, and an SDC has no input delay per corner, so the fast corner's
+# figure, rounded down, serves both. sta.tcl fails a routed unit whose earliest flop less its skew
+# falls below the credit. Max paths keep the ideal edge, which is pessimistic for setup.
+set neighbour_min_latency 40
 
 # INPUT DELAYS
 # Every input is launched by a flop of a neighbouring block in the same clock domain. The max delay
