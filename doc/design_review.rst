@@ -11,6 +11,9 @@ found on the fix of R4-2 to R4-4, and R4-8 is open. A fifth reading, of that fix
 backend's split into three layout units, added the rows from R5-1 on. R5-2 and R5-3 were worked on
 the fix before R4-7 changed it. A sixth reading, of the long-wait fix, added the rows from R6-1 on. A seventh reading, of the
 interface specification against the ports wherever two requests meet, added the rows from R7-1 on.
+The rows from R8-1 on come from the unit layouts' timing reports, from the release tests of the
+stamps, the disable race and the model, and from a reading of the 32-bit stamp change by a reviewer
+who had not worked on the controller (R8-13 and R8-14).
 
 .. list-table::
    :header-rows: 1
@@ -377,3 +380,142 @@ interface specification against the ports wherever two requests meet, added the 
        specification (Reset) says so.
      - ``reset_with_outputs_held``, and the reset assertion of the top testbench from the first
        reset cycle
+   * - R8-1
+     - In the window manager's second layout the event at ``i_evt`` decided ``o_evt_ready`` in the
+       same cycle through about 730 ps of ring-full compares, stream state and seal and resync
+       decisions. With 1,000 ps outside the unit on each port the path missed by 142.7 ps after
+       global routing.
+     - high
+     - A two-entry skid buffer in front of the intake drives ``o_evt_ready`` from its count flops.
+       The intake offers the seal in the cycle in which the closing round's end reaches it, which
+       takes back the buffer's cycle, so the close is still taken 15 cycles after the closing TLAST
+       and no port timing of the specification moved.
+     - ``tb_window_manager``, ``write_meets_close``, ``stats_clear_egress``, ``stats_clear_lane``,
+       ``syn/comb_outputs.sh``. Not laid out again yet (README, known issues)
+   * - R8-2
+     - In the Pauli frame's second layout the host's frame-bit read ran from ``i_frame_rd_addr``
+       through the frame-bit select to ``o_frame_rd_data`` in one cycle and missed by 4.6 ps after
+       global routing.
+     - medium
+     - The frame registers the selected word, the host wakes the frame's clock on the FRAME_DATA AR
+       handshake, and FRAME_DATA data is valid from A + 3. The read still takes its bits in A + 1, so
+       every rule that places it against a clear or an update packet is unchanged.
+     - ``tb_pauli_frame``, ``tb_host_regs``, ``register_rw_cycles``, ``frame_read_race``,
+       ``frame_readout``, FRAME_LAYOUT
+   * - R8-3
+     - In the peel unit's fourth layout ``o_touched_rd_en`` missed the generic 1,000 ps output
+       budget by 11.5 ps after global routing. The peeler's scan drives it about 1,620 ps after the
+       edge, and on the engine's side it passes only a multiplexer to the touched-list macros.
+     - medium
+     - The SDC splits the cycle of the touched-list read ports 1,800 ps to the peel unit and 804 ps
+       to the engine unit, with its reason.
+     - ``make pnr`` of ``rk_lane_peel`` and ``rk_lane_engine``. Neither has been laid out with the
+       split yet (R8-5)
+   * - R8-4
+     - The SDC credited a neighbouring unit with 500 ps of clock latency on min paths at both corners,
+       taken from the lane's tree. The defect compressor's tree reaches its earliest flop after
+       59.8 ps at the fast corner (111.8 ps at the slow corner), so a unit fed by it could pass hold
+       alone and fail it beside the compressor.
+     - high
+     - The credit is the least, over the routed units, of a tree's earliest flop less its skew at the
+       fast corner, rounded down: 40 ps from the weight table unit (144.2 ps less 104.1 ps), where
+       the compressor gives 52.5 ps and the commit unit 71.5 ps. An SDC has no input delay per
+       corner, so the fast corner's figure serves both. ``sta.tcl`` reports every routed unit's tree
+       at both corners and fails a unit whose earliest flop less its skew is below the credit.
+     - ``make pnr`` and ``make pnr-sta`` at 40 ps: the compressor timed again passes (hold +0.3 ps
+       slow), the lane commit unit went to -36.5 ps at 50 ps and passes laid out again (+23.9 ps),
+       and the weight table's third layout passes (+24.5 ps). The other units need new layouts
+       (README, known issues)
+   * - R8-5
+     - With the credit of R8-4 the peel unit's fifth layout cannot close hold on the lane RAM write
+       ports. The engine's writes reach the RAM wrappers' write registers with at most 100 ps left
+       (write share) and at least 100 ps after the edge, while those registers' clock arrives 400 to
+       700 ps late. After global routing hold was -404.4 ps at 2,408 endpoints (TNS -452,751 ps),
+       the buffers that fixed part of it pushed setup to -36.1 ps on ``i_engine_node_wr_mask``, and
+       repair stopped.
+     - high
+     - Open. The SDC window on these ports is wider than the cycle allows once the neighbour is
+       credited with the smallest tree. Either the write side's min delay is taken from the engine
+       unit's own earliest flop, which launches these ports (a per-port credit with its reason), or
+       the engine's and peel unit's trees are balanced in one lane backend layout.
+     - ``make pnr PNR_UNITS=rk_lane_peel`` (fifth layout, stopped in detailed routing)
+   * - R8-6
+     - A LOGICAL_RESP read while a request was outstanding showed the previous response's result,
+       invalid and expired bits beside busy, so a host that skipped bit 4 took an old result. The
+       specification gave no value for them.
+     - medium
+     - Bits [3:0] read 0 while busy is 1, and the specification says so.
+     - ``logical_resp_busy`` (111 busy reads), ``logical_req_spacing``, ``tb_host_regs``
+   * - R8-7
+     - The reference model closed a patch's stream at a distance-change flush, where the
+       specification keeps the round-order check, so a late, duplicate or gapped packet after such a
+       flush was judged as the first packet of a closed stream.
+     - medium
+     - The model keeps the old stream's next round after the flush (testbench fix).
+     - ``distance_flush_round_order`` (in order, a gap of 3, two resent rounds, resent rounds then a
+       gap of 2)
+   * - R8-8
+     - The reference model freed sealed weight slots at the close, where the specification holds them
+       until the lane of their type takes the window, so a WEIGHT_CMD with H up to T + 11 that finds
+       the slots full was expected to get OKAY.
+     - medium
+     - The model holds a sealed slot until the header handshake of its lane's update packet, and
+       takes either response between the two bounds the specification gives (testbench fix).
+     - ``weight_slots_at_header`` (SLVERR at T + 2 and T + 11, OKAY at the header handshake and the
+       cycle after)
+   * - R8-9
+     - A round right behind the closing round of a flush window with a disable pending left the round
+       buffer before the close. Its detection events and outside bits were counted before the window
+       manager dropped it, an enable that came into force while it was in the compressor let it open
+       a stream that the next packet discarded, and after a distance change it was taken at the old
+       distance.
+     - high
+     - While a change of enable, distance or mode is pending, a round of the patch leaves the round
+       buffer only after the window manager has taken the patch's previous round, and a patch is not
+       idle while one of its rounds is on its way there. Rounds of other patches pass the held one.
+     - ``disable_race_d3`` and ``disable_race_d7`` (enable at every H from T + 5 to T + 32, no enable,
+       a distance change),, ``tb_front`` (hold assertions)
+   * - R8-10
+     - The hold of R8-9 sees a write from H + 3. With the next round back to back (TLAST at T + 8) a
+       disable written from about T + 6 to T + 11 still belongs to the closing window but finds the
+       round past the round buffer, so its events and outside bits are counted before it is dropped.
+     - low
+     - Open, and stated in the specification (Streams and round order). Holding every round of a
+       patch behind its previous round would close it, at one round per about 15 cycles for a patch
+       sending back to back instead of one per 8.
+     - No test
+   * - R8-11
+     - The frame took a window's latency as a 16-bit difference of stamps. A window committed 65,601
+       cycles after its close read as 65 cycles, was not counted late and landed in histogram bin 0.
+     - medium
+     - The latency is a 32-bit difference, held at 65,535 for the histogram and late whenever it
+       needs more than 16 bits.
+     - ``latency_over_stamp_d3``, ``tb_pauli_frame`` (one window in 40 over 65,535)
+   * - R8-12
+     - A run of two-node trees makes the peeler write a visited mark in every cycle. The clear shares
+       that write port, its 16-entry FIFO fills, and it reads the rest of the touched list again
+       after the scan, one entry a cycle, up to 1 cycle per entry more than the peel (267 of 1,326
+       cycles on a window of pairs followed by chains).
+     - medium
+     - Open. Let the clear keep up with the scan. It shares the touched list's read port with the
+       scan, whose enable is the path of R8-3, so it waits for that layout.
+     - Shaped windows on the lane bench and the model (R4-8), no test in the suite
+   * - R8-13
+     - A round held under R8-9 can be passed by a round of another patch, whose window is then listed
+       before the held round's window although it closed later. The controller takes the terms of L
+       in listing order. With D = 1,440, B = 100 and the engine's window aged 101, closes 20 and 50
+       cycles after its own listed in the order 50, 20 give L = 1,079 where the formula in close
+       order gives 1,109, and a window that counts 1,080 to 1,109 overruns.
+     - medium
+     - Open. The specification now takes the terms in listing order and states the exception and its
+       bound (Budget), and the port bound of Failures under backpressure holds only for windows
+       listed in close order. The fix is to place each close in the list by its stamp.
+     - Worked at the controller's ports in a scratch bench, no test in the suite
+   * - R8-14
+     - No bench runs longer than 2^32 cycles, so the carry bit of the controller's cycle count is
+       always 0 and a stamp is never placed above the count's low bits. A fault that always places
+       a stamp below them passes every bench, and the count's assertion checks only its low 32 bits.
+     - low
+     - Open. A directed case that starts the count just below 2^32, worked in a scratch bench, gave
+       the formulas exactly. It needs a way into the bench that the shipped benches do not have.
+     - No test

@@ -350,10 +350,13 @@ Budget
     which the lane works on the window. The count stops when commit starts, so a commit is never cut
     short. A window that is committed without the engine has no budget and cannot overrun.
 
-    The peel and clear that follow the count take 2 to 3 cycles for every entry of the window's
-    touched list (the nodes its growth reached), and the next window of the lane waits for them. They
-    are charged in advance to the windows behind. The charged count is the count plus 45/16 cycles
-    per touched entry, rounded down, with the touched-list length of the window's last counted cycle.
+    The peel and clear that follow the count take 2 to 5 cycles for every entry of the window's
+    touched list (the nodes its growth reached) and up to 11 cycles more, and the next window of the
+    lane waits for them. They are charged in advance to the windows behind. The charged count is the
+    count plus 45/16 cycles per touched entry, rounded down, with the touched-list length of the
+    window's last counted cycle. Most windows take about 3 cycles per entry. A window whose peel and
+    clear take longer than its charge delays the windows behind by the difference, which can make
+    them late but never makes them fail.
 
     The limit leaves every window waiting behind the engine enough time for its own deadline. A
     window waits in its lane from the cycle in which the window manager lists its close, which is

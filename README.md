@@ -82,10 +82,10 @@ and gave the same figures.
 | Logical failures per round at p = 0.1%, d = 5, 7, 9 | falling with d, RTL equal to the model | 1.6e-6, 1.2e-8, 0 (95% intervals 7.2e-7 to 1.7e-4, 3.1e-9 to 1.5e-5, 0 to 3.9e-4, which overlap), RTL equal to the model in every stratum, predecoder off | `make threshold` |
 | Lane window time at d = 15, p = 0.1%, mean | <= 150 cycles | 181 (X), 183 (Z) | `make run-tb_lane_targets` |
 | Lane window time, 99.9th percentile | <= 340 cycles | 427 (X), 460 (Z) | `make run-tb_lane_targets` |
-| Line and branch coverage of the shipped RTL | >= 90% each | 98.9% of lines (3,076 of 3,109), 97.4% of branches (4,777 of 4,906), every file above 90% but `rk_engine_ports` (see known issues) | `make coverage` |
+| Line and branch coverage of the shipped RTL | >= 90% each | 99.0% of lines (3,120 of 3,153), 97.3% of branches (4,860 of 4,994), every file above 90% but `rk_engine_ports` (see known issues) | `make coverage` |
 | Cover points of the test plan hit | all | 79 of 79 | `make coverage` |
 | Planted faults killed | all, at most 2 waived | 32 of 34 killed, 2 waived as equivalent (lane, row 22, and power, row 36) | `make mutants` |
-| Window order, union-find roots and merges, ingress order and drop counts, predecoder leave order and pairs | proved | every proof, cover and harness simulation passes, bounded at the depths given in `formal/README.rst` and `formal/predecoder/README.rst`, 384 s at 8 jobs on a machine shared with layouts (load average about 9) | `make formal` |
+| Window order, union-find roots and merges, ingress order and drop counts, predecoder leave order and pairs | proved | every proof, cover and harness simulation passes, bounded at the depths given in `formal/README.rst` and `formal/predecoder/README.rst`, 196 s at 5 jobs in the CI run of the paragraph below | `make formal` |
 | Cells and area of the full design, ASAP7 | | 242,553 cells, 70,812 µm² of which macros 38,802 µm², 141 macros, 33,940 flops, 17 clock gates | `make synth` |
 | Setup slack at 384 MHz, slow corner, before placement | >= 0 | +167 ps (to `o_syn_tready`), +810 ps between registers | `make synth` |
 | Hold slack, fast corner, before clock-tree synthesis | >= 0 | -2.3 ps at macro write-enable pins, total -2,069 ps | `make synth` |
@@ -94,6 +94,11 @@ and gave the same figures.
 | Power at the slow corner before placement, `gap_late_short` on the netlist, 31,471 cycles | | 36.11 mW (internal 17.17, switching 0.19, leakage 18.75), macros 33.71 mW (93.4%), clock-gated units 35.06 mW (97.1%), logic shared with free-running flops 0.006 mW | `make power` |
 | Quiet-chip power, same corner, four d = 15 patches at p = 0.1% (`four_patch_d15`), 60,134 cycles | | 47.88 mW (internal 28.79, switching 0.35, leakage 18.73), macros 44.94 mW (93.9%), clock-gated units 46.82 mW (97.8%), logic shared with free-running flops 0.007 mW | `make power-quiet` |
 | Unit layouts | routed, no DRC, slack >= 0 | the defect compressor, the ingress, the local predecoder, the lane engine and commit units, the power controller and the host registers routed clean; the lane peel unit, the window manager, the weight table and the Pauli frame not (table below) | `make pnr`, `make pnr-sta` |
+
+The test, coverage, residual, formal and mutant figures come from `.ci/run` on a clean clone of
+commit 3851ee2 with an empty HOME, run with `TEST_JOBS=5 TOP_JOBS=5 FORMAL_JOBS=5 MUTANT_JOBS=4`
+beside one layout: `make test` took 677 s (95 tests passing, `tb_lane_targets` failing as listed),
+`make formal` 196 s, CI_MUTANTS. Only the SDC and the documents have changed since.
 
 The full design is over 40,000 cells, so `make pnr` lays it out unit by unit from one config and
 SDC (`syn/flow/config.mk`, `syn/constraints.sdc`), and the top is timed whole by `make synth` only.
@@ -121,21 +126,22 @@ creates the clock. The lane units take the ungated clock and their enables and g
 inside, so each clock tree has one root. The top (clock gates of the other units and port gating),
 the decode lane (`rk_decode_lane`: the predecoder's clock gate and the masking of its job ready) and
 the lane backend (`rk_lane_backend`: wiring between its units) are not laid out on their own. Layout
-figures at 384 MHz, slow corner for setup and fast corner for hold:
+figures at 384 MHz, slow corner for setup and the worse corner for hold, with the neighbour credit
+of the SDC that each row was timed with (below the table):
 
-| Unit | Cells | Area (µm²) | Utilization | Setup WNS | Setup TNS | Hold WNS | Router DRC | Routed |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| Defect compressor | 1,493 | 207 | 44% | +556.2 ps | 0 | +51.9 ps | 0 | yes |
-| Host registers and statistics | 8,660 | 1,203 | 41% | +338.3 ps | 0 | +50.8 ps | 0 | yes |
-| Ingress | 15,824 | 2,569 (macros 275) | 41% | +252.5 ps | 0 | +7.7 ps | 0 | yes |
-| Local predecoder (`rk_predecoder`), 5 µm macro halo, 25% | 22,698 (4 macros) | 4,113 (macros 1,101) | 26% | +544.8 ps | 0 | +35.5 ps | 0 | yes |
-| Lane engine unit (`rk_lane_engine`) | 18,522 (28 macros) | 9,795 (macros 7,705) | 42% | +192.9 ps | 0 | +22.2 ps | 0 | yes |
-| Lane peel unit (`rk_lane_peel`), 5 µm halo, 30% | 28,820 after global routing (30 macros) | | 32% | -11.5 ps at `o_touched_rd_en`, flow estimate after global routing | -11.5 ps | +23.0 ps, flow estimate after global routing | | stopped in detailed routing (fourth layout) |
-| Lane commit unit (`rk_lane_commit`) | 1,329 | 183 | 46% | +248.8 ps | 0 | +47.8 ps | 0 | yes |
-| Power and deadline controller | 15,432 | 2,111 | 41% | +307.1 ps | 0 | +48.9 ps | 0 | yes |
-| Pauli frame | 29,386 after global routing | | 40% | -4.6 ps at `o_frame_rd_data`, flow estimate after global routing | -15.6 ps | +47.6 ps, flow estimate after global routing | | stopped in detailed routing, twice |
-| Window manager | 40,112 after global routing (12 macros) | | 41% | -142.7 ps at `o_evt_ready`, flow estimate after global routing | -142.7 ps | +24.9 ps, flow estimate after global routing | | stopped in detailed routing, twice |
-| Weight table and configuration | 37,013 after global routing (4 macros) | | 42% | +351.8 ps, flow estimate after global routing | 0 | +14.3 ps, flow estimate after global routing | | stopped for memory, twice |
+| Unit | Cells | Area (µm²) | Utilization | Setup WNS | Setup TNS | Hold WNS | Router DRC | Routed | Credit |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| Defect compressor | 1,493 | 207 | 44% | +556.2 ps | 0 | +0.3 ps (slow) | 0 | yes, on earlier RTL | 40 ps (`make pnr-sta`) |
+| Host registers and statistics | 8,660 | 1,203 | 41% | +338.3 ps | 0 | +50.8 ps | 0 | yes | 500 ps |
+| Ingress | 15,824 | 2,569 (macros 275) | 41% | +252.5 ps | 0 | +7.7 ps | 0 | yes | 500 ps |
+| Local predecoder (`rk_predecoder`), 5 µm macro halo, 25% | 22,698 (4 macros) | 4,113 (macros 1,101) | 26% | +544.8 ps | 0 | +35.5 ps | 0 | yes | 500 ps |
+| Lane engine unit (`rk_lane_engine`) | 18,522 (28 macros) | 9,795 (macros 7,705) | 42% | +192.9 ps | 0 | +22.2 ps | 0 | yes | 500 ps |
+| Lane peel unit (`rk_lane_peel`), 5 µm halo, 30% | 30,923 after global routing (30 macros) | | 33% | -36.1 ps at `i_engine_node_wr_mask` to the node RAM's write register, flow estimate after global routing | -1,315 ps | -404.4 ps at 2,408 endpoints, flow estimate after global routing | | stopped in detailed routing (fifth layout, R8-5) | 50 ps |
+| Lane commit unit (`rk_lane_commit`) | 1,610 | 204 | 51% | +221.1 ps | 0 | +23.9 ps (slow) | 0 | yes | 40 ps (50 ps in the layout) |
+| Power and deadline controller | 15,432 | 2,111 | 41% | +307.1 ps | 0 | +48.9 ps | 0 | yes | 500 ps |
+PAULI_ROW
+| Window manager | 40,112 after global routing (12 macros) | | 41% | -142.7 ps at `o_evt_ready`, flow estimate after global routing, on the RTL before R8-1 | -142.7 ps | +24.9 ps, flow estimate after global routing | | stopped in detailed routing, twice | 500 ps |
+| Weight table and configuration | 36,386 (4 macros) | 5,969 (macros 1,101) | 43% | +199.3 ps | 0 | +24.5 ps (fast) | 0 | yes, third layout | 40 ps (50 ps in the layout) |
 
 Figures without a stage are the signoff STA of `make pnr` on the routed design with extracted
 parasitics. The default macro halo is 2 µm and the default utilization 40%. The compressor ran
@@ -146,22 +152,26 @@ host registers ran on the code as it stands. The engine unit was laid out with t
 of an earlier SDC (1,200 ps read, 1,304 ps engine) and timed again against the current one with `make pnr-sta`, which gives its
 setup figure. With the SDC it was laid out with, its setup slack was +342.9 ps.
 
+The SDC credited a neighbouring unit with 500 ps of clock latency on min paths when the rows marked
+500 ps were laid out. It now credits 40 ps, the least over the routed units of a tree's earliest
+flop less its skew (R8-4 in the design review), and `make pnr` fails a unit whose own tree is below
+it. The routed designs of the 500 ps rows are not kept, so they have not been timed against 40 ps,
+and each needs a new layout. The weight table and the commit unit were laid out with a credit of
+50 ps and timed again at 40 ps with `make pnr-sta`, which gives their figures. The compressor's row
+is its layout with 500 ps timed again at 40 ps, and its RTL has gained the 32-bit close stamp since.
+
 The predecoder's first layout routed with no DRC violation but stopped on the final power-grid
 check, because rows that started 2 µm past a macro (the platform's row halo) left a 3 µm sliver at
 the core edge that no power strap crossed. The config now starts the rows at the placement halo, and
 the second layout passed every step of the flow (8,099 s at 3 router threads).
 
-The weight table's layouts were both stopped in detailed routing, the second in its first
-iteration at 8 GB beside two other routes, to keep memory for the predecoder's router. The window
-manager's second layout ran on the code before the drop of a disabled patch's round (R7-1, one flop
-and its decode) and was stopped when its detailed route began, because it could not have finished
-before the figures were recorded, and so was the Pauli frame's second layout, in the second
-iteration of its detailed route. The window manager's global-routing stage shows a path that
-fails: the event at `i_evt` decides `o_evt_ready` in the same cycle through about 730 ps of logic, which does not fit
-between the generic 1,000 ps budgets on both ports. The Pauli frame's shows -4.6 ps on the read of the frame
-bits from `i_frame_rd_addr` to `o_frame_rd_data`, a same-cycle path between two registers of the
-host block. The rows of the three
-units give the global-routing figures of their second runs.
+The weight table's third layout, on the code as it stands, routed clean in 7,466 s at 3 router
+threads. Its first two were stopped in detailed routing, the second in its first iteration at 8 GB
+beside two other routes. The window manager's second layout ran on the code before the drop of a
+disabled patch's round (R7-1) and was stopped when its detailed route began, because it could not
+have finished before the figures were recorded. Its global-routing stage showed the event at
+`i_evt` deciding `o_evt_ready` in the same cycle through about 730 ps of logic, which the skid buffer
+of R8-1 has since taken out. The window manager has not been laid out again. PAULI_NOTE
 
 Before the split the lane backend was laid out whole, twice, and neither run reached detailed
 routing (clock skew between four clock roots, then memory). Since the split each lane unit has one
@@ -190,6 +200,11 @@ clock root, and we record the layouts of the engine and peel units below, one li
   endpoint short, `o_touched_rd_en` at -11.5 ps against the generic 1,000 ps output budget. Its
   detailed route, at 2 threads on a shared machine, had finished its first iteration (10,448
   violations, 10 GB) when this was written, so it has no signoff figures.
+- Peel unit, fifth layout, as the fourth with a credit of 50 ps and the touched-list read ports on
+  the write side's shares (split since as in R8-3):
+  the hold repair at clock-tree synthesis found 5,204 endpoints and could not fix the RAM write
+  registers, and global routing left hold at -404.4 ps and setup at -36.1 ps (R8-5). It was stopped
+  in detailed routing, because it could not pass.
 
 The read share of the lane RAM ports was therefore raised from 600 to 1,350 ps and taken from the
 engine's share (R5-1 in the design review), and the config lets a run raise the flow's cap on
@@ -199,8 +214,10 @@ changed.
 
 The gate-level runs take the flattened netlist of `make synth`. The synthesis, gate-level and power
 figures above come from the netlist of commit 13644e7. The RTL has changed since in the power
-controller (R5-2 and R5-3), the window manager and the host registers' drop count (R7-1), and the
-reset gating of four top outputs (R7-2), and the netlist has not been built again. Icarus runs the reset from X
+controller (R5-2 and R5-3), the window manager and the host registers' drop count (R7-1), the
+reset gating of four top outputs (R7-2), the 32-bit close stamps (R6-1, R8-11), the window
+manager's skid buffer (R8-1), the round hold at the ingress (R8-9), and the frame read and the busy
+LOGICAL_RESP (R8-2, R8-6), and the netlist has not been built again. Icarus runs the reset from X
 (`make gls-reset`) with the installed ASAP7 cell models, and every control output is known in every
 cycle after reset.
 Verilator runs the top-level tests on the netlist, self-checking against the model as at RTL
@@ -232,13 +249,13 @@ Cells and area per unit from `make synth` (units mapped again with their hierarc
 | Unit | Cells | Area (µm²) |
 | --- | --- | --- |
 | Decode lane 0 (with predecoder 18,120, backend 33,590: engine unit 15,321, peel unit 17,292, commit unit 977) | 51,716 | 24,335 |
-| Window manager | 33,347 | 8,424 |
-| Weight table and configuration | 29,734 | 5,590 |
-| Pauli frame | 22,301 | 3,487 |
-| Ingress | 12,861 | 2,335 |
-| Power and deadline controller | 11,944 | 1,605 |
-| Host registers and statistics | 5,995 | 984 |
-| Defect compressor | 1,301 | 188 |
+| Window manager | 40,112 after global routing (12 macros) | | 41% | -142.7 ps at `o_evt_ready`, flow estimate after global routing, on the RTL before R8-1 | -142.7 ps | +24.9 ps, flow estimate after global routing | | stopped in detailed routing, twice | 500 ps |
+| Weight table and configuration | 36,386 (4 macros) | 5,969 (macros 1,101) | 43% | +199.3 ps | 0 | +24.5 ps (fast) | 0 | yes, third layout | 40 ps (50 ps in the layout) |
+PAULI_ROW
+| Ingress | 12,861 | 2,335 | 500 ps |
+| Power and deadline controller | 11,944 | 1,605 | 500 ps |
+| Host registers and statistics | 5,995 | 984 | 500 ps |
+| Defect compressor | 1,493 | 207 | 44% | +556.2 ps | 0 | +0.3 ps (slow) | 0 | yes, on earlier RTL | 40 ps (`make pnr-sta`) |
 
 Lane 1 is within 3% of lane 0. The sums differ a little from the flat netlist.
 
@@ -251,41 +268,41 @@ The rest of the list is here.
   Results are bit-exact, so only the schedule is affected, and the block-level latency target is met
   with room. What is left: the peeler's scan still spends a cycle on every visited entry, the next
   frontier is not prefetched during the fuse, and a union takes 3 cycles on the one node-RAM read port.
-- `make pnr` does not pass. The defect compressor, the ingress, the local predecoder, the lane
-  engine unit, the lane commit unit, the power controller and the host registers are routed with no
-  DRC violation and positive slack at both corners (layout table). The lane peel unit has had four
-  layouts. The first three stopped in clock-tree synthesis on its read share and on hold repair, and
-  the fourth, with a larger read share and buffer cap, was stopped in detailed routing, with one
-  endpoint at -11.5 ps after global routing (`o_touched_rd_en`). The weight table, the window
-  manager and the Pauli frame had two layouts each that were stopped before the end (for memory,
-  and for time). By the two-attempt rule these four units stand here as misses with their
-  global-routing figures. The Pauli frame's shows -4.6 ps on its frame-bit read from
-  `i_frame_rd_addr` to `o_frame_rd_data`. The window manager's shows -142.7 ps on the same-cycle
-  path from `i_evt` to `o_evt_ready`, which needs a register at the event input (or a budget on
-  `i_evt` that follows from a registered source in the compressor, with its reason in the SDC)
-  before a third layout.
-- The SDC credits a neighbouring unit with 500 ps of clock latency on min paths at both corners, but
-  the lane engine unit's flops see about 200 ps at the fast corner (its clock-tree report), so the
-  credit is optimistic for hold on inputs that reach a macro whose clock arrives late. This follows
-  from one report and is not fixed.
-- The Pauli frame takes a window's latency as a 16-bit difference of stamps, so a window committed
-  more than 65,535 cycles after its close wraps in the latency histogram and is not counted as late.
-  `latency_over_stamp_d3` shows it and is listed as a known issue.
-- A round that follows the closing round of a flush window with a disable pending, back to back,
-  leaves the round buffer before the disable takes effect. It is dropped and counted, but its
-  detection events and outside bits have already reached the defect and outside-bit counters, which
-  the model leaves out. An enable written about 13 to 17 cycles after that closing TLAST takes
-  effect while the round is still in the compressor, so the round opens a stream and the next
-  packet discards it. Both were seen in a scratch simulation and have no test in the suite. A fix
-  holds such a round at the round buffer, or treats a patch as idle only when the compressor holds
-  none of its rounds.
-- The reference model closes a patch's stream at a distance-change flush, where the specification
-  keeps its round-order check, and frees sealed weight slots at the close, where the specification
-  holds them until the lane takes the window. No test places a packet or a weight write where the
-  two differ.
-- The specification gives no value for the result bits of a LOGICAL_RESP read while a request is
-  busy, and the budget sentence (B and D read at the engine's start, a write used from H + 2) has no
-  test.
+- `make pnr` does not pass. The SDC now credits a neighbouring unit with 40 ps of clock latency on
+  min paths, from the smallest routed clock tree (R8-4 in the design review), where the earlier
+  layouts had 500 ps. The weight table and the lane commit unit have been laid out since and pass
+  at 40 ps. The defect compressor, timed again at 40 ps with `make pnr-sta`, passes, but its RTL has
+  gained the 32-bit close stamp since its layout. The ingress, the local predecoder, the lane engine
+  unit, the power controller and the host registers routed clean with 500 ps, their routed designs
+  are not kept, and each needs a new layout, as does every unit whose RTL changed in this release
+  (the ingress, the compressor, the window manager, the power controller, the frame and the host
+  registers). PNR_FRAME_SENTENCE The window manager's event input (R8-1) is fixed in the RTL and
+  not laid out again.
+- The lane peel unit cannot close hold on the lane RAM write ports with the new credit (R8-5).
+  Its fifth layout, with a credit of 50 ps, reached -404.4 ps of hold at 2,408 endpoints
+  after global routing, where the engine's writes reach the RAM wrappers' write registers with 100 ps
+  of write share and a clock that arrives 400 to 700 ps late, and the repair pushed setup to
+  -36.1 ps. It was stopped in detailed routing. A per-port min delay from the engine unit's own
+  tree, or one layout of the lane backend with balanced trees, is needed before another attempt.
+- The touched-list charge of 45/16 cycles per entry is below the peel and clear of a worst-shaped
+  window, which takes up to 5 cycles per entry and 11 per window (R4-8 and R8-12 in the design
+  review). A charge that covers it made two Z windows of `four_patch_d15_long_seed104` overrun and
+  the first pass of three budget tests fail, because the limit counts a full budget for every window
+  behind, so the charge was left as it is. Windows behind a worst-shaped window can be late by up
+  to about 2 cycles per touched entry of it, less the 80-cycle reserve. They are never failed by it.
+- A disable written from 2 cycles before the next round's TLAST to the last cycle that still belongs
+  to the closing window (T + 6 to T + 11 when the rounds come back to back) can find that round past
+  the round buffer. It is dropped and counted, but its detection events and outside bits
+  are counted too, as the interface specification states (R8-10). No test places a disable there.
+- A round held for a pending change can let a window of another patch that closed later be listed
+  first, and the lane budget takes its terms in listing order, so such a pair can lower the limit
+  by up to the smaller of the budget register and the distance between the two closes. The
+  interface specification states it (Budget), and no test drives it (R8-13).
+- No bench runs the power controller past 2^32 cycles, so the carry bit of its cycle count and the
+  placement of a stamp that is above the count's low bits are exercised by no test (R8-14).
+- `check_failures_against_limit`, `port_formula` and `own_port_limit` in the top testbench take the
+  DEADLINE and budget registers last written, not the ones in force at the engine's start. A test
+  that writes them between a window's start and its check can report a wrong bound.
 - The power figures come from the netlist before placement (gate-level paragraph above). A figure
   with the clock trees and wire parasitics needs a routed layout of the whole design, which
   `make pnr` does not make, so the power of the laid-out chip is not known.
@@ -312,22 +329,6 @@ The rest of the list is here.
   closing round is still in the round buffer when the count of the window ahead stops is not
   protected by it, and only the seven oldest waiting windows count (R4-5 and R4-6 in the design
   review).
-- The stamps of the lane budget are 16 bits. The limits follow the formulas at any wait (R5-2 and
-  R5-3 in the design review), with three exceptions stated in the interface specification
-  (Budget). A window listed while every waiting window has waited 65,536 cycles, or one that
-  closes 65,536 cycles after the engine's start, can be held below the formulas. A window listed
-  65,536 cycles after its close while no window waits in either lane can be given more than they
-  allow, which needs the job list to hold only discards for that long.
-- Two review cases of the wrapped mark are open (R6-1 and R6-2 in the design review), and
-  `tb_power_ctrl_wrap_marks` fails on both. A window marked because every window waiting at its
-  listing was marked passes the mark on to the next close, so after a 65,536-cycle stall a window
-  that has waited 100 cycles can be held to the budget register for as long as the backlog keeps a
-  marked window waiting. A second window listed 65,536 cycles late behind a first is not marked and
-  reads a wrapped age, which the specification does not yet state. The first needs a wider close
-  stamp or a flag from the window manager, the second a wider stamp or a sentence in the
-  specification.
-- The touched-list charge of 45/16 cycles per entry is below the 3.1 measured on the heavy window
-  of the budget tests, which the 80-cycle reserve covered there (R4-8).
 - Under backpressure a correctable window can still fail by overrun, but only as stated under
   Failures under backpressure in the interface specification, and `predecoder_switch` checks every
   failed window against that bound.
