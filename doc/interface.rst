@@ -355,8 +355,8 @@ Budget
     lane waits for them. They are charged in advance to the windows behind. The charged count is the
     count plus 45/16 cycles per touched entry, rounded down, with the touched-list length of the
     window's last counted cycle. Most windows take about 3 cycles per entry. A window whose peel and
-    clear take longer than its charge delays the windows behind by the difference, which can make
-    them late but never makes them fail.
+    clear take longer than its charge delays the windows behind by the difference. That can make
+    them late, and it lowers the own limit L0 of a window behind that needs more than B.
 
     The limit leaves every window waiting behind the engine enough time for its own deadline. A
     window waits in its lane from the cycle in which the window manager lists its close, which is

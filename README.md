@@ -288,8 +288,9 @@ The rest of the list is here.
   window, which takes up to 5 cycles per entry and 11 per window (R4-8 and R8-12 in the design
   review). A charge that covers it made two Z windows of `four_patch_d15_long_seed104` overrun and
   the first pass of three budget tests fail, because the limit counts a full budget for every window
-  behind, so the charge was left as it is. Windows behind a worst-shaped window can be late by up
-  to about 2 cycles per touched entry of it, less the 80-cycle reserve. They are never failed by it.
+  behind, so the charge was left as it is. Windows behind a worst-shaped window can be delayed by up
+  to about 2 cycles per touched entry of it and 11 cycles, less the 80-cycle reserve, which can make
+  them late and lowers the own limit of one that needs more than the budget register.
 - A disable written from 2 cycles before the next round's TLAST to the last cycle that still belongs
   to the closing window (T + 6 to T + 11 when the rounds come back to back) can find that round past
   the round buffer. It is dropped and counted, but its detection events and outside bits
