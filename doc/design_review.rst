@@ -401,7 +401,8 @@ who had not worked on the controller (R8-13 and R8-14).
        handshake, and FRAME_DATA data is valid from A + 3. The read still takes its bits in A + 1, so
        every rule that places it against a clear or an update packet is unchanged.
      - ``tb_pauli_frame``, ``tb_host_regs``, ``register_rw_cycles``, ``frame_read_race``,
-       ``frame_readout``, FRAME_LAYOUT
+       ``frame_readout``, ``make pnr`` of ``rk_pauli_frame`` (third layout, routed clean, +255.0 ps
+       setup, +49.7 ps hold at the credit of R8-4)
    * - R8-3
      - In the peel unit's fourth layout ``o_touched_rd_en`` missed the generic 1,000 ps output
        budget by 11.5 ps after global routing. The peeler's scan drives it about 1,620 ps after the

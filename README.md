@@ -84,7 +84,7 @@ and gave the same figures.
 | Lane window time, 99.9th percentile | <= 340 cycles | 427 (X), 460 (Z) | `make run-tb_lane_targets` |
 | Line and branch coverage of the shipped RTL | >= 90% each | 99.0% of lines (3,120 of 3,153), 97.3% of branches (4,860 of 4,994), every file above 90% but `rk_engine_ports` (see known issues) | `make coverage` |
 | Cover points of the test plan hit | all | 79 of 79 | `make coverage` |
-| Planted faults killed | all, at most 2 waived | 32 of 34 killed, 2 waived as equivalent (lane, row 22, and power, row 36) | `make mutants` |
+| Planted faults killed | all, at most 2 waived | 32 of 34 killed, 2 waived as equivalent (lane, row 22, and power, row 36), in the CI run of the paragraph below | `make mutants` |
 | Window order, union-find roots and merges, ingress order and drop counts, predecoder leave order and pairs | proved | every proof, cover and harness simulation passes, bounded at the depths given in `formal/README.rst` and `formal/predecoder/README.rst`, 196 s at 5 jobs in the CI run of the paragraph below | `make formal` |
 | Cells and area of the full design, ASAP7 | | 242,553 cells, 70,812 µm² of which macros 38,802 µm², 141 macros, 33,940 flops, 17 clock gates | `make synth` |
 | Setup slack at 384 MHz, slow corner, before placement | >= 0 | +167 ps (to `o_syn_tready`), +810 ps between registers | `make synth` |
@@ -93,12 +93,12 @@ and gave the same figures.
 | Top-level tests on the netlist (Verilator), self-checking against the model | pass | `gap_late_short` passes (31,470 cycles, both lanes, the predecoder, egress stalls and a logical readout, 383 s with its dump), `four_patch_d15` passes (60,132 cycles, four d = 15 patches at p = 0.1%, 72 windows, p99.9 latency 495 cycles, engine duty 9.6% (X) and 10.4% (Z), 781 s with its dump) | `make gls-top`, `make power-quiet` |
 | Power at the slow corner before placement, `gap_late_short` on the netlist, 31,471 cycles | | 36.11 mW (internal 17.17, switching 0.19, leakage 18.75), macros 33.71 mW (93.4%), clock-gated units 35.06 mW (97.1%), logic shared with free-running flops 0.006 mW | `make power` |
 | Quiet-chip power, same corner, four d = 15 patches at p = 0.1% (`four_patch_d15`), 60,134 cycles | | 47.88 mW (internal 28.79, switching 0.35, leakage 18.73), macros 44.94 mW (93.9%), clock-gated units 46.82 mW (97.8%), logic shared with free-running flops 0.007 mW | `make power-quiet` |
-| Unit layouts | routed, no DRC, slack >= 0 | the defect compressor, the ingress, the local predecoder, the lane engine and commit units, the power controller and the host registers routed clean; the lane peel unit, the window manager, the weight table and the Pauli frame not (table below) | `make pnr`, `make pnr-sta` |
+| Unit layouts | routed, no DRC, slack >= 0 | at the SDC's current credit of 40 ps the weight table, the Pauli frame and the lane commit unit routed clean, and the defect compressor's earlier layout passes; the ingress, the local predecoder, the lane engine unit, the power controller and the host registers routed clean at the earlier credit of 500 ps and need new layouts; the lane peel unit and the window manager not (table below) | `make pnr`, `make pnr-sta` |
 
 The test, coverage, residual, formal and mutant figures come from `.ci/run` on a clean clone of
 commit 3851ee2 with an empty HOME, run with `TEST_JOBS=5 TOP_JOBS=5 FORMAL_JOBS=5 MUTANT_JOBS=4`
 beside one layout: `make test` took 677 s (95 tests passing, `tb_lane_targets` failing as listed),
-`make formal` 196 s, CI_MUTANTS. Only the SDC and the documents have changed since.
+`make formal` 196 s and `make mutants` 529 s, 23 min 46 s in all. Only the SDC and the documents have changed since.
 
 The full design is over 40,000 cells, so `make pnr` lays it out unit by unit from one config and
 SDC (`syn/flow/config.mk`, `syn/constraints.sdc`), and the top is timed whole by `make synth` only.
@@ -139,7 +139,7 @@ of the SDC that each row was timed with (below the table):
 | Lane peel unit (`rk_lane_peel`), 5 µm halo, 30% | 30,923 after global routing (30 macros) | | 33% | -36.1 ps at `i_engine_node_wr_mask` to the node RAM's write register, flow estimate after global routing | -1,315 ps | -404.4 ps at 2,408 endpoints, flow estimate after global routing | | stopped in detailed routing (fifth layout, R8-5) | 50 ps |
 | Lane commit unit (`rk_lane_commit`) | 1,610 | 204 | 51% | +221.1 ps | 0 | +23.9 ps (slow) | 0 | yes | 40 ps (50 ps in the layout) |
 | Power and deadline controller | 15,432 | 2,111 | 41% | +307.1 ps | 0 | +48.9 ps | 0 | yes | 500 ps |
-PAULI_ROW
+| Pauli frame | 29,709 | 4,147 | 40% | +255.0 ps | 0 | +49.7 ps (fast) | 0 | yes, third layout | 40 ps (50 ps in the layout) |
 | Window manager | 40,112 after global routing (12 macros) | | 41% | -142.7 ps at `o_evt_ready`, flow estimate after global routing, on the RTL before R8-1 | -142.7 ps | +24.9 ps, flow estimate after global routing | | stopped in detailed routing, twice | 500 ps |
 | Weight table and configuration | 36,386 (4 macros) | 5,969 (macros 1,101) | 43% | +199.3 ps | 0 | +24.5 ps (fast) | 0 | yes, third layout | 40 ps (50 ps in the layout) |
 
@@ -156,8 +156,8 @@ The SDC credited a neighbouring unit with 500 ps of clock latency on min paths w
 500 ps were laid out. It now credits 40 ps, the least over the routed units of a tree's earliest
 flop less its skew (R8-4 in the design review), and `make pnr` fails a unit whose own tree is below
 it. The routed designs of the 500 ps rows are not kept, so they have not been timed against 40 ps,
-and each needs a new layout. The weight table and the commit unit were laid out with a credit of
-50 ps and timed again at 40 ps with `make pnr-sta`, which gives their figures. The compressor's row
+and each needs a new layout. The weight table, the Pauli frame and the commit unit were laid out with a
+credit of 50 ps and timed again at 40 ps with `make pnr-sta`, which gives their figures. The compressor's row
 is its layout with 500 ps timed again at 40 ps, and its RTL has gained the 32-bit close stamp since.
 
 The predecoder's first layout routed with no DRC violation but stopped on the final power-grid
@@ -171,7 +171,11 @@ beside two other routes. The window manager's second layout ran on the code befo
 disabled patch's round (R7-1) and was stopped when its detailed route began, because it could not
 have finished before the figures were recorded. Its global-routing stage showed the event at
 `i_evt` deciding `o_evt_ready` in the same cycle through about 730 ps of logic, which the skid buffer
-of R8-1 has since taken out. The window manager has not been laid out again. PAULI_NOTE
+of R8-1 has since taken out. The window manager has not been laid out again.
+
+The Pauli frame's third layout, with the registered frame read of R8-2, routed clean in 2,789 s at 3
+router threads. Its second layout had shown -4.6 ps after global routing on the read from
+`i_frame_rd_addr` to `o_frame_rd_data`, a same-cycle path between two registers of the host block.
 
 Before the split the lane backend was laid out whole, twice, and neither run reached detailed
 routing (clock skew between four clock roots, then memory). Since the split each lane unit has one
@@ -251,7 +255,7 @@ Cells and area per unit from `make synth` (units mapped again with their hierarc
 | Decode lane 0 (with predecoder 18,120, backend 33,590: engine unit 15,321, peel unit 17,292, commit unit 977) | 51,716 | 24,335 |
 | Window manager | 40,112 after global routing (12 macros) | | 41% | -142.7 ps at `o_evt_ready`, flow estimate after global routing, on the RTL before R8-1 | -142.7 ps | +24.9 ps, flow estimate after global routing | | stopped in detailed routing, twice | 500 ps |
 | Weight table and configuration | 36,386 (4 macros) | 5,969 (macros 1,101) | 43% | +199.3 ps | 0 | +24.5 ps (fast) | 0 | yes, third layout | 40 ps (50 ps in the layout) |
-PAULI_ROW
+| Pauli frame | 29,709 | 4,147 | 40% | +255.0 ps | 0 | +49.7 ps (fast) | 0 | yes, third layout | 40 ps (50 ps in the layout) |
 | Ingress | 12,861 | 2,335 | 500 ps |
 | Power and deadline controller | 11,944 | 1,605 | 500 ps |
 | Host registers and statistics | 5,995 | 984 | 500 ps |
@@ -270,14 +274,13 @@ The rest of the list is here.
   frontier is not prefetched during the fuse, and a union takes 3 cycles on the one node-RAM read port.
 - `make pnr` does not pass. The SDC now credits a neighbouring unit with 40 ps of clock latency on
   min paths, from the smallest routed clock tree (R8-4 in the design review), where the earlier
-  layouts had 500 ps. The weight table and the lane commit unit have been laid out since and pass
-  at 40 ps. The defect compressor, timed again at 40 ps with `make pnr-sta`, passes, but its RTL has
+  layouts had 500 ps. The weight table, the Pauli frame and the lane commit unit have been laid out
+  since and pass at 40 ps. The defect compressor, timed again at 40 ps with `make pnr-sta`, passes, but its RTL has
   gained the 32-bit close stamp since its layout. The ingress, the local predecoder, the lane engine
   unit, the power controller and the host registers routed clean with 500 ps, their routed designs
   are not kept, and each needs a new layout, as does every unit whose RTL changed in this release
-  (the ingress, the compressor, the window manager, the power controller, the frame and the host
-  registers). PNR_FRAME_SENTENCE The window manager's event input (R8-1) is fixed in the RTL and
-  not laid out again.
+  (the ingress, the compressor, the window manager, the power controller and the host registers).
+  The window manager's event input (R8-1) is fixed in the RTL and not laid out again.
 - The lane peel unit cannot close hold on the lane RAM write ports with the new credit (R8-5).
   Its fifth layout, with a credit of 50 ps, reached -404.4 ps of hold at 2,408 endpoints
   after global routing, where the engine's writes reach the RAM wrappers' write registers with 100 ps
