@@ -60,8 +60,8 @@ The register header for software is `sw/include/rk_scd_regs.h`. The specificatio
 
 Every figure below names the make target that measured it. The targets are the requirements' figures.
 The long run and the top-level figures were measured with the predecoder on, as a user would run it.
-Both long runs were repeated on the code as it stands, with the long-wait fix of the lane budget,
-and gave the same figures.
+Both long runs and the burst beside quiet patches were run again on commit 3851ee2, with the
+32-bit close stamps, the round hold and the skid buffer, and gave the same figures.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
