@@ -93,7 +93,7 @@ Both long runs and the burst beside quiet patches were run again on commit 3851e
 | Top-level tests on the netlist (Verilator), self-checking against the model | pass | `gap_late_short` passes (31,470 cycles, both lanes, the predecoder, egress stalls and a logical readout, 383 s with its dump), `four_patch_d15` passes (60,132 cycles, four d = 15 patches at p = 0.1%, 72 windows, p99.9 latency 495 cycles, engine duty 9.6% (X) and 10.4% (Z), 781 s with its dump) | `make gls-top`, `make power-quiet` |
 | Power at the slow corner before placement, `gap_late_short` on the netlist, 31,471 cycles | | 36.11 mW (internal 17.17, switching 0.19, leakage 18.75), macros 33.71 mW (93.4%), clock-gated units 35.06 mW (97.1%), logic shared with free-running flops 0.006 mW | `make power` |
 | Quiet-chip power, same corner, four d = 15 patches at p = 0.1% (`four_patch_d15`), 60,134 cycles | | 47.88 mW (internal 28.79, switching 0.35, leakage 18.73), macros 44.94 mW (93.9%), clock-gated units 46.82 mW (97.8%), logic shared with free-running flops 0.007 mW | `make power-quiet` |
-| Unit layouts | routed, no DRC, slack >= 0 | at the SDC's current credit of 40 ps the weight table, the Pauli frame and the lane commit unit routed clean, and the defect compressor's earlier layout passes; the ingress, the local predecoder, the lane engine unit, the power controller and the host registers routed clean at the earlier credit of 500 ps and need new layouts; the lane peel unit and the window manager not (table below) | `make pnr`, `make pnr-sta` |
+| Unit layouts | routed, no DRC, slack >= 0 | at the SDC's current credit of 40 ps the weight table, the Pauli frame, the host registers and the lane commit unit routed clean, and the defect compressor's earlier layout passes; the ingress, the local predecoder, the lane engine unit and the power controller routed clean at the earlier credit of 500 ps and need new layouts; the lane peel unit and the window manager not (table below) | `make pnr`, `make pnr-sta` |
 
 The test, coverage, residual, formal and mutant figures come from `.ci/run` on a clean clone of
 commit 3851ee2 with an empty HOME, run with `TEST_JOBS=5 TOP_JOBS=5 FORMAL_JOBS=5 MUTANT_JOBS=4`
@@ -132,7 +132,7 @@ of the SDC that each row was timed with (below the table):
 | Unit | Cells | Area (µm²) | Utilization | Setup WNS | Setup TNS | Hold WNS | Router DRC | Routed | Credit |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | Defect compressor | 1,493 | 207 | 44% | +556.2 ps | 0 | +0.3 ps (slow) | 0 | yes, on earlier RTL | 40 ps (`make pnr-sta`) |
-| Host registers and statistics | 8,660 | 1,203 | 41% | +338.3 ps | 0 | +50.8 ps | 0 | yes | 500 ps |
+| Host registers and statistics | 9,361 | 1,259 | 43% | +170.0 ps | 0 | +38.4 ps (slow) | 0 | yes | 40 ps |
 | Ingress | 15,824 | 2,569 (macros 275) | 41% | +252.5 ps | 0 | +7.7 ps | 0 | yes | 500 ps |
 | Local predecoder (`rk_predecoder`), 5 µm macro halo, 25% | 22,698 (4 macros) | 4,113 (macros 1,101) | 26% | +544.8 ps | 0 | +35.5 ps | 0 | yes | 500 ps |
 | Lane engine unit (`rk_lane_engine`) | 18,522 (28 macros) | 9,795 (macros 7,705) | 42% | +192.9 ps | 0 | +22.2 ps | 0 | yes | 500 ps |
@@ -157,7 +157,9 @@ The SDC credited a neighbouring unit with 500 ps of clock latency on min paths w
 flop less its skew (R8-4 in the design review), and `make pnr` fails a unit whose own tree is below
 it. The routed designs of the 500 ps rows are not kept, so they have not been timed against 40 ps,
 and each needs a new layout. The weight table, the Pauli frame and the commit unit were laid out with a
-credit of 50 ps and timed again at 40 ps with `make pnr-sta`, which gives their figures. The compressor's row
+credit of 50 ps and timed again at 40 ps with `make pnr-sta`, which gives their figures. The host
+registers were laid out at 40 ps on this release's RTL (busy LOGICAL_RESP and the frame read wake),
+in 903 s at 3 router threads. The compressor's row
 is its layout with 500 ps timed again at 40 ps, and its RTL has gained the 32-bit close stamp since.
 
 The predecoder's first layout routed with no DRC violation but stopped on the final power-grid
@@ -274,12 +276,12 @@ The rest of the list is here.
   frontier is not prefetched during the fuse, and a union takes 3 cycles on the one node-RAM read port.
 - `make pnr` does not pass. The SDC now credits a neighbouring unit with 40 ps of clock latency on
   min paths, from the smallest routed clock tree (R8-4 in the design review), where the earlier
-  layouts had 500 ps. The weight table, the Pauli frame and the lane commit unit have been laid out
-  since and pass at 40 ps. The defect compressor, timed again at 40 ps with `make pnr-sta`, passes, but its RTL has
+  layouts had 500 ps. The weight table, the Pauli frame, the host registers and the lane commit
+  unit have been laid out since and pass at 40 ps. The defect compressor, timed again at 40 ps with `make pnr-sta`, passes, but its RTL has
   gained the 32-bit close stamp since its layout. The ingress, the local predecoder, the lane engine
-  unit, the power controller and the host registers routed clean with 500 ps, their routed designs
-  are not kept, and each needs a new layout, as does every unit whose RTL changed in this release
-  (the ingress, the compressor, the window manager, the power controller and the host registers).
+  unit and the power controller routed clean with 500 ps, their routed designs are not kept, and
+  each needs a new layout, as does every unit whose RTL changed in this release (the ingress, the
+  compressor, the window manager and the power controller).
   The window manager's event input (R8-1) is fixed in the RTL and not laid out again.
 - The lane peel unit cannot close hold on the lane RAM write ports with the new credit (R8-5).
   Its fifth layout, with a credit of 50 ps, reached -404.4 ps of hold at 2,408 endpoints
