@@ -425,8 +425,9 @@ who had not worked on the controller (R8-13 and R8-14).
        at both corners and fails a unit whose earliest flop less its skew is below the credit.
      - ``make pnr`` and ``make pnr-sta`` at 40 ps: the compressor timed again passes (hold +0.3 ps
        slow), the lane commit unit went to -36.5 ps at 50 ps and passes laid out again (+23.9 ps),
-       and the weight table's third layout passes (+24.5 ps). The other units need new layouts
-       (README, known issues)
+       the weight table's third layout passes (+24.5 ps), and the Pauli frame (+49.7 ps) and the host
+       registers (+38.4 ps) laid out again pass. The other units need new layouts (README, known
+       issues)
    * - R8-5
      - With the credit of R8-4 the peel unit's fifth layout cannot close hold on the lane RAM write
        ports. The engine's writes reach the RAM wrappers' write registers with at most 100 ps left
