@@ -255,13 +255,13 @@ Cells and area per unit from `make synth` (units mapped again with their hierarc
 | Unit | Cells | Area (µm²) |
 | --- | --- | --- |
 | Decode lane 0 (with predecoder 18,120, backend 33,590: engine unit 15,321, peel unit 17,292, commit unit 977) | 51,716 | 24,335 |
-| Window manager | 40,112 after global routing (12 macros) | | 41% | -142.7 ps at `o_evt_ready`, flow estimate after global routing, on the RTL before R8-1 | -142.7 ps | +24.9 ps, flow estimate after global routing | | stopped in detailed routing, twice | 500 ps |
-| Weight table and configuration | 36,386 (4 macros) | 5,969 (macros 1,101) | 43% | +199.3 ps | 0 | +24.5 ps (fast) | 0 | yes, third layout | 40 ps (50 ps in the layout) |
-| Pauli frame | 29,709 | 4,147 | 40% | +255.0 ps | 0 | +49.7 ps (fast) | 0 | yes, third layout | 40 ps (50 ps in the layout) |
-| Ingress | 12,861 | 2,335 | 500 ps |
-| Power and deadline controller | 11,944 | 1,605 | 500 ps |
-| Host registers and statistics | 5,995 | 984 | 500 ps |
-| Defect compressor | 1,493 | 207 | 44% | +556.2 ps | 0 | +0.3 ps (slow) | 0 | yes, on earlier RTL | 40 ps (`make pnr-sta`) |
+| Window manager | 33,347 | 8,424 |
+| Weight table and configuration | 29,734 | 5,590 |
+| Pauli frame | 22,301 | 3,487 |
+| Ingress | 12,861 | 2,335 |
+| Power and deadline controller | 11,944 | 1,605 |
+| Host registers and statistics | 5,995 | 984 |
+| Defect compressor | 1,301 | 188 |
 
 Lane 1 is within 3% of lane 0. The sums differ a little from the flat netlist.
 
