@@ -98,7 +98,8 @@ Both long runs and the burst beside quiet patches were run again on commit 3851e
 The test, coverage, residual, formal and mutant figures come from `.ci/run` on a clean clone of
 commit 3851ee2 with an empty HOME, run with `TEST_JOBS=5 TOP_JOBS=5 FORMAL_JOBS=5 MUTANT_JOBS=4`
 beside one layout: `make test` took 677 s (95 tests passing, `tb_lane_targets` failing as listed),
-`make formal` 196 s and `make mutants` 529 s, 23 min 46 s in all. Only the SDC and the documents have changed since.
+`make formal` 196 s and `make mutants` 529 s, 23 min 46 s in all. Only the SDC and the documents
+have changed since.
 
 The full design is over 40,000 cells, so `make pnr` lays it out unit by unit from one config and
 SDC (`syn/flow/config.mk`, `syn/constraints.sdc`), and the top is timed whole by `make synth` only.
@@ -156,11 +157,11 @@ The SDC credited a neighbouring unit with 500 ps of clock latency on min paths w
 500 ps were laid out. It now credits 40 ps, the least over the routed units of a tree's earliest
 flop less its skew (R8-4 in the design review), and `make pnr` fails a unit whose own tree is below
 it. The routed designs of the 500 ps rows are not kept, so they have not been timed against 40 ps,
-and each needs a new layout. The weight table, the Pauli frame and the commit unit were laid out with a
-credit of 50 ps and timed again at 40 ps with `make pnr-sta`, which gives their figures. The host
-registers were laid out at 40 ps on this release's RTL (busy LOGICAL_RESP and the frame read wake),
-in 903 s at 3 router threads. The compressor's row
-is its layout with 500 ps timed again at 40 ps, and its RTL has gained the 32-bit close stamp since.
+and each needs a new layout. The weight table, the Pauli frame and the commit unit were laid out
+with a credit of 50 ps and timed again at 40 ps with `make pnr-sta`, which gives their figures. The
+host registers were laid out at 40 ps on this release's RTL (busy LOGICAL_RESP and the frame read
+wake), in 903 s at 3 router threads. The compressor's row is its layout with 500 ps timed again at
+40 ps, and its RTL has gained the 32-bit close stamp since.
 
 The predecoder's first layout routed with no DRC violation but stopped on the final power-grid
 check, because rows that started 2 µm past a macro (the platform's row halo) left a 3 µm sliver at
