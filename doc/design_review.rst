@@ -391,7 +391,7 @@ who had not worked on the controller (R8-13 and R8-14).
        takes back the buffer's cycle, so the close is still taken 15 cycles after the closing TLAST
        and no port timing of the specification moved.
      - ``tb_window_manager``, ``write_meets_close``, ``stats_clear_egress``, ``stats_clear_lane``,
-       ``syn/comb_outputs.sh``. Not laid out again yet (README, known issues)
+       ``syn/comb_outputs.sh``. The third layout no longer shows the path, but it shows R8-15
    * - R8-2
      - In the Pauli frame's second layout the host's frame-bit read ran from ``i_frame_rd_addr``
        through the frame-bit select to ``o_frame_rd_data`` in one cycle and missed by 4.6 ps after
@@ -521,3 +521,14 @@ who had not worked on the controller (R8-13 and R8-14).
      - Open. A directed case that starts the count just below 2^32, worked in a scratch bench, gave
        the formulas exactly. It needs a way into the bench that the shipped benches do not have.
      - No test
+   * - R8-15
+     - The window manager's third layout, with R8-1, shows a new same-cycle path after global
+       routing: the patch configuration at ``i_active_cfg`` decides the close and the list entry
+       that leaves on ``o_stamp_id`` in the cycle in which the closing round's end arrives, because
+       the seal is now offered in that cycle. It takes about 718 ps between the two generic
+       1,000 ps port budgets and misses by 114.5 ps (TNS -4,575.7 ps).
+     - high
+     - Open. ``i_active_cfg`` leaves flops in the weight unit, so a budget that follows from that
+       registered source, with its reason in the SDC, or a register on the close entry with the
+       cycle taken back elsewhere on the path to the close, is needed before a fourth layout.
+     - ``make pnr PNR_UNITS=rk_window_manager`` (third layout, stopped after global routing)

@@ -93,7 +93,7 @@ Both long runs and the burst beside quiet patches were run again on commit 3851e
 | Top-level tests on the netlist (Verilator), self-checking against the model | pass | `gap_late_short` passes (31,470 cycles, both lanes, the predecoder, egress stalls and a logical readout, 383 s with its dump), `four_patch_d15` passes (60,132 cycles, four d = 15 patches at p = 0.1%, 72 windows, p99.9 latency 495 cycles, engine duty 9.6% (X) and 10.4% (Z), 781 s with its dump) | `make gls-top`, `make power-quiet` |
 | Power at the slow corner before placement, `gap_late_short` on the netlist, 31,471 cycles | | 36.11 mW (internal 17.17, switching 0.19, leakage 18.75), macros 33.71 mW (93.4%), clock-gated units 35.06 mW (97.1%), logic shared with free-running flops 0.006 mW | `make power` |
 | Quiet-chip power, same corner, four d = 15 patches at p = 0.1% (`four_patch_d15`), 60,134 cycles | | 47.88 mW (internal 28.79, switching 0.35, leakage 18.73), macros 44.94 mW (93.9%), clock-gated units 46.82 mW (97.8%), logic shared with free-running flops 0.007 mW | `make power-quiet` |
-| Unit layouts | routed, no DRC, slack >= 0 | at the SDC's current credit of 40 ps the weight table, the Pauli frame, the host registers and the lane commit unit routed clean, and the defect compressor's earlier layout passes; the ingress, the local predecoder, the lane engine unit and the power controller routed clean at the earlier credit of 500 ps and need new layouts; the lane peel unit and the window manager not (table below) | `make pnr`, `make pnr-sta` |
+| Unit layouts | routed, no DRC, slack >= 0 | at the SDC's current credit of 40 ps the weight table, the Pauli frame, the host registers and the lane commit unit routed clean, and the defect compressor's earlier layout passes; the ingress, the local predecoder, the lane engine unit and the power controller routed clean at the earlier credit of 500 ps and need new layouts; the lane peel unit (hold, R8-5) and the window manager (setup, R8-15) not (table below) | `make pnr`, `make pnr-sta` |
 
 The test, coverage, residual, formal and mutant figures come from `.ci/run` on a clean clone of
 commit 3851ee2 with an empty HOME, run with `TEST_JOBS=5 TOP_JOBS=5 FORMAL_JOBS=5 MUTANT_JOBS=4`
@@ -141,7 +141,7 @@ of the SDC that each row was timed with (below the table):
 | Lane commit unit (`rk_lane_commit`) | 1,610 | 204 | 51% | +221.1 ps | 0 | +23.9 ps (slow) | 0 | yes | 40 ps (50 ps in the layout) |
 | Power and deadline controller | 15,432 | 2,111 | 41% | +307.1 ps | 0 | +48.9 ps | 0 | yes | 500 ps |
 | Pauli frame | 29,709 | 4,147 | 40% | +255.0 ps | 0 | +49.7 ps (fast) | 0 | yes, third layout | 40 ps (50 ps in the layout) |
-| Window manager | 40,112 after global routing (12 macros) | | 41% | -142.7 ps at `o_evt_ready`, flow estimate after global routing, on the RTL before R8-1 | -142.7 ps | +24.9 ps, flow estimate after global routing | | stopped in detailed routing, twice | 500 ps |
+| Window manager | 43,570 after global routing (12 macros) | | 42% | -114.5 ps at `o_stamp_id` from `i_active_cfg`, flow estimate after global routing (R8-15) | -4,575.7 ps | +20.4 ps, flow estimate after global routing | | stopped after global routing (third layout) | 40 ps |
 | Weight table and configuration | 36,386 (4 macros) | 5,969 (macros 1,101) | 43% | +199.3 ps | 0 | +24.5 ps (fast) | 0 | yes, third layout | 40 ps (50 ps in the layout) |
 
 Figures without a stage are the signoff STA of `make pnr` on the routed design with extracted
@@ -174,7 +174,10 @@ beside two other routes. The window manager's second layout ran on the code befo
 disabled patch's round (R7-1) and was stopped when its detailed route began, because it could not
 have finished before the figures were recorded. Its global-routing stage showed the event at
 `i_evt` deciding `o_evt_ready` in the same cycle through about 730 ps of logic, which the skid buffer
-of R8-1 has since taken out. The window manager has not been laid out again.
+of R8-1 has since taken out. Its third layout, on this release's RTL at 5 router threads, showed
+after global routing a new same-cycle path from `i_active_cfg` to `o_stamp_id` at -114.5 ps (R8-15),
+which the seal offer in the cycle of the round's end made, and it was stopped there because it could
+not pass.
 
 The Pauli frame's third layout, with the registered frame read of R8-2, routed clean in 2,789 s at 3
 router threads. Its second layout had shown -4.6 ps after global routing on the read from
@@ -283,7 +286,11 @@ The rest of the list is here.
   unit and the power controller routed clean with 500 ps, their routed designs are not kept, and
   each needs a new layout, as does every unit whose RTL changed in this release (the ingress, the
   compressor, the window manager and the power controller).
-  The window manager's event input (R8-1) is fixed in the RTL and not laid out again.
+- The window manager's third layout, with the skid buffer of R8-1, no longer shows the path from
+  `i_evt` to `o_evt_ready`, but it shows a new one from `i_active_cfg` to `o_stamp_id` at -114.5 ps
+  after global routing (R8-15). It was stopped there. A budget on `i_active_cfg` that follows from
+  its registered source in the weight unit, or a register on the close entry, is needed before a
+  fourth layout.
 - The lane peel unit cannot close hold on the lane RAM write ports with the new credit (R8-5).
   Its fifth layout, with a credit of 50 ps, reached -404.4 ps of hold at 2,408 endpoints
   after global routing, where the engine's writes reach the RAM wrappers' write registers with 100 ps
