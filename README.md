@@ -134,12 +134,12 @@ of the SDC that each row was timed with (below the table):
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | Defect compressor | 1,493 | 207 | 44% | +556.2 ps | 0 | +0.3 ps (slow) | 0 | yes, on earlier RTL | 40 ps (`make pnr-sta`) |
 | Host registers and statistics | 9,361 | 1,259 | 43% | +170.0 ps | 0 | +38.4 ps (slow) | 0 | yes | 40 ps |
-| Ingress | 15,824 | 2,569 (macros 275) | 41% | +252.5 ps | 0 | +7.7 ps | 0 | yes | 500 ps |
+| Ingress | 23,223 after global routing (1 macro) | | 42% | +0.3 ps, flow estimate after global routing | 0 | +20.0 ps, flow estimate after global routing | | in detailed routing when recorded (this release's RTL) | 40 ps |
 | Local predecoder (`rk_predecoder`), 5 µm macro halo, 25% | 22,698 (4 macros) | 4,113 (macros 1,101) | 26% | +544.8 ps | 0 | +35.5 ps | 0 | yes | 500 ps |
 | Lane engine unit (`rk_lane_engine`) | 18,522 (28 macros) | 9,795 (macros 7,705) | 42% | +192.9 ps | 0 | +22.2 ps | 0 | yes | 500 ps |
 | Lane peel unit (`rk_lane_peel`), 5 µm halo, 30% | 30,923 after global routing (30 macros) | | 33% | -36.1 ps at `i_engine_node_wr_mask` to the node RAM's write register, flow estimate after global routing | -1,315 ps | -404.4 ps at 2,408 endpoints, flow estimate after global routing | | stopped in detailed routing (fifth layout, R8-5) | 50 ps |
 | Lane commit unit (`rk_lane_commit`) | 1,610 | 204 | 51% | +221.1 ps | 0 | +23.9 ps (slow) | 0 | yes | 40 ps (50 ps in the layout) |
-| Power and deadline controller | 15,432 | 2,111 | 41% | +307.1 ps | 0 | +48.9 ps | 0 | yes | 500 ps |
+| Power and deadline controller | 22,219 after global routing | | 41% | +190.5 ps, flow estimate after global routing | 0 | +39.9 ps, flow estimate after global routing | | in detailed routing when recorded (this release's RTL) | 40 ps |
 | Pauli frame | 29,709 | 4,147 | 40% | +255.0 ps | 0 | +49.7 ps (fast) | 0 | yes, third layout | 40 ps (50 ps in the layout) |
 | Window manager | 43,570 after global routing (12 macros) | | 42% | -114.5 ps at `o_stamp_id` from `i_active_cfg`, flow estimate after global routing (R8-15) | -4,575.7 ps | +20.4 ps, flow estimate after global routing | | stopped after global routing (third layout) | 40 ps |
 | Weight table and configuration | 36,386 (4 macros) | 5,969 (macros 1,101) | 43% | +199.3 ps | 0 | +24.5 ps (fast) | 0 | yes, third layout | 40 ps (50 ps in the layout) |
@@ -280,12 +280,15 @@ The rest of the list is here.
   frontier is not prefetched during the fuse, and a union takes 3 cycles on the one node-RAM read port.
 - `make pnr` does not pass. The SDC now credits a neighbouring unit with 40 ps of clock latency on
   min paths, from the smallest routed clock tree (R8-4 in the design review), where the earlier
-  layouts had 500 ps. The weight table, the Pauli frame, the host registers and the lane commit
-  unit have been laid out since and pass at 40 ps. The defect compressor, timed again at 40 ps with `make pnr-sta`, passes, but its RTL has
-  gained the 32-bit close stamp since its layout. The ingress, the local predecoder, the lane engine
-  unit and the power controller routed clean with 500 ps, their routed designs are not kept, and
-  each needs a new layout, as does every unit whose RTL changed in this release (the ingress, the
-  compressor, the window manager and the power controller).
+  layouts had 500 ps. The weight table, the Pauli frame, the host registers and the lane commit unit
+  have been laid out since and pass at 40 ps. The defect compressor, timed again at 40 ps with `make
+  pnr-sta`, passes, but its RTL has gained the 32-bit close stamp since its layout. The local
+  predecoder and the lane engine unit routed clean with 500 ps, their routed designs are not kept,
+  and each needs a new layout, as does the compressor.
+- The ingress and the power controller were laid out again on this release's RTL at 40 ps, and both
+  were still in detailed routing when these figures were recorded, so their rows give global-routing
+  estimates (+0.3 ps and +190.5 ps of setup). The ingress grew from 15,824 to 23,223 cells with the
+  per-patch queues of the round hold (R8-9), and its setup margin is nearly gone.
 - The window manager's third layout, with the skid buffer of R8-1, no longer shows the path from
   `i_evt` to `o_evt_ready`, but it shows a new one from `i_active_cfg` to `o_stamp_id` at -114.5 ps
   after global routing (R8-15). It was stopped there. A budget on `i_active_cfg` that follows from
