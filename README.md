@@ -281,8 +281,8 @@ The rest of the list is here.
 - `make pnr` does not pass. The SDC now credits a neighbouring unit with 40 ps of clock latency on
   min paths, from the smallest routed clock tree (R8-4 in the design review), where the earlier
   layouts had 500 ps. The weight table, the Pauli frame, the host registers and the lane commit unit
-  have been laid out since and pass at 40 ps. The defect compressor, timed again at 40 ps with `make
-  pnr-sta`, passes, but its RTL has gained the 32-bit close stamp since its layout. The local
+  have been laid out since and pass at 40 ps. The defect compressor, timed again at 40 ps with
+  `make pnr-sta`, passes, but its RTL has gained the 32-bit close stamp since its layout. The local
   predecoder and the lane engine unit routed clean with 500 ps, their routed designs are not kept,
   and each needs a new layout, as does the compressor.
 - The ingress and the power controller were laid out again on this release's RTL at 40 ps, and both
