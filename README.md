@@ -93,7 +93,7 @@ Both long runs and the burst beside quiet patches were run again on commit 3851e
 | Top-level tests on the netlist (Verilator), self-checking against the model | pass | `gap_late_short` passes (31,470 cycles, both lanes, the predecoder, egress stalls and a logical readout, 383 s with its dump), `four_patch_d15` passes (60,132 cycles, four d = 15 patches at p = 0.1%, 72 windows, p99.9 latency 495 cycles, engine duty 9.6% (X) and 10.4% (Z), 781 s with its dump) | `make gls-top`, `make power-quiet` |
 | Power at the slow corner before placement, `gap_late_short` on the netlist, 31,471 cycles | | 36.11 mW (internal 17.17, switching 0.19, leakage 18.75), macros 33.71 mW (93.4%), clock-gated units 35.06 mW (97.1%), logic shared with free-running flops 0.006 mW | `make power` |
 | Quiet-chip power, same corner, four d = 15 patches at p = 0.1% (`four_patch_d15`), 60,134 cycles | | 47.88 mW (internal 28.79, switching 0.35, leakage 18.73), macros 44.94 mW (93.9%), clock-gated units 46.82 mW (97.8%), logic shared with free-running flops 0.007 mW | `make power-quiet` |
-| Unit layouts | routed, no DRC, slack >= 0 | at the SDC's current credit of 40 ps the weight table, the Pauli frame, the host registers and the lane commit unit routed clean, and the defect compressor's earlier layout passes; the local predecoder and the lane engine unit routed clean at the earlier credit of 500 ps and need new layouts; the ingress and the power controller were in detailed routing on this release's RTL when recorded; the lane peel unit (hold, R8-5) and the window manager (setup, R8-15) not (table below) | `make pnr`, `make pnr-sta` |
+| Unit layouts | routed, no DRC, slack >= 0 | at the SDC's current credit of 40 ps the weight table, the Pauli frame, the host registers, the power controller and the lane commit unit routed clean, and the defect compressor's earlier layout passes; the local predecoder and the lane engine unit routed clean at the earlier credit of 500 ps and need new layouts; the power controller routed clean on this release's RTL; the ingress was in detailed routing on it when recorded; the lane peel unit (hold, R8-5) and the window manager (setup, R8-15) not (table below) | `make pnr`, `make pnr-sta` |
 
 The test, coverage, residual, formal and mutant figures come from `.ci/run` on a clean clone of
 commit 3851ee2 with an empty HOME, run with `TEST_JOBS=5 TOP_JOBS=5 FORMAL_JOBS=5 MUTANT_JOBS=4`
@@ -139,7 +139,7 @@ of the SDC that each row was timed with (below the table):
 | Lane engine unit (`rk_lane_engine`) | 18,522 (28 macros) | 9,795 (macros 7,705) | 42% | +192.9 ps | 0 | +22.2 ps | 0 | yes | 500 ps |
 | Lane peel unit (`rk_lane_peel`), 5 µm halo, 30% | 30,923 after global routing (30 macros) | | 33% | -36.1 ps at `i_engine_node_wr_mask` to the node RAM's write register, flow estimate after global routing | -1,315 ps | -404.4 ps at 2,408 endpoints, flow estimate after global routing | | stopped in detailed routing (fifth layout, R8-5) | 50 ps |
 | Lane commit unit (`rk_lane_commit`) | 1,610 | 204 | 51% | +221.1 ps | 0 | +23.9 ps (slow) | 0 | yes | 40 ps (50 ps in the layout) |
-| Power and deadline controller | 22,219 after global routing | | 41% | +190.5 ps, flow estimate after global routing | 0 | +39.9 ps, flow estimate after global routing | | in detailed routing when recorded (this release's RTL) | 40 ps |
+| Power and deadline controller | 21,149 | 2,788 | 41% | +218.3 ps | 0 | +48.9 ps (slow) | 0 | yes, on this release's RTL | 40 ps |
 | Pauli frame | 29,709 | 4,147 | 40% | +255.0 ps | 0 | +49.7 ps (fast) | 0 | yes, third layout | 40 ps (50 ps in the layout) |
 | Window manager | 43,570 after global routing (12 macros) | | 42% | -114.5 ps at `o_stamp_id` from `i_active_cfg`, flow estimate after global routing (R8-15) | -4,575.7 ps | +20.4 ps, flow estimate after global routing | | stopped after global routing (third layout) | 40 ps |
 | Weight table and configuration | 36,386 (4 macros) | 5,969 (macros 1,101) | 43% | +199.3 ps | 0 | +24.5 ps (fast) | 0 | yes, third layout | 40 ps (50 ps in the layout) |
@@ -280,15 +280,16 @@ The rest of the list is here.
   frontier is not prefetched during the fuse, and a union takes 3 cycles on the one node-RAM read port.
 - `make pnr` does not pass. The SDC now credits a neighbouring unit with 40 ps of clock latency on
   min paths, from the smallest routed clock tree (R8-4 in the design review), where the earlier
-  layouts had 500 ps. The weight table, the Pauli frame, the host registers and the lane commit unit
-  have been laid out since and pass at 40 ps. The defect compressor, timed again at 40 ps with
+  layouts had 500 ps. The weight table, the Pauli frame, the host registers, the power controller
+  and the lane commit unit have been laid out since and pass at 40 ps. The defect compressor, timed again at 40 ps with
   `make pnr-sta`, passes, but its RTL has gained the 32-bit close stamp since its layout. The local
   predecoder and the lane engine unit routed clean with 500 ps, their routed designs are not kept,
   and each needs a new layout, as does the compressor.
-- The ingress and the power controller were laid out again on this release's RTL at 40 ps, and both
-  were still in detailed routing when these figures were recorded, so their rows give global-routing
-  estimates (+0.3 ps and +190.5 ps of setup). The ingress grew from 15,824 to 23,223 cells with the
-  per-patch queues of the round hold (R8-9), and its setup margin is nearly gone.
+- The ingress was laid out again on this release's RTL at 40 ps and was still in detailed routing
+  when these figures were recorded, so its row gives global-routing estimates (+0.3 ps of setup).
+  It grew from 15,824 to 23,223 cells with the per-patch queues of the round hold (R8-9), and its
+  setup margin is nearly gone. The power controller, laid out again on the same RTL, routed clean
+  (1,615 s at 4 router threads).
 - The window manager's third layout, with the skid buffer of R8-1, no longer shows the path from
   `i_evt` to `o_evt_ready`, but it shows a new one from `i_active_cfg` to `o_stamp_id` at -114.5 ps
   after global routing (R8-15). It was stopped there. A budget on `i_active_cfg` that follows from
