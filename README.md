@@ -93,7 +93,7 @@ Both long runs and the burst beside quiet patches were run again on commit 3851e
 | Top-level tests on the netlist (Verilator), self-checking against the model | pass | `gap_late_short` passes (31,470 cycles, both lanes, the predecoder, egress stalls and a logical readout, 383 s with its dump), `four_patch_d15` passes (60,132 cycles, four d = 15 patches at p = 0.1%, 72 windows, p99.9 latency 495 cycles, engine duty 9.6% (X) and 10.4% (Z), 781 s with its dump) | `make gls-top`, `make power-quiet` |
 | Power at the slow corner before placement, `gap_late_short` on the netlist, 31,471 cycles | | 36.11 mW (internal 17.17, switching 0.19, leakage 18.75), macros 33.71 mW (93.4%), clock-gated units 35.06 mW (97.1%), logic shared with free-running flops 0.006 mW | `make power` |
 | Quiet-chip power, same corner, four d = 15 patches at p = 0.1% (`four_patch_d15`), 60,134 cycles | | 47.88 mW (internal 28.79, switching 0.35, leakage 18.73), macros 44.94 mW (93.9%), clock-gated units 46.82 mW (97.8%), logic shared with free-running flops 0.007 mW | `make power-quiet` |
-| Unit layouts | routed, no DRC, slack >= 0 | at the SDC's current credit of 40 ps the weight table, the Pauli frame, the host registers, the power controller and the lane commit unit routed clean, and the defect compressor's earlier layout passes; the local predecoder and the lane engine unit routed clean at the earlier credit of 500 ps and need new layouts; the power controller routed clean on this release's RTL; the ingress was in detailed routing on it when recorded; the lane peel unit (hold, R8-5) and the window manager (setup, R8-15) not (table below) | `make pnr`, `make pnr-sta` |
+| Unit layouts | routed, no DRC, slack >= 0 | at the SDC's current credit of 40 ps the weight table, the Pauli frame, the host registers, the power controller and the lane commit unit routed clean, and the defect compressor's earlier layout passes; the local predecoder and the lane engine unit routed clean at the earlier credit of 500 ps and need new layouts; the ingress was in detailed routing on this release's RTL when recorded; the lane peel unit (hold, R8-5) and the window manager (setup, R8-15) not (table below) | `make pnr`, `make pnr-sta` |
 
 The test, coverage, residual, formal and mutant figures come from `.ci/run` on a clean clone of
 commit 3851ee2 with an empty HOME, run with `TEST_JOBS=5 TOP_JOBS=5 FORMAL_JOBS=5 MUTANT_JOBS=4`
