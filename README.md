@@ -93,7 +93,7 @@ Both long runs and the burst beside quiet patches were run again on commit 3851e
 | Top-level tests on the netlist (Verilator), self-checking against the model | pass | `gap_late_short` passes (31,470 cycles, both lanes, the predecoder, egress stalls and a logical readout, 383 s with its dump), `four_patch_d15` passes (60,132 cycles, four d = 15 patches at p = 0.1%, 72 windows, p99.9 latency 495 cycles, engine duty 9.6% (X) and 10.4% (Z), 781 s with its dump) | `make gls-top`, `make power-quiet` |
 | Power at the slow corner before placement, `gap_late_short` on the netlist, 31,471 cycles | | 36.11 mW (internal 17.17, switching 0.19, leakage 18.75), macros 33.71 mW (93.4%), clock-gated units 35.06 mW (97.1%), logic shared with free-running flops 0.006 mW | `make power` |
 | Quiet-chip power, same corner, four d = 15 patches at p = 0.1% (`four_patch_d15`), 60,134 cycles | | 47.88 mW (internal 28.79, switching 0.35, leakage 18.73), macros 44.94 mW (93.9%), clock-gated units 46.82 mW (97.8%), logic shared with free-running flops 0.007 mW | `make power-quiet` |
-| Unit layouts | routed, no DRC, slack >= 0 | at the SDC's current credit of 40 ps the weight table, the Pauli frame, the host registers, the power controller and the lane commit unit routed clean, and the defect compressor's earlier layout passes; the local predecoder and the lane engine unit routed clean at the earlier credit of 500 ps and need new layouts; the ingress was in detailed routing on this release's RTL when recorded; the lane peel unit (hold, R8-5) and the window manager (setup, R8-15) not (table below) | `make pnr`, `make pnr-sta` |
+| Unit layouts | routed, no DRC, slack >= 0 | at the SDC's current credit of 40 ps the ingress, the weight table, the Pauli frame, the host registers, the power controller and the lane commit unit routed clean, and the defect compressor's earlier layout passes; the local predecoder and the lane engine unit routed clean at the earlier credit of 500 ps and need new layouts; the lane peel unit (hold, R8-5) and the window manager (setup, R8-15) not (table below) | `make pnr`, `make pnr-sta` |
 
 The test, coverage, residual, formal and mutant figures come from `.ci/run` on a clean clone of
 commit 3851ee2 with an empty HOME, run with `TEST_JOBS=5 TOP_JOBS=5 FORMAL_JOBS=5 MUTANT_JOBS=4`
@@ -134,7 +134,7 @@ of the SDC that each row was timed with (below the table):
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | Defect compressor | 1,493 | 207 | 44% | +556.2 ps | 0 | +0.3 ps (slow) | 0 | yes, on earlier RTL | 40 ps (`make pnr-sta`) |
 | Host registers and statistics | 9,361 | 1,259 | 43% | +170.0 ps | 0 | +38.4 ps (slow) | 0 | yes | 40 ps |
-| Ingress | 23,223 after global routing (1 macro) | | 42% | +0.3 ps, flow estimate after global routing | 0 | +20.0 ps, flow estimate after global routing | | in detailed routing when recorded (this release's RTL) | 40 ps |
+| Ingress | 22,050 (1 macro) | 3,395 (macros 275) | 42% | +28.1 ps | 0 | +9.8 ps (fast) | 0 | yes, on this release's RTL | 40 ps |
 | Local predecoder (`rk_predecoder`), 5 µm macro halo, 25% | 22,698 (4 macros) | 4,113 (macros 1,101) | 26% | +544.8 ps | 0 | +35.5 ps | 0 | yes | 500 ps |
 | Lane engine unit (`rk_lane_engine`) | 18,522 (28 macros) | 9,795 (macros 7,705) | 42% | +192.9 ps | 0 | +22.2 ps | 0 | yes | 500 ps |
 | Lane peel unit (`rk_lane_peel`), 5 µm halo, 30% | 30,923 after global routing (30 macros) | | 33% | -36.1 ps at `i_engine_node_wr_mask` to the node RAM's write register, flow estimate after global routing | -1,315 ps | -404.4 ps at 2,408 endpoints, flow estimate after global routing | | stopped in detailed routing (fifth layout, R8-5) | 50 ps |
@@ -280,16 +280,15 @@ The rest of the list is here.
   frontier is not prefetched during the fuse, and a union takes 3 cycles on the one node-RAM read port.
 - `make pnr` does not pass. The SDC now credits a neighbouring unit with 40 ps of clock latency on
   min paths, from the smallest routed clock tree (R8-4 in the design review), where the earlier
-  layouts had 500 ps. The weight table, the Pauli frame, the host registers, the power controller
-  and the lane commit unit have been laid out since and pass at 40 ps. The defect compressor, timed again at 40 ps with
+  layouts had 500 ps. The ingress, the weight table, the Pauli frame, the host registers, the power
+  controller and the lane commit unit have been laid out since and pass at 40 ps. The defect compressor, timed again at 40 ps with
   `make pnr-sta`, passes, but its RTL has gained the 32-bit close stamp since its layout. The local
   predecoder and the lane engine unit routed clean with 500 ps, their routed designs are not kept,
   and each needs a new layout, as does the compressor.
-- The ingress was laid out again on this release's RTL at 40 ps and was still in detailed routing
-  when these figures were recorded, so its row gives global-routing estimates (+0.3 ps of setup).
-  It grew from 15,824 to 23,223 cells with the per-patch queues of the round hold (R8-9), and its
-  setup margin is nearly gone. The power controller, laid out again on the same RTL, routed clean
-  (1,615 s at 4 router threads).
+- The ingress and the power controller were laid out again on this release's RTL at 40 ps and
+  routed clean (2,473 s at 3 and 1,615 s at 4 router threads). The ingress grew from 15,824 to 22,050
+  cells with the per-patch queues of the round hold (R8-9), and its setup slack fell from +252.5 ps
+  to +28.1 ps.
 - The window manager's third layout, with the skid buffer of R8-1, no longer shows the path from
   `i_evt` to `o_evt_ready`, but it shows a new one from `i_active_cfg` to `o_stamp_id` at -114.5 ps
   after global routing (R8-15). It was stopped there. A budget on `i_active_cfg` that follows from
