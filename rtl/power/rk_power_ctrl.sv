@@ -70,20 +70,8 @@ module rk_power_ctrl
     end
   end
 
-  // Stamps compare a byte at a time to keep the close input's path short
-  function automatic logic stamp_above(input stamp_t a, input stamp_t b);
-    logic above;
-    above = 1'b0;
-    for (int g = 0; g < STAMP_W / 8; g++) begin
-      if (a[8*g+:8] != b[8*g+:8]) above = a[8*g+:8] > b[8*g+:8];
-    end
-    return above;
-  endfunction
-
   assign o_now = now_r[STAMP_W-1:0];
-  assign close_placed = {
-    now_r[STAMP_W] ^ stamp_above(i_close_time, now_r[STAMP_W-1:0]), i_close_time
-  };
+  assign close_placed = {now_r[STAMP_W] ^ (i_close_time > now_r[STAMP_W-1:0]), i_close_time};
 
   // A difference of placed stamps, held at the signed range of OFFSET_W bits
   function automatic logic signed [OFFSET_W-1:0] held_offset(input logic [STAMP_W:0] gap);
@@ -93,9 +81,10 @@ module rk_power_ctrl
   endfunction
 
   // LANE BUDGETS
-  // Every closed window waits in the list of each lane, in listing order, from its close until its
-  // commit starts in that lane. Listing order is close order except behind a round that the ingress
-  // holds for a pending change. The engine's own window is marked at its start and skipped.
+  // Every closed window waits in the list of each lane from its close until its commit starts in
+  // that lane. The list is kept in close order, because a round that the ingress holds for a
+  // pending change can let a later close be listed first. The engine's own window is marked at its
+  // start and skipped.
   // The count alone is held to the engine window's own deadline. The count with the touched-list
   // charge is held to the tightest term of the first seven windows behind, where the k-th term is
   // that window's deadline less k budgets.
@@ -135,7 +124,14 @@ module rk_power_ctrl
     logic [STAMP_DEPTH-1:0] listed;
     logic [STAMP_DEPTH-1:0] leaving;
     logic [STAMP_DEPTH-1:0] starting;
-    logic [STAMP_DEPTH-1:0] shifted;  // takes the entry above, a leaving entry lies at or below
+    logic [STAMP_DEPTH-1:0] shifted;  // a leaving entry lies at or below
+    logic [STAMP_DEPTH-1:0] leaving_below;
+    logic [STAMP_DEPTH-1:0] later;  // closed after the new close
+    logic [STAMP_DEPTH-1:0] earlier;  // listed and not later
+    logic [STAMP_DEPTH:0] first_later;  // the first entry that is not earlier, or the end
+    logic [STAMP_DEPTH-1:0] take_close;
+    logic [STAMP_DEPTH-1:0] take_below;
+    logic [STAMP_DEPTH-1:0] take_above;
     logic [STAMP_DEPTH-1:0] engine_mark;
     logic [POS_W-1:0] kept;
     logic list_load;
@@ -181,25 +177,68 @@ module rk_power_ctrl
       kept = used_r[lane] - POS_W'(|leaving);
       used_nxt = kept + POS_W'(i_close_valid);
       list_load = i_close_valid || i_commit_start[lane] || i_job_start[lane];
+    end
+
+    // Place of the new close
+    // The close goes after every entry with its stamp or an earlier one. The sign of the difference
+    // of placed stamps orders any two stamps less than 2^32 apart, across the wrap of the count.
+    always_comb begin
+      for (int k = 0; k < STAMP_DEPTH; k++) begin
+        logic [STAMP_W:0] gap;
+        gap = close_placed - stamp_r[lane][k];
+        later[k] = i_close_valid && listed[k] && gap[STAMP_W];
+        earlier[k] = listed[k] && !later[k];
+      end
+      first_later[0] = !earlier[0];
+      for (int k = 1; k < STAMP_DEPTH; k++) first_later[k] = earlier[k-1] && !earlier[k];
+      first_later[STAMP_DEPTH] = earlier[STAMP_DEPTH-1];
+    end
+
+    // Entries move down past a leaving entry and up past the new close. The three takes of an
+    // entry exclude each other while the list is sorted.
+    assign leaving_below = {shifted[STAMP_DEPTH-2:0], 1'b0};
+
+    always_comb begin
+      take_close = '0;
+      take_below = '0;
+      take_above = '0;
+      for (int k = 0; k < STAMP_DEPTH; k++) begin
+        take_close[k] = i_close_valid && ((first_later[k] && !leaving_below[k]) ||
+                                          (first_later[k+1] && shifted[k]));
+      end
+      for (int k = 1; k < STAMP_DEPTH; k++) take_below[k] = later[k-1] && !shifted[k-1];
+      for (int k = 0; k < STAMP_DEPTH - 1; k++) take_above[k] = shifted[k] && earlier[k+1];
 
       for (int k = 0; k < STAMP_DEPTH; k++) begin
         id_nxt[k] = id_r[lane][k];
         stamp_nxt[k] = stamp_r[lane][k];
         engine_nxt[k] = engine_mark[k];
       end
+      for (int k = 1; k < STAMP_DEPTH; k++) begin
+        if (take_below[k]) begin
+          id_nxt[k] = id_r[lane][k-1];
+          stamp_nxt[k] = stamp_r[lane][k-1];
+          engine_nxt[k] = engine_mark[k-1];
+        end
+      end
       for (int k = 0; k < STAMP_DEPTH - 1; k++) begin
-        if (shifted[k]) begin
+        if (take_above[k]) begin
           id_nxt[k] = id_r[lane][k+1];
           stamp_nxt[k] = stamp_r[lane][k+1];
           engine_nxt[k] = engine_mark[k+1];
         end
       end
       for (int k = 0; k < STAMP_DEPTH; k++) begin
-        if (i_close_valid && (POS_W'(k) == kept)) begin
+        if (take_close[k]) begin
           id_nxt[k] = i_close_id;
           stamp_nxt[k] = close_placed;
           engine_nxt[k] = 1'b0;
         end
+      end
+
+      // An entry that moves can leave its mark behind in a place past the end of the list
+      for (int k = 0; k < STAMP_DEPTH; k++) begin
+        if (POS_W'(k) >= used_nxt) engine_nxt[k] = 1'b0;
       end
     end
 
@@ -347,9 +386,59 @@ module rk_power_ctrl
   a_now_counts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
       i_rst_n
-  ) |-> o_now == $past(
-      o_now
-  ) + STAMP_W'(1));
+  ) |-> now_r == $past(
+      now_r
+  ) + (STAMP_W + 1)'(1));
+
+  // List checks
+  // The next list must hold each kept entry and the new close as often as they occur, each with
+  // its own engine mark. With the count of entries this leaves nothing lost or duplicated.
+  localparam int ENTRY_W = $bits(window_id_t) + STAMP_W + 2;
+
+  logic [NUM_TYPES-1:0] list_sorted;
+  logic [NUM_TYPES-1:0] list_whole;
+
+  for (genvar lane = 0; lane < NUM_TYPES; lane++) begin : g_list
+    logic [ENTRY_W-1:0] source[STAMP_DEPTH+1];
+    logic [STAMP_DEPTH:0] source_valid;
+    logic [ENTRY_W-1:0] entry_nxt[STAMP_DEPTH];
+
+    always_comb begin
+      list_sorted[lane] = 1'b1;
+      for (int k = 1; k < STAMP_DEPTH; k++) begin
+        logic [STAMP_W:0] gap;
+        gap = stamp_r[lane][k] - stamp_r[lane][k-1];
+        if ((POS_W'(k) < used_r[lane]) && gap[STAMP_W]) list_sorted[lane] = 1'b0;
+      end
+    end
+
+    always_comb begin
+      for (int k = 0; k < STAMP_DEPTH; k++) begin
+        source[k] = {id_r[lane][k], stamp_r[lane][k], g_lane[lane].engine_mark[k]};
+        source_valid[k] = g_lane[lane].listed[k] && !g_lane[lane].leaving[k];
+        entry_nxt[k] = {
+          g_lane[lane].id_nxt[k], g_lane[lane].stamp_nxt[k], g_lane[lane].engine_nxt[k]
+        };
+      end
+      source[STAMP_DEPTH] = {i_close_id, close_placed, 1'b0};
+      source_valid[STAMP_DEPTH] = i_close_valid;
+
+      list_whole[lane] = g_lane[lane].used_nxt == POS_W'($countones(source_valid));
+      for (int j = 0; j <= STAMP_DEPTH; j++) begin
+        int sources;
+        int entries;
+        sources = 0;
+        entries = 0;
+        for (int m = 0; m <= STAMP_DEPTH; m++) begin
+          if (source_valid[m] && (source[m] == source[j])) sources++;
+        end
+        for (int k = 0; k < STAMP_DEPTH; k++) begin
+          if ((POS_W'(k) < g_lane[lane].used_nxt) && (entry_nxt[k] == source[j])) entries++;
+        end
+        if (source_valid[j] && (entries != sources)) list_whole[lane] = 1'b0;
+      end
+    end
+  end
 
   // These checks use module-level arrays because Verilator 5.052 gets $past and $stable of a
   // generate-local signal wrong in every loop iteration but the first.
@@ -383,6 +472,10 @@ module rk_power_ctrl
     a_list_room :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_close_valid |-> (used_r[lane] < POS_W'(STAMP_DEPTH)) || i_commit_start[lane]);
+    a_list_sorted :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) list_sorted[lane]);
+    a_list_whole :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) list_whole[lane]);
     a_one_engine_entry :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(engine_r[lane]));
     a_engine_entry_listed :
