@@ -369,8 +369,8 @@ Budget
 
     With C the close of the window in the engine, A its age (from C to the engine's start), B the
     lane's budget register, D the deadline register and S1 to Sq the stamps of the first q other
-    waiting windows in the order in which they were listed, where q is at most 7, the window has two
-    limits. The count alone is held to its own deadline,
+    waiting windows in close order, where q is at most 7, the window has two limits. The count alone
+    is held to its own deadline,
 
     ``L0 = max(B, D - A - 80)``
 
@@ -385,11 +385,10 @@ Budget
     behind the seventh are not counted. L is held at 65,535 and never falls below B, and L0 never
     falls below B.
 
-    Windows are listed in close order, with one exception. A round held under Streams and round
-    order can be passed by a round of another patch, and the window that the passing round closes
-    is then listed before a window that the held round closes, although it closed later. Taken in
-    listing order, such a pair lowers L by at most the smaller of B and the distance between the
-    two closes.
+    The waiting windows are taken in close order whatever order they are listed in, and windows
+    with equal stamps in the order in which they were listed. A window can be listed before one
+    that closed earlier, because a round held under Streams and round order can be passed by a
+    round of another patch.
 
     B and D are read in the cycle of the engine's start and held until the window ends. A BUDGET_X,
     BUDGET_Z or DEADLINE write is used from cycle H + 2, H being the cycle of the later of its AW and W
@@ -415,7 +414,7 @@ Failures under backpressure
     Sk and every such window counted, not only seven, taken only at cycles with q >= 1. The ports
     see every window close no later and commit no earlier than the limit does, and a further term
     only lowers the formula, so L(t - 5) is never above the design's L at t within the limit of
-    the stamps under Budget, while the windows are listed in close order. A correctable window may therefore fail only when its final count is
+    the stamps under Budget. A correctable window may therefore fail only when its final count is
     larger than L0, or its final charged count is larger than the least L(t) over the cycles from 5
     before its engine start to the TLAST handshake of its own update packet.
 
