@@ -355,11 +355,35 @@ module rk_window_manager
   assign o_ev_ring_overflow = overflow;
   assign o_ev_dropped = dropped;
 
-  assign o_stamp_valid = list_insert && !list_insert_entry.job.discard;
-  assign o_stamp_id = '{patch: list_insert_entry.job.patch, seq: list_insert_entry.job.seq};
-  assign o_stamp_time = list_insert_entry.job.close_time;
+  // Close entries leave from flops, because the close decision reads the patch configuration in the
+  // same cycle. The power controller lists a close one cycle after its job list insert.
+  logic stamp_load;
+  logic stamp_valid_r;
+  window_id_t stamp_id_r;
+  stamp_t stamp_time_r;
 
-  assign o_busy = (skid_count != '0) || intake_busy || !list_empty || (|offer_valid_r) || !(&loader_idle) || commit_busy;
+  assign stamp_load = list_insert && !list_insert_entry.job.discard;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stamp_valid_r <= 1'b0;
+    end else begin
+      stamp_valid_r <= stamp_load;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (stamp_load) begin
+      stamp_id_r   <= '{patch: list_insert_entry.job.patch, seq: list_insert_entry.job.seq};
+      stamp_time_r <= list_insert_entry.job.close_time;
+    end
+  end
+
+  assign o_stamp_valid = stamp_valid_r;
+  assign o_stamp_id = stamp_id_r;
+  assign o_stamp_time = stamp_time_r;
+
+  assign o_busy = (skid_count != '0) || intake_busy || !list_empty || (|offer_valid_r) || !(&loader_idle) || commit_busy || stamp_valid_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -484,6 +508,21 @@ module rk_window_manager
         !o_busy && (held_count_r[t] == '0) |->
         (sealed_r[t][intake_evt.patch] == '0) && (next_seq_r[t][intake_evt.patch] == o_seal_seq));
   end
+
+  // Stamp register
+  // The unit's clock enable follows o_busy one cycle later. An insert comes only while the unit is
+  // busy, so the clock runs in the cycle that shows the stamp, and the stamp is seen exactly once.
+  a_stamp_after_insert :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stamp_load |=> o_stamp_valid && (o_stamp_id == $past(
+      {list_insert_entry.job.patch, list_insert_entry.job.seq}
+  )) && (o_stamp_time == $past(
+      list_insert_entry.job.close_time
+  )));
+  a_stamp_one_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_stamp_valid |-> $past(stamp_load));
+  a_busy_at_insert :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) list_insert |-> o_busy);
 
 `endif
 
