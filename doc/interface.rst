@@ -360,7 +360,8 @@ Budget
 
     The limit leaves every window waiting behind the engine enough time for its own deadline. A
     window waits in its lane from the cycle in which the window manager lists its close, which is
-    after its closing round has passed the round buffer and the defect compressor, until its commit
+    the cycle after the close is taken (see Writes near a close) and so after its closing round has
+    passed the round buffer and the defect compressor, until its commit
     starts in that lane, wherever it is held meanwhile (the window manager's job list, the
     predecoder or the commit merge). Its commit starts when its header enters the lane's commit
     queue. Windows can leave out of close order, and each takes only its own stamp with it. The
