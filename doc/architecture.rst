@@ -226,9 +226,11 @@ outputs still pass logic from a unit input, and we keep them because the paths a
      - Outputs
      - Why the path is short
    * - ``rk_window_manager``
-     - ``o_seal_valid``, ``o_round_taken``, ``o_stamp_valid``, ``o_stamp_id``, ``o_stamp_time``
+     - ``o_seal_valid``, ``o_round_taken``
      - the close decision from the active configuration (a distance compare) and ``i_seal_ready``.
-       The event comes from the skid buffer's flops, so ``o_evt_ready`` is a flop output
+       The event comes from the skid buffer's flops, so ``o_evt_ready`` is a flop output. The close
+       entry adds the job list's input multiplexer to the decision, so ``o_stamp_valid``,
+       ``o_stamp_id`` and ``o_stamp_time`` leave from flops one cycle after the insert
    * - ``rk_ingress``
      - ``o_busy``, ``o_patch_idle``
      - one enable bit and the first beat of the stream. Registering ``o_patch_idle`` would change
