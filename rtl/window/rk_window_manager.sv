@@ -510,8 +510,9 @@ module rk_window_manager
   end
 
   // Stamp register
-  // The unit's clock enable follows o_busy one cycle later. An insert comes only while the unit is
-  // busy, so the clock runs in the cycle that shows the stamp, and the stamp is seen exactly once.
+  // The power controller takes a stamp only in a cycle in which this unit's clock runs, so it sees
+  // each stamp once whatever the enable does. The enable follows o_busy one cycle later, and an
+  // insert comes only while the unit is busy, so the stamp is taken in the cycle after the insert.
   a_stamp_after_insert :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       stamp_load |=> o_stamp_valid && (o_stamp_id == $past(
