@@ -414,6 +414,45 @@ In ``long_wait_far_behind_d15`` the heavy window starts 40,011 cycles after its 
 patch 1 window behind it closed 35,008 cycles after it. It now commits at count 727 and charged count
 952 against an own limit of 25,444. Before the fix it failed at count 124 and charged count 349.
 
+Close order and the count's carry
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Two more runs of the controller bench take the stamps of the windows behind from the close order
+and cross the carry of the controller's cycle count. In both the model keeps a lane's waiting
+windows in close order, ties in offer order, and counts every limit from the first seven of them
+that are not in the engine.
+
+- ``tb_power_ctrl_close_order`` offers closes out of stamp order. The directed cases run with the
+  deadline register at 1,440 and a budget of 100. The first is the case of R8-13: the engine's
+  window starts at age 101, and windows closed 20 and 50 cycles after it are offered as 50, then
+  20. The formula gives 1,109, so the window must not overrun at counts of 1,080 and 1,109, and
+  the counted cycle that reaches 1,110 must raise the overrun two cycles later, as the Budget rule
+  gives. The other cases charge 450 cycles of touched entries, offer the engine's own window
+  between or after the others, offer a late close in the cycle of an engine start, in the cycle of
+  a commit start or during the count, and use equal stamps, a window that leaves from the middle
+  and nine windows offered newest first. Three of them run again across the carry and the wrap of
+  the count, with a late close whose stamp lies above the count's low bits. In the random traffic
+  one close in three is offered without waiting for the later closes already listed, and the
+  second half starts from a count forced 20,000 cycles below 2^32.
+- ``tb_power_ctrl_count_carry`` places windows on both sides of the carry (2^32) and of the wrap
+  (2^33) of the count, in close order. Per lane and crossing, the engine's window closes before and
+  starts after it, counts across it while the list changes, closes after it behind a window that
+  closed before it, and waits 40,000 cycles across it at a deadline of 65,535. The random traffic
+  starts 20,000 cycles below 2^32 and leaves its mid-traffic reset 20,000 cycles below 2^33.
+
+The testbench forces ``now_r`` of the controller and releases it in the same cycle, while the
+lists are empty and both lanes are idle, or holds it over the last edge of a reset. Verilator keeps
+the forced value until the next clock edge, and the testbench checks that and then all 33 bits of
+the count in every cycle. The model adds the offset of the forced start to its cycles from reset.
+The controller's assertions are turned off for the clock edge that sees each jump, because the
+count's own assertion would fire there.
+
+``tb_power_ctrl_count_carry`` passes on the controller as it stands. ``tb_power_ctrl_close_order``
+fails on it, because the controller takes the windows behind in listing order. Every out-of-order
+case overruns at the listing-order limit, for example at a count of 1,080 in the case of R8-13.
+With the model switched to listing order, the same run agrees with the controller in every cycle,
+directed limits apart.
+
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
 

@@ -3,12 +3,14 @@ module tb_power_ctrl
   import rk_pkg::*;
 #(
     parameter bit LONG_WAITS = 1'b0,  // only the cases with waits and stamp distances past 2^15
-    parameter bit WRAP_MARKS = 1'b0  // with LONG_WAITS, only the cases of R6-1 and R6-2
+    parameter bit WRAP_MARKS = 1'b0,  // with LONG_WAITS, only the cases of R6-1 and R6-2
+    parameter bit CLOSE_ORDER = 1'b0,  // closes offered out of stamp order
+    parameter bit COUNT_CARRY = 1'b0  // the count started below 2^32 and 2^33
 );
 
   int seed = 11;  // +seed=N overrides
-  localparam int WATCHDOG = LONG_WAITS ? 4_000_000 : 2_000_000;
-  localparam int ERROR_LIMIT = LONG_WAITS ? 200 : 10;
+  localparam int WATCHDOG = (LONG_WAITS || COUNT_CARRY) ? 4_000_000 : 2_000_000;
+  localparam int ERROR_LIMIT = (LONG_WAITS || CLOSE_ORDER || COUNT_CARRY) ? 200 : 10;
   localparam int JOBS = 2000;  // per lane
   localparam int IO_RESERVE = 80;
   localparam int BEHIND = 7;  // waiting windows that the limit counts
@@ -20,6 +22,8 @@ module tb_power_ctrl
   localparam int LIMIT_MAX = 65535;  // the limit of the windows behind is held here
   localparam int NO_LIMIT = 1 << 30;  // no window behind
   localparam int SPAN_16 = 1 << 16;  // where a 16-bit stamp would wrap
+  localparam longint CARRY = 64'd1 << 32;  // the count's low bits wrap
+  localparam longint COUNT_WRAP = 64'd1 << 33;  // the whole count wraps
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -76,15 +80,18 @@ module tb_power_ctrl
     int id;
     int close;
     bit engine;
+    int offer;  // offers since the start, for the listing order
   } entry_t;
 
   int errors = 0;
   int cycles = 0;
   int since_reset = 0;
   int last_close = 0;  // latest close listed since reset
+  longint time_offset = 0;  // count less since_reset, set when the count is forced
+  int offers = 0;
   logic [NUM_UNITS-1:0] expect_en = '1;
-  entry_t listed[NUM_TYPES][$];  // waiting windows, oldest close first
-  int snapshots[NUM_TYPES][$];  // stamps behind the engine, one group per cycle, size first
+  entry_t listed[NUM_TYPES][$];  // waiting windows, oldest close first, ties in offer order
+  int snapshots[NUM_TYPES][$];  // behind the engine per cycle: size, close order, offer order
   int own[NUM_TYPES];  // own deadline, for the count alone
   int limit[NUM_TYPES];  // windows behind, for the charged count
   int first_limit[NUM_TYPES];
@@ -116,6 +123,15 @@ module tb_power_ctrl
   int unit_low[NUM_UNITS];
   int unit_high[NUM_UNITS];
   int lane_split[NUM_TYPES];  // engine gated while the predecoder or the peeler runs
+  int late_offers = 0;  // closes placed ahead of a waiting window
+  int late_with_start = 0;
+  int late_with_commit = 0;
+  int late_before_engine = 0;  // placed ahead of the window in the engine
+  int order_decides = 0;  // counted cycles whose limit differs in offer order
+  int order_flips = 0;  // overrun decisions that differ in offer order
+  int carries = 0;  // cycles with the count's low bits at 0
+  int high_cycles = 0;  // cycles with the count's carry bit set
+  int limits_above = 0;  // limits taken with a stamp above the count's low bits
 
   task automatic fail(string msg);
     $display("ERROR @%0d: %s", cycles, msg);
@@ -125,6 +141,10 @@ module tb_power_ctrl
 
   function automatic int charge_of(int entries);
     return entries * CHARGE_NUM / CHARGE_DEN;
+  endfunction
+
+  function automatic stamp_t stamp_of(int cycle);
+    return stamp_t'(longint'(cycle) + time_offset);
   endfunction
 
   // Budget rule written out in plain integers. The count alone is held to the own deadline.
@@ -157,6 +177,22 @@ module tb_power_ctrl
     if (!listed[lane][k].engine && behind.size() < BEHIND) behind.push_back(listed[lane][k].close);
   endfunction
 
+  function automatic void behind_offered(int lane, output int behind[$]);
+    int last = -1;
+    behind.delete();
+    while (behind.size() < BEHIND) begin
+      int pick = -1;
+      foreach (listed[lane][k]) begin
+        if (!listed[lane][k].engine && listed[lane][k].offer > last &&
+            (pick < 0 || listed[lane][k].offer < listed[lane][pick].offer))
+          pick = k;
+      end
+      if (pick < 0) break;
+      behind.push_back(listed[lane][pick].close);
+      last = listed[lane][pick].offer;
+    end
+  endfunction
+
   function automatic int find_listed(int lane, int id);
     foreach (listed[lane][k]) if (listed[lane][k].id == id) return k;
     return -1;
@@ -167,14 +203,14 @@ module tb_power_ctrl
     return (at < 0) ? 0 : listed[lane][at].close;
   endfunction
 
-  // Lane protocol. The window manager lists windows in close order and after their close, and a
-  // job start comes before its counted cycles. The bench runs far below the 2^32 cycles that the
-  // stamps tell apart.
+  // Lane protocol. The window manager lists windows after their close, in close order unless
+  // CLOSE_ORDER is set, and a job start comes before its counted cycles. Every window commits far
+  // less than 2^32 cycles after its close.
   task automatic check_protocol();
     if (close_valid) begin
-      if (close_time !== stamp_t'(close_cycle))
+      if (close_time !== stamp_of(close_cycle))
         fail($sformatf("stimulus: stamp %0d is not close %0d", close_time, close_cycle));
-      if (close_cycle < last_close || close_cycle > since_reset)
+      if ((!CLOSE_ORDER && close_cycle < last_close) || close_cycle > since_reset)
         fail($sformatf("stimulus: close %0d listed at %0d after close %0d", close_cycle,
                        since_reset, last_close));
     end
@@ -182,7 +218,7 @@ module tb_power_ctrl
       if (job_start[lane] && budget_run[lane])
         fail($sformatf("stimulus: lane %0d counts in its job start cycle", lane));
       if (job_start[lane] && (find_listed(lane, int'(job_id[lane])) < 0 ||
-                              job_close_time[lane] !== stamp_t'(close_of(lane, job_id[lane]))))
+                              job_close_time[lane] !== stamp_of(close_of(lane, job_id[lane]))))
         fail($sformatf("stimulus: lane %0d starts a window not listed with this stamp", lane));
     end
   endtask
@@ -203,27 +239,43 @@ module tb_power_ctrl
       end
     end
     if (close_valid) begin
-      listed[lane].push_back('{int'(close_id), close_cycle, 1'b0});
+      int at = listed[lane].size();
+      while (at > 0 && listed[lane][at-1].close > close_cycle) at--;
+      if (at < listed[lane].size()) begin
+        late_offers++;
+        if (job_start[lane]) late_with_start++;
+        if (commit_start[lane]) late_with_commit++;
+        for (int k = at; k < listed[lane].size(); k++)
+        if (listed[lane][k].engine) late_before_engine++;
+      end
+      listed[lane].insert(at, '{int'(close_id), close_cycle, 1'b0, offers});
       if (listed[lane].size() > STAMP_DEPTH) fail($sformatf("lane %0d list overfilled", lane));
       if (listed[lane].size() == STAMP_DEPTH) full_lists++;
     end
     behind_now(lane, behind);
     snapshots[lane].push_back(behind.size());
     foreach (behind[k]) snapshots[lane].push_back(behind[k]);
+    behind_offered(lane, behind);
+    foreach (behind[k]) snapshots[lane].push_back(behind[k]);
   endtask
 
-  // Stamps behind the engine as the list stood LIST_DELAY cycles before
-  function automatic void behind_seen(int lane, output int behind[$]);
+  // Stamps behind the engine as the list stood LIST_DELAY cycles before, in close order and in
+  // offer order
+  function automatic void behind_seen(int lane, output int behind[$], output int offered[$]);
     int at = 0;
     int starts[$];
     while (at < snapshots[lane].size()) begin
       starts.push_back(at);
-      at += 1 + snapshots[lane][at];
+      at += 1 + 2 * snapshots[lane][at];
     end
     behind.delete();
+    offered.delete();
     if (starts.size() <= LIST_DELAY) return;
     at = starts[starts.size()-1-LIST_DELAY];
-    for (int k = 1; k <= snapshots[lane][at]; k++) behind.push_back(snapshots[lane][at+k]);
+    for (int k = 1; k <= snapshots[lane][at]; k++) begin
+      behind.push_back(snapshots[lane][at+k]);
+      offered.push_back(snapshots[lane][at+snapshots[lane][at]+k]);
+    end
     if (starts.size() > 2 * LIST_DELAY)
       snapshots[lane] = snapshots[lane][starts[starts.size()-1-LIST_DELAY]:$];
   endfunction
@@ -262,7 +314,15 @@ module tb_power_ctrl
       end
     end else begin
       if (unit_en !== expect_en) fail($sformatf("enables %b, expected %b", unit_en, expect_en));
-      if (now !== stamp_t'(since_reset)) fail($sformatf("now %0d, expected %0d", now, since_reset));
+      if (now !== stamp_of(since_reset))
+        fail($sformatf("now %0d, expected %0d", now, stamp_of(since_reset)));
+      if (CLOSE_ORDER || COUNT_CARRY) begin
+        if (u_dut.now_r !== 33'(longint'(since_reset) + time_offset))
+          fail($sformatf("count %0d, expected %0d", u_dut.now_r,
+                         33'(longint'(since_reset) + time_offset)));
+        if (now == '0) carries++;
+        if (u_dut.now_r[32]) high_cycles++;
+      end
       for (int lane = 0; lane < NUM_TYPES; lane++) begin
         if (overrun[lane] !== expect_overrun[lane] && !mismatch_told[lane]) begin
           fail($sformatf(
@@ -294,9 +354,10 @@ module tb_power_ctrl
       check_protocol();
       for (int lane = 0; lane < NUM_TYPES; lane++) begin
         int behind[$];
+        int offered[$];
         if (job_start[lane]) close_at_start[lane] = close_of(lane, job_id[lane]);
         track_list(lane);
-        behind_seen(lane, behind);
+        behind_seen(lane, behind, offered);
         if (job_start[lane]) begin
           close_window(lane);
           age[lane] = since_reset - close_at_start[lane];
@@ -320,6 +381,18 @@ module tb_power_ctrl
             own[lane]   = own_limit(lane, age[lane]);
             limit[lane] = budget_limit(lane, age[lane], close_at_start[lane], behind);
             if (first_eval[lane]) first_limit[lane] = limit[lane];
+            if (CLOSE_ORDER || COUNT_CARRY) begin
+              int in_offer_order;
+              bit above;
+              in_offer_order = budget_limit(lane, age[lane], close_at_start[lane], offered);
+              above = stamp_of(close_at_start[lane]) > stamp_of(since_reset);
+              foreach (behind[k]) above |= stamp_of(behind[k]) > stamp_of(since_reset);
+              if (above) limits_above++;
+              if (budget_run[lane] && in_offer_order != limit[lane]) order_decides++;
+              if (past_limits(lane, own[lane], in_offer_order) !=
+                  past_limits(lane, own[lane], limit[lane]))
+                order_flips++;
+            end
             if (budget_run[lane]) begin
               if (own[lane] == int'(budget[lane]) || limit[lane] == int'(budget[lane]))
                 took_floor[lane] = 1'b1;
@@ -345,7 +418,8 @@ module tb_power_ctrl
         ran_last[lane] = job_seen[lane] && !job_start[lane] && budget_run[lane];
         if (listed[lane].size() > BEHIND + 1) beyond_seven++;
       end
-      if (close_valid) last_close = close_cycle;
+      if (close_valid && close_cycle > last_close) last_close = close_cycle;
+      if (close_valid) offers++;
       expect_en = busy | wake;
       since_reset++;
     end
@@ -400,7 +474,7 @@ module tb_power_ctrl
 
   function automatic void set_close(int close);
     close_cycle = close;
-    close_time  = stamp_t'(close);
+    close_time  = stamp_of(close);
   endfunction
 
   // Lists one window in the next cycle with the given close
@@ -458,7 +532,7 @@ module tb_power_ctrl
     budget[lane] = 16'(window_budget);
     touched[lane] = '0;
     job_id[lane] = engine;
-    job_close_time[lane] = stamp_t'(close);
+    job_close_time[lane] = stamp_of(close);
     job_start[lane] = 1'b1;
     budget_run[lane] = 1'b0;
     @(negedge clk);
@@ -772,6 +846,289 @@ module tb_power_ctrl
   endtask
 
 
+  // CLOSE ORDER
+
+  // Offers the engine window at position engine_at among windows closed at its close plus the
+  // offsets, in the order given, and returns in the cycle window_age after its close.
+  task automatic offer_windows(int window_age, int offsets[$], int engine_at,
+                               output window_id_t engine, output int close);
+    window_id_t other;
+    close = since_reset + 2 * offsets.size() + 3 - window_age;
+    for (int k = 0; k <= offsets.size(); k++) begin
+      if (k == engine_at) close_at(close, engine);
+      else close_at(close + offsets[(k < engine_at) ? k : k - 1], other);
+    end
+    @(negedge clk);
+  endtask
+
+  // Offers windows closed at the given cycles in the order given, each at least LIST_LAG cycles
+  // after its close, and starts the one at engine_at in cycle start.
+  task automatic offer_and_start(int lane, int window_budget, int closes[$], int engine_at,
+                                 int start, output window_id_t engine);
+    window_id_t other;
+    foreach (closes[k]) begin
+      while (since_reset + 1 < closes[k] + LIST_LAG) @(negedge clk);
+      if (k == engine_at) close_at(closes[k], engine);
+      else close_at(closes[k], other);
+    end
+    if (since_reset > start) fail("the engine start has passed");
+    while (since_reset < start) @(negedge clk);
+    take_job(lane, window_budget, engine, closes[engine_at]);
+  endtask
+
+  task automatic take_job_offering(int lane, int window_budget, window_id_t engine, int close,
+                                   int late_close);
+    close_valid = 1'b1;
+    close_id = new_id();
+    set_close(late_close);
+    take_job(lane, window_budget, engine, close);
+    close_valid = 1'b0;
+  endtask
+
+  task automatic commit_offering(int lane, window_id_t id, int late_close);
+    @(negedge clk);
+    commit_start[lane] = 1'b1;
+    commit_id[lane] = id;
+    close_valid = 1'b1;
+    close_id = new_id();
+    set_close(late_close);
+    @(negedge clk);
+    commit_start[lane] = 1'b0;
+    close_valid = 1'b0;
+  endtask
+
+  function automatic window_id_t waiting_closed_at(int lane, int close);
+    foreach (listed[lane][k])
+    if (listed[lane][k].close == close && !listed[lane][k].engine)
+      return window_id_t'(listed[lane][k].id);
+    $display("ERROR @%0d: lane %0d: no window waits with close %0d", cycles, lane, close);
+    errors++;
+    return '0;
+  endfunction
+
+  // The counted cycle that passes the limit shows in the count in the next cycle, and the overrun
+  // follows in the cycle after that.
+  task automatic check_exact(int lane, int length, string name);
+    run_for(lane, length);
+    expect_overrun_flag(lane, 1'b0, {name, ", at the limit"});
+    run_for(lane, 1);
+    directed_checks++;
+    if (overrun[lane] !== 1'b0)
+      fail($sformatf("lane %0d %s: overrun in the cycle after the counted cycle", lane, name));
+    @(negedge clk);
+    directed_checks++;
+    if (overrun[lane] !== 1'b1)
+      fail($sformatf("lane %0d %s: no overrun two cycles after the counted cycle", lane, name));
+  endtask
+
+  task automatic check_until(int lane, int length, int limit_count, string name);
+    run_for(lane, length);
+    expect_overrun_flag(lane, 1'b0,
+                        $sformatf("%s, %0d below the limit", name, limit_count - length));
+    check_exact(lane, limit_count - length, name);
+  endtask
+
+  // The deadline register stays at 1440 and the budget register at 100. The own limit is 1,259
+  // at age 101 and 1,060 at age 300.
+  task automatic close_order_cases(int lane);
+    window_id_t engine;
+    window_id_t late;
+    int close;
+
+    // Closes 50 and 20 after the engine window offered in that order: 1,259 + min(20 - 100,
+    // 50 - 200) = 1,109, where the offer order would give 1,079
+    empty_lists();
+    offer_windows(101, '{50, 20}, 0, engine, close);
+    take_job(lane, 100, engine, close);
+    check_until(lane, 1080, 1109, "offered 50 then 20");
+
+    // The same with 160 touched entries, charged 450
+    empty_lists();
+    offer_windows(101, '{50, 20}, 0, engine, close);
+    take_job(lane, 100, engine, close);
+    touched[lane] = 13'd160;
+    check_until(lane, 630, 659, "offered 50 then 20, charged");
+
+    // The engine window offered between them
+    empty_lists();
+    offer_windows(101, '{50, 20}, 1, engine, close);
+    take_job(lane, 100, engine, close);
+    check_until(lane, 1080, 1109, "engine window offered between 50 and 20");
+
+    // Offered last, after an older window that came after a younger one: 1,060 + min(-40 - 100,
+    // 30 - 200) = 890 (820 in offer order)
+    empty_lists();
+    offer_windows(300, '{30, -40}, 2, engine, close);
+    take_job(lane, 100, engine, close);
+    check_exact(lane, 890, "engine window offered last, behind 30 then -40");
+
+    // The window at 20 offered in the cycle of the engine start
+    empty_lists();
+    offer_windows(101, '{50}, 0, engine, close);
+    take_job_offering(lane, 100, engine, close, close + 20);
+    check_until(lane, 1080, 1109, "offered with the engine start");
+
+    // Offered in the cycle of a commit start. Closes 50 and 80 give 1,259 - 120 = 1,139, and the
+    // window at 80 leaves as the one at 20 is offered.
+    empty_lists();
+    offer_windows(101, '{50, 80}, 0, engine, close);
+    take_job(lane, 100, engine, close);
+    run_for(lane, 300);
+    commit_offering(lane, waiting_closed_at(lane, close + 80), close + 20);
+    check_until(lane, 780, 809, "offered with a commit start");
+
+    // Older than the engine window and offered during its count, behind one at 50:
+    // 1,259 + min(-30 - 100, 50 - 200) = 1,109 (1,029 in offer order)
+    empty_lists();
+    offer_windows(101, '{50}, 0, engine, close);
+    take_job(lane, 100, engine, close);
+    run_for(lane, 400);
+    close_at(close - 30, late);
+    check_until(lane, 680, 709, "offered during the count, older than the engine window");
+
+    // Equal stamps behind a later window: 1,259 + min(20 - 100, 20 - 200, 60 - 300) = 1,019
+    // (979 in offer order)
+    empty_lists();
+    offer_windows(101, '{60, 20, 20}, 0, engine, close);
+    take_job(lane, 100, engine, close);
+    check_exact(lane, 1019, "equal stamps offered after a later one");
+
+    // A window leaves from the middle: 20, 35 and 50 give 1,259 - 250 = 1,009, and 20 and 50
+    // give 1,109 (1,079 in offer order)
+    empty_lists();
+    offer_windows(101, '{50, 20, 35}, 0, engine, close);
+    take_job(lane, 100, engine, close);
+    run_for(lane, 500);
+    commit_one(lane, waiting_closed_at(lane, close + 35));
+    check_until(lane, 580, 609, "window left from the middle");
+
+    // Nine offered newest first, of which the seven oldest count: 1,060 + 180 - 700 = 540
+    // (420 in offer order)
+    empty_lists();
+    offer_windows(300, '{240, 210, 180, 150, 120, 90, 60, 30, 0}, 0, engine, close);
+    take_job(lane, 100, engine, close);
+    check_exact(lane, 540, "nine offered newest first");
+    empty_lists();
+  endtask
+
+  // COUNT CARRY
+  localparam int TRAFFIC_LEAD = 20000;  // cycles of random traffic before a forced carry
+
+  // Moves the count while the lists are empty and both lanes idle. A released count keeps the
+  // forced value until the next clock edge. The controller's assertions are off for the edge that
+  // sees the jump, because its own count check would fire there.
+  task automatic move_count(longint value);
+    $assertoff(0, u_dut);
+    force u_dut.now_r = 33'(value);
+    release u_dut.now_r;
+    time_offset = value - longint'(since_reset);
+    #1;
+    if (u_dut.now_r !== 33'(value) || now !== stamp_t'(value))
+      fail($sformatf("count %0h after its release, forced %0h", u_dut.now_r, value));
+    @(negedge clk);
+    $asserton(0, u_dut);
+  endtask
+
+  // Holds the count over the last edge of a reset and leaves the reset with it
+  task automatic leave_reset_at(longint value);
+    $assertoff(0, u_dut);
+    force u_dut.now_r = 33'(value);
+    @(negedge clk);
+    release u_dut.now_r;
+    time_offset = value;
+    rst_n = 1'b1;
+    #1;
+    if (u_dut.now_r !== 33'(value) || now !== stamp_t'(value))
+      fail($sformatf("count %0h after its release, forced %0h", u_dut.now_r, value));
+    @(negedge clk);
+    $asserton(0, u_dut);
+  endtask
+
+  // Empties the lists and forces the count lead cycles below wrap, given as a cycle from reset
+  task automatic aim_carry(longint wrap, int lead, output int carry);
+    empty_lists();
+    move_count(wrap - lead);
+    carry = int'(wrap - time_offset);
+  endtask
+
+  // Closes in close order around the carry (2^32) or the wrap (2^33) of the count
+  task automatic carry_cases(int lane, longint wrap);
+    window_id_t engine;
+    window_id_t late;
+    int carry;
+    int close;
+    string where = (wrap == CARRY) ? "the carry" : "the wrap";
+
+    // Closed 300 before and started 100 after, behind windows closed 50 and 350 after it:
+    // 1,440 - 400 - 80 + min(50 - 100, 350 - 200) = 910
+    aim_carry(wrap, 400, carry);
+    close = carry - 300;
+    offer_and_start(lane, 100, '{close, close + 50, close + 350}, 0, close + 400, engine);
+    check_exact(lane, 910, {"closed before ", where, " and started after it"});
+
+    // The count runs across. Started 300 before at age 100 behind a window at 30, with 450
+    // charged. A window closed 5 after is listed and the one at 30 leaves, so the count is held
+    // to 1,260 + 405 - 100 - 450 = 1,115.
+    aim_carry(wrap, 500, carry);
+    close = carry - 400;
+    offer_and_start(lane, 100, '{close, close + 30}, 0, close + 100, engine);
+    touched[lane] = 13'd160;
+    run_for(lane, 400);
+    close_at(carry + 5, late);
+    commit_one(lane, waiting_closed_at(lane, close + 30));
+    check_exact(lane, 715, {"count across ", where});
+
+    // Closed 50 after, behind a window closed 200 before: 1,260 - 250 - 100 = 910
+    aim_carry(wrap, 300, carry);
+    close = carry + 50;
+    offer_and_start(lane, 100, '{carry - 200, close}, 1, close + 100, engine);
+    check_exact(lane, 910, {"closed after ", where, " behind a window closed before it"});
+
+    // Waits 40,000 cycles across, behind a window closed 35,000 after it, with 22,500 charged:
+    // own limit 65,535 - 40,000 - 80 = 25,455, and 60,115 behind
+    deadline = 16'd65535;
+    aim_carry(wrap, 20100, carry);
+    close = carry - 20000;
+    offer_and_start(lane, 340, '{close, close + 35000}, 0, close + 40000, engine);
+    touched[lane] = 13'd8000;
+    check_exact(lane, 25455, {"wait of 40,000 across ", where});
+    deadline = 16'd1440;
+    empty_lists();
+  endtask
+
+  // Closes offered out of stamp order around the carry or the wrap
+  task automatic close_order_carry_cases(int lane, longint wrap);
+    window_id_t engine;
+    window_id_t late;
+    int carry;
+    int close;
+    string where = (wrap == CARRY) ? "the carry" : "the wrap";
+
+    // The first case above with the engine window closed 40 before: the window at 20 has its stamp
+    // above the count's low bits and is offered after the one at 50, whose stamp is below them
+    aim_carry(wrap, 100, carry);
+    close = carry - 40;
+    offer_and_start(lane, 100, '{close, close + 50, close + 20}, 0, close + 101, engine);
+    check_until(lane, 1080, 1109, {"offered 50 then 20 across ", where});
+
+    // Closed 30 after, and a window closed 60 before the engine window is offered during the
+    // count behind one at 50: 1,259 + min(-60 - 100, 50 - 200) = 1,099 (999 in offer order)
+    aim_carry(wrap, 100, carry);
+    close = carry + 30;
+    offer_and_start(lane, 100, '{close, close + 50}, 0, close + 101, engine);
+    run_for(lane, 400);
+    close_at(close - 60, late);
+    check_until(lane, 680, 699, {"offered during the count, closed before ", where});
+
+    // Closed 10 after and offered last, behind windows at 30 and -40: 890 as above
+    aim_carry(wrap, 100, carry);
+    close = carry + 10;
+    offer_and_start(lane, 100, '{close + 30, close - 40, close}, 2, close + 300, engine);
+    check_exact(lane, 890, {"engine window offered last across ", where});
+    empty_lists();
+  endtask
+
+
   // RANDOM TRAFFIC
   localparam int DEADLINE_EVERY = 8;  // jobs per lane between deadline changes
   int barrier[NUM_TYPES] = '{0, 0};
@@ -781,11 +1138,15 @@ module tb_power_ctrl
 
   function automatic int random_close(int lag);
     int close = since_reset - $urandom_range(15, lag);
+    if (CLOSE_ORDER) begin
+      if ($urandom_range(0, 2) == 0) return (close < 0) ? 0 : close;
+    end
     return (close < last_close) ? last_close : close;
   endfunction
 
   // Windows close at random and are listed up to 600 cycles later in close order, while both
-  // lists have room. Every close reaches both lanes.
+  // lists have room. Every close reaches both lanes. With CLOSE_ORDER one close in three is
+  // offered without waiting for the later closes already listed.
   initial begin : closer
     window_id_t closed[$];
     wait (directed_done);
@@ -877,7 +1238,7 @@ module tb_power_ctrl
         touched[lane] = '0;
         job_id[lane] = engine;
         at = find_listed(lane, int'(engine));
-        job_close_time[lane] = stamp_t'(listed[lane][at].close);
+        job_close_time[lane] = stamp_of(listed[lane][at].close);
         job_start[lane] = 1'b1;
         budget_run[lane] = 1'b0;
         foreach (listed[lane][k])
@@ -959,16 +1320,31 @@ module tb_power_ctrl
       $finish;
     end
 
-    for (int lane = 0; lane < NUM_TYPES; lane++) directed_cases(lane);
+    // The random traffic of COUNT_CARRY crosses the carry in its first half and the wrap in its
+    // second, and that of CLOSE_ORDER the carry in its second half.
+    if (COUNT_CARRY) begin
+      for (int lane = 0; lane < NUM_TYPES; lane++) carry_cases(lane, CARRY);
+      for (int lane = 0; lane < NUM_TYPES; lane++) carry_cases(lane, COUNT_WRAP);
+      move_count(CARRY - TRAFFIC_LEAD);
+    end else if (CLOSE_ORDER) begin
+      for (int lane = 0; lane < NUM_TYPES; lane++) close_order_cases(lane);
+      for (int lane = 0; lane < NUM_TYPES; lane++) close_order_carry_cases(lane, CARRY);
+      for (int lane = 0; lane < NUM_TYPES; lane++) close_order_carry_cases(lane, COUNT_WRAP);
+    end else begin
+      for (int lane = 0; lane < NUM_TYPES; lane++) directed_cases(lane);
+    end
     directed_done = 1'b1;
 
     // Reset in mid-traffic. The lanes' fresh windows are lost with the lists, as at the top.
     wait (jobs_done[0] >= JOBS / 2);
     @(negedge clk);
     rst_n = 1'b0;
+    time_offset = 0;
     repeat (4) @(negedge clk);
     for (int lane = 0; lane < NUM_TYPES; lane++) fresh[lane].delete();
-    rst_n = 1'b1;
+    if (COUNT_CARRY) leave_reset_at(COUNT_WRAP - TRAFFIC_LEAD);
+    else if (CLOSE_ORDER) leave_reset_at(CARRY - TRAFFIC_LEAD);
+    else rst_n = 1'b1;
 
     wait (jobs_done[0] >= JOBS && jobs_done[1] >= JOBS);
     repeat (10) @(negedge clk);
@@ -982,6 +1358,20 @@ module tb_power_ctrl
              out_of_order, full_lists, beyond_seven);
     $display("directed checks %0d, quiet-lane cycles checked %0d", directed_checks, quiet_checks);
     $display("gated unit-cycles %0d of %0d", gated_cycles, cycles * NUM_UNITS);
+    if (CLOSE_ORDER || COUNT_CARRY) begin
+      $display("closes placed ahead of a waiting window %0d, ahead of the engine window %0d",
+               late_offers, late_before_engine);
+      $display("closes placed ahead with a job start %0d, with a commit start %0d",
+               late_with_start, late_with_commit);
+      $display("counted cycles whose limit differs in offer order %0d, overrun decisions %0d",
+               order_decides, order_flips);
+      $display("count carries %0d, cycles with the carry bit set %0d", carries, high_cycles);
+      $display("limits with a stamp above the count's low bits %0d", limits_above);
+      if (carries < 4 || high_cycles == 0 || limits_above == 0) fail("coverage goal missed");
+    end
+    if (CLOSE_ORDER && (late_offers == 0 || late_with_start == 0 || late_with_commit == 0 ||
+                        late_before_engine == 0 || order_decides == 0 || order_flips == 0))
+      fail("coverage goal missed");
     if (overruns[0] == 0 || overruns[1] == 0 || floor_wins == 0 || formula_wins == 0 ||
         queue_overruns == 0 || rescued == 0 || charge_overruns == 0 ||
         charge_spared == 0 ||
