@@ -6,8 +6,8 @@ SYNTH_HOME := $(abspath $(BUILD))/synth
 PNR_HOME := $(abspath $(BUILD))/pnr
 SYNTH_VARS := $(SYNTH_HOME)/objects/asap7/rk_scd_top/base/vars.tcl
 SYNTH_UNITS := $(SYNTH_HOME)/reports/asap7/rk_scd_top/base/synth_units.txt
-PNR_UNITS ?= rk_ingress rk_defect_compressor rk_window_manager rk_predecoder rk_lane_engine rk_lane_peel \
-             rk_lane_commit rk_pauli_frame rk_weight_config rk_host_regs rk_power_ctrl
+PNR_UNITS ?= rk_ingress rk_defect_compressor rk_window_manager rk_predecoder rk_lane_backend \
+             rk_pauli_frame rk_weight_config rk_host_regs rk_power_ctrl
 RK_POWER_VCD ?=
 RK_POWER_SCOPE ?= tb_top/dut
 STA := FLOW_HOME=$(FLOW_HOME) sta -no_splash -exit syn/flow/sta.tcl

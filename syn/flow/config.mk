@@ -1,8 +1,26 @@
 # The full design is over 40,000 cells, and make pnr lays it out unit by unit. Each unit below the
 # top is its own DESIGN_NAME with this config and the same SDC, and has one clock port, i_clk. The
-# three lane backend units gate their own clocks inside, and the other units take a gated clock from
-# the top or the decode lane. The top, the decode lane and the lane backend add only clock gates,
-# port gating and wiring and are not laid out on their own. make synth always takes rk_scd_top whole.
+# lane backend is laid out whole, because its three units gate their own clocks from that port and one
+# clock-tree synthesis must balance the engine's flops against the peel unit's RAM registers. The
+# other units take a gated clock from the top or the decode lane. The top and the decode lane add
+# only clock gates, port gating and wiring and are not laid out on their own. make synth always takes
+# rk_scd_top whole.
+
+# UNIT SETTINGS
+# The macro-heavy units need room around their macros for the clock leaves and the hold buffers at
+# the macro pins. These are the settings of their last layouts, and a command line still overrides
+# them.
+ifeq ($(DESIGN_NAME),rk_lane_backend)
+export CORE_UTILIZATION ?= 30
+export MACRO_PLACE_HALO ?= 5 5
+export CTS_MACRO_CLUSTER_SIZE ?= 2
+export CTS_MACRO_DIAMETER ?= 20
+export REPAIR_BUFFER_PERCENT ?= 40
+endif
+ifeq ($(DESIGN_NAME),rk_predecoder)
+export CORE_UTILIZATION ?= 25
+export MACRO_PLACE_HALO ?= 5 5
+endif
 
 # DESIGN
 export PLATFORM = asap7
@@ -45,9 +63,12 @@ export GDS_ALLOW_EMPTY = fake.*
 # OpenROAD clusters up to four macros under one leaf buffer by default. Where macros sit behind a
 # gated clock among many flops (the lane units), their leaves arrive late against the flops that
 # write them, and hold repair at the macro data pins runs out of buffers. A run can give each macro
-# fewer neighbours with CTS_MACRO_CLUSTER_SIZE; the README's layout notes say which runs did.
+# fewer neighbours with CTS_MACRO_CLUSTER_SIZE, and keep a leaf's macros within CTS_MACRO_DIAMETER
+# um of each other, so that no leaf drives a long wire to a far macro.
 export CTS_MACRO_CLUSTER_SIZE ?= 4
-export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -macro_clustering_size $(CTS_MACRO_CLUSTER_SIZE)
+export CTS_MACRO_DIAMETER ?=
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -macro_clustering_size $(CTS_MACRO_CLUSTER_SIZE) \
+                  $(if $(CTS_MACRO_DIAMETER),-macro_clustering_max_diameter $(CTS_MACRO_DIAMETER) -obstruction_aware)
 export REPAIR_BUFFER_PERCENT ?= 20
 export PRE_CTS_TCL = $(dir $(DESIGN_CONFIG))cts_repair.tcl
 
