@@ -467,9 +467,9 @@ module rk_scd_top
         unit_busy[UNIT_ENGINE_X] || unit_busy[UNIT_ENGINE_Z];
   end
 
-  // A window waits for the budget from the job list insert of its close to the merge's commit
-  // start. At most LIST_DEPTH wait in the job list, one is on offer and one per patch is held in
-  // the lane, so the stamp list never fills.
+  // A window waits for the budget from the cycle after the job list insert of its close to the
+  // merge's commit start. At most LIST_DEPTH wait in the job list, one is on offer and one per patch
+  // is held in the lane, so the stamp list never fills.
   rk_power_ctrl #(
       .STAMP_DEPTH(rk_window_pkg::LIST_DEPTH + 1 + NUM_PATCHES)
   ) u_power (
