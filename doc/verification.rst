@@ -285,6 +285,11 @@ binomial probability at p = 0.1%. A short d = 5 set (``threshold_d5``) runs in `
      - BUDGET_X, BUDGET_Z and DEADLINE written from 3 cycles before to 40 cycles after the engine
        start S of a single-round d = 15 window with 112 defects, with the old and the new value on
        either side of its count. The window must run with the new value exactly when H <= S - 2
+   * - ``limits_in_force_d15``
+     - the same window, with one write landing at H = S - 2 or S - 1 and the lane's budget and
+       DEADLINE written again while it counts. Two windows must commit where the last written
+       values would let them fail, and two must fail where those values would not, so the failure
+       check must take the values in force at S
    * - ``logical_resp_busy``
      - LOGICAL_RESP read from H + 1 of a request until its response, each time after a response
        with valid, result, invalid and expired set. Every read that returns busy must return 0 in
@@ -360,6 +365,20 @@ overran at a charged count of 1,007 or 1,008 at every load from 60 to 112, so th
 runs at a deadline of 65,535. At ``+HEAVY=112`` the heavy window counts 2,179 with 224 touched entries
 (charged count 2,809). Its peel and clear take 683 cycles where 630 are charged, 3.05 per entry, and
 the quiet window is left 376 of its 340.
+
+``held_round_listed_first_d15`` runs the heavy window with B = 100 and two X windows of d = 3
+patches behind it. Patch 1 has a change to single-round mode pending, so the closing round of its
+window 0 is held at the round buffer until the round before it has reached the window manager. Two
+packets of patch 3 (d = 15, predecoder on) with ``+ERASURES`` erasure flags each keep the compressor
+busy ahead of both, and the closing round of a patch 2 window arrives ``+SPACING`` cycles after the
+held round and passes it. The patch 2 window then reaches the engine first, which shows that it was
+listed first. With 90 erasures and a spacing of 120 the two closes are 118 cycles apart, so the limit
+with the terms in listing order lies B = 100 cycles below the limit in close order. The first pass
+runs at a deadline of 65,535, and the second writes the deadline that puts the heavy window's
+charged count halfway between the two limits (902 and 1,002 for a charged count of 952). The heavy
+window must then commit, and the test fails as not built when the charged count falls outside that
+band or the held window reaches the engine first. It fails on a controller that takes the terms in
+listing order (R8-13 in the design review), where the heavy window overran at a charged count of 912.
 
 ``+BUDGET_TRACE`` prints every engine start, change of the waiting windows and overrun of both lanes
 with the controller's count, charge and limit and the windows that the ports show waiting, and the

@@ -301,6 +301,37 @@ module tb_top;
                         REG_FRAME_DATA};
   endfunction
 
+  // BUDGET_X, BUDGET_Z and DEADLINE as written, each in force from H + 2. A reset puts back the
+  // reset values from the cycle after its first one, and the entries stay in the order taken.
+  typedef struct {
+    longint from;
+    bit [11:0] word;
+    int value;
+  } limit_write_t;
+
+  limit_write_t limit_writes[$];
+  bit limits_in_reset;
+
+  function automatic void note_limit_write(bit [11:0] word, int value, longint from);
+    limit_writes.push_back('{from, word, value});
+  endfunction
+
+  function automatic int limit_in_force(bit [11:0] word, longint at);
+    int value = (word == REG_DEADLINE) ? 1440 : 340;
+    foreach (limit_writes[k])
+    if (limit_writes[k].word == word && limit_writes[k].from <= at) value = limit_writes[k].value;
+    return value;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n && !limits_in_reset) begin
+      note_limit_write(REG_BUDGET_X, 340, cycle + 1);
+      note_limit_write(REG_BUDGET_Z, 340, cycle + 1);
+      note_limit_write(REG_DEADLINE, 1440, cycle + 1);
+    end
+    limits_in_reset = !rst_n;
+  end
+
   // Address bits [1:0] are ignored. A partial strobe or a read-only target takes nothing.
   function automatic int apply_write(rk_block_model target, bit [11:0] addr, bit [31:0] data,
                                      bit [3:0] strb);
@@ -311,8 +342,15 @@ module tb_top;
       return target.write_patch_cfg((word - REG_PATCH_CFG) >> 2, data, cycle);
     case (word)
       REG_WEIGHT_CMD: return target.write_weight(data, cycle);
+      REG_BUDGET_X, REG_BUDGET_Z: begin
+        if (target == model) note_limit_write(word, data[15:0], cycle + 2);
+        return RESP_OKAY;
+      end
       REG_DEADLINE: begin
-        if (target == model) frame_check.write_deadline(data[15:0], cycle);
+        if (target == model) begin
+          frame_check.write_deadline(data[15:0], cycle);
+          note_limit_write(word, data[15:0], cycle + 2);
+        end
         return RESP_OKAY;
       end
       REG_FRAME_CLEAR: begin

@@ -91,7 +91,7 @@ task automatic check_time_left(string name, int p, int s, longint close);
     return;
   end
   for (longint t = close + 5; t <= engine_windows[s][ahead].finish; t++) begin
-    longint formula = port_formula(s, engine_windows[s][ahead], t, budget);
+    longint formula = port_formula(s, engine_windows[s][ahead], t);
     if (formula < least) least = formula;
   end
 
@@ -466,8 +466,8 @@ task automatic test_long_wait_far_behind();
              age, engine_windows[0][w].count, charged_count(engine_windows[0][w]),
              first_status_closed(0, heavy_close));
     $display("FIGURE long_wait_far_behind: own limit %0d, formula at the start %0d",
-             own_port_limit(engine_windows[0][w], budget),
-             port_formula(0, engine_windows[0][w], engine_windows[0][w].start, budget));
+             own_port_limit(engine_windows[0][w]),
+             port_formula(0, engine_windows[0][w], engine_windows[0][w].start));
     if (age < LONG_WAIT)
       error($sformatf("long_wait_far_behind: case not built, heavy window age %0d", age));
     if (far_close - heavy_close <= 32767 || far_close >= engine_windows[0][w].start ||
@@ -480,6 +480,179 @@ task automatic test_long_wait_far_behind();
       error($sformatf("long_wait_far_behind: case not built, heavy window charged %0d within %0d",
                       charged_count(engine_windows[0][w]), budget));
   end
+  check_failures_against_limit();
+endtask
+
+// HELD ROUND PASSED BY ANOTHER PATCH
+
+// Patch 1 (d = 3, no predecoder) has a change to single-round mode pending, so the closing round
+// of its window 0 leaves the round buffer only after the window manager has taken the round before
+// it. BURST_PACKETS packets of patch 3 (d = 15, predecoder on, no defects) with +ERASURES erasure
+// flags each keep the compressor busy ahead of both rounds. The closing round of a patch 2 window
+// (d = 3, no predecoder) comes +SPACING cycles after the held round and passes it, so the patch 2
+// window is listed first although it closed later. Both wait in the X lane behind the heavy window
+// of patch 0. No other window closes until that window has committed.
+localparam int BURST_PACKETS = 2;
+localparam int HELD_BUDGET = 100;
+
+task automatic held_round_pass(int plaquettes, int erasures, int spacing, output longint heavy_close,
+                               output longint held_close, output longint passing_close);
+  rk_syn_packet closing;
+  rk_syn_packet burst[$];
+  rk_syn_packet previous;
+  rk_syn_packet held;
+  rk_syn_packet passing;
+  plants[1].set_distance(3);
+  plants[2].set_distance(3);
+  plants[3].set_distance(HEAVY_DISTANCE);
+  fork
+    heavy_stream_start(plaquettes, closing);
+    begin
+      for (int t = -1; t < 4; t++) begin
+        offer(plant_round(1));
+        offer(plant_round(2));
+        wait_cycles(ROUND_CYCLES);
+      end
+      offer(plant_round(2));
+      wait_cycles(ROUND_CYCLES / 2);
+      for (int t = -1; t < 2; t++) begin
+        offer(plant_round(3));
+        wait_cycles(ROUND_CYCLES);
+      end
+    end
+  join
+
+  // Change pending before the burst, so it holds the closing round of patch 1
+  configure(1, 1, 1, 3, 0);
+  for (int k = 0; k < BURST_PACKETS; k++) burst.push_back(erased_round(3, erasures));
+  previous = plant_round(1);
+  held = plant_round(1);
+  back_to_back = 1;
+  offer(closing);
+  foreach (burst[k]) offer(burst[k]);
+  offer(previous);
+  offer(held);
+  back_to_back = 0;
+  wait_accepted_packet(held);
+  passing = plant_round(2);
+  while (cycle < held.accept_cycle + spacing - 9) @(negedge clk);
+  offer(passing);
+  wait_accepted_packet(closing);
+  wait_accepted_packet(passing);
+  heavy_close   = closing.accept_cycle;
+  held_close    = held.accept_cycle;
+  passing_close = passing.accept_cycle;
+  $display("FIGURE held_round_listed_first: heavy close %0d, held close C + %0d, passing close C + %0d",
+           heavy_close, held_close - heavy_close, passing_close - heavy_close);
+
+  // Rest of the streams once the heavy window has committed
+  wait_cycles(8 * ROUND_CYCLES);
+  fork
+    run_patch(0, 2, 1, 0, 0);
+    run_patch(1, 2, 1, 0, 0);
+    run_patch(2, 4, 1, 0, 0);
+    run_patch(3, 2, 1, 0, 0);
+  join
+  drain();
+  configure(1, 1, 0, 3, 0);
+endtask
+
+// Least term of the formula with the stamps of the windows behind taken in the order given
+function automatic longint least_term(longint close, int budget, longint stamps[$]);
+  longint least = longint'(1) << 40;
+  foreach (stamps[k])
+  if (stamps[k] - close - (k + 1) * budget < least) least = stamps[k] - close - (k + 1) * budget;
+  return least;
+endfunction
+
+// The passing window must reach the engine first, which shows that it was listed first
+function automatic bit passed_first(longint held_close, longint passing_close);
+  int held = engine_window_closed_at(0, held_close);
+  int passing = engine_window_closed_at(0, passing_close);
+  if (held < 0 || passing < 0) return 0;
+  return engine_windows[0][passing].start < engine_windows[0][held].start;
+endfunction
+
+// The charged count of the calibration pass must lie above the limit with the terms in listing
+// order and at or below the limit in close order, and the count within the own limit.
+task automatic check_held_round(longint heavy_close, longint held_close, longint passing_close,
+                                int charged, int count);
+  int w = engine_window_closed_at(0, heavy_close);
+  engine_window_t heavy;
+  longint stamps[$];
+  longint base;
+  longint listed;
+  longint closed;
+  if (w < 0) begin
+    error("held_round_listed_first: the heavy window never reached the engine");
+    return;
+  end
+  heavy = engine_windows[0][w];
+  base = heavy.deadline - (heavy.start - heavy.close) - 80;
+  stamps = '{passing_close, held_close};
+  listed = base + least_term(heavy_close, heavy.budget, stamps);
+  stamps = '{held_close, passing_close};
+  closed = base + least_term(heavy_close, heavy.budget, stamps);
+  if (listed < heavy.budget) listed = heavy.budget;
+  if (closed < heavy.budget) closed = heavy.budget;
+  $display(
+      "FIGURE held_round_listed_first: age %0d, calibrated count %0d charged %0d, limit in listing order %0d, in close order %0d, own limit %0d, status %0d",
+      heavy.start - heavy.close, count, charged, listed, closed, own_port_limit(heavy),
+      first_status_closed(0, heavy_close));
+  if (!passed_first(held_close, passing_close))
+    error("held_round_listed_first: case not built, the held window reached the engine first");
+  if (passing_close >= heavy.finish)
+    error($sformatf(
+          "held_round_listed_first: case not built, the passing window closed at %0d after the heavy count stopped at %0d",
+          passing_close, heavy.finish));
+  if (charged <= listed || charged > closed || count > own_port_limit(heavy))
+    error($sformatf(
+          "held_round_listed_first: case not built, charged count %0d outside %0d to %0d or count %0d over %0d",
+          charged, listed + 1, closed, count, own_port_limit(heavy)));
+endtask
+
+// The first pass runs at the largest deadline and places the deadline of the second, so that the
+// heavy window's charged count lies halfway between the two limits.
+task automatic test_held_round_listed_first();
+  int plaquettes = 40;
+  int erasures = 90;
+  int spacing = 120;
+  int charged;
+  int count;
+  int age;
+  int w;
+  longint heavy_close;
+  longint held_close;
+  longint passing_close;
+  longint stamps[$];
+  longint listed;
+  longint closed;
+  void'($value$plusargs("HEAVY=%d", plaquettes));
+  void'($value$plusargs("ERASURES=%d", erasures));
+  void'($value$plusargs("SPACING=%d", spacing));
+  configure(0, 1, 0, HEAVY_DISTANCE, 0);
+  configure(1, 1, 0, 3, 0);
+  configure(2, 1, 0, 3, 0);
+  configure(3, 1, 0, HEAVY_DISTANCE, 1);
+  budget_setup();
+  write_reg(REG_BUDGET_X, HELD_BUDGET);
+  write_reg(REG_BUDGET_Z, HELD_BUDGET);
+
+  set_deadline("held_round_listed_first", CALIBRATION_DEADLINE);
+  held_round_pass(plaquettes, erasures, spacing, heavy_close, held_close, passing_close);
+  heavy_figures("held_round_listed_first", heavy_close, charged, age);
+  w = engine_window_closed_at(0, heavy_close);
+  count = (w >= 0) ? engine_windows[0][w].count : 0;
+  $display("FIGURE held_round_listed_first: passing window first in the engine %0d",
+           passed_first(held_close, passing_close));
+  stamps = '{passing_close, held_close};
+  listed = least_term(heavy_close, HELD_BUDGET, stamps);
+  stamps = '{held_close, passing_close};
+  closed = least_term(heavy_close, HELD_BUDGET, stamps);
+  set_deadline("held_round_listed_first", charged + age + 80 - int'((listed + closed) / 2));
+
+  held_round_pass(plaquettes, erasures, spacing, heavy_close, held_close, passing_close);
+  check_held_round(heavy_close, held_close, passing_close, charged, count);
   check_failures_against_limit();
 endtask
 
@@ -558,3 +731,4 @@ end
 `RK_TEST("close_behind_buffer_d15", test_close_behind_buffer())
 `RK_TEST("quiet_after_touched_d15", test_quiet_after_touched())
 `RK_TEST("long_wait_far_behind_d15", test_long_wait_far_behind())
+`RK_TEST("held_round_listed_first_d15", test_held_round_listed_first())

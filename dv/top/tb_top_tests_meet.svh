@@ -1054,9 +1054,10 @@ task automatic check_discard_behind_heavy(longint heavy_close, longint discard_c
     return;
   end
   heavy = engine_windows[0][w];
-  least = least_port_limit(0, heavy, frame_check.cycle_log[0][0][u], budget);
-  with_discard = frame_check.deadline - (heavy.start - heavy.close) - 80 +
-      ((discard_close - heavy_close - budget < 0) ? discard_close - heavy_close - budget : 0);
+  least = least_port_limit(0, heavy, frame_check.cycle_log[0][0][u]);
+  with_discard = discard_close - heavy_close - heavy.budget;
+  if (with_discard > 0) with_discard = 0;
+  with_discard += heavy.deadline - (heavy.start - heavy.close) - 80;
   $display(
       "FIGURE discard_behind_heavy: heavy window started %0d counted %0d to %0d, status %0d, least formula without the discard %0d, with it %0d",
       heavy.start, heavy.count, heavy.finish, frame_check.status_log[0][0][u], least, with_discard);

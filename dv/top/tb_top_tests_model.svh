@@ -333,6 +333,130 @@ task automatic test_budget_write_at_start();
   judge_sweep(deadline);
 endtask
 
+// LIMITS IN FORCE AGAINST THE LAST WRITES
+
+// Registers of one pass of limits_in_force_d15. The edge write lands with H = S + offset, S the
+// engine start, and the lane's budget and then DEADLINE are written again right after it, while
+// the window counts.
+typedef struct {
+  string name;
+  int s;
+  int budget;
+  int deadline;
+  bit [11:0] edge_addr;
+  int edge_value;
+  int offset;
+  int last_budget;
+  int last_deadline;
+  bit fails;  // the window must fail under the values in force
+} in_force_case_t;
+
+function automatic int own_limit_of(int budget, int deadline, int age);
+  return (deadline - age - 80 > budget) ? deadline - age - 80 : budget;
+endfunction
+
+task automatic in_force_pass(in_force_case_t pass, int lead);
+  bit [11:0] budget_addr = (pass.s == 0) ? REG_BUDGET_X : REG_BUDGET_Z;
+  int budget_x = (pass.s == 0) ? pass.budget : 65535;
+  int budget_z = (pass.s == 1) ? pass.budget : 65535;
+  int budget = pass.budget;
+  int deadline = pass.deadline;
+  rk_syn_packet heavy;
+  longint taken;
+  int w;
+  int k;
+  int age;
+  int count;
+  bit failed;
+  bit allowed;
+  bit allowed_last;
+
+  heavy_start_round(pass.s, budget_x, budget_z, pass.deadline, heavy);
+  axil_write_at(pass.edge_addr, pass.edge_value, heavy.accept_cycle + lead + pass.offset, taken, 1);
+  write_reg(budget_addr, pass.last_budget);
+  write_reg(REG_DEADLINE, pass.last_deadline);
+  drain(30_000);
+
+  w = engine_window_closed_at(pass.s, heavy.accept_cycle);
+  k = update_closed_at(0, pass.s, heavy.accept_cycle);
+  if (w < 0 || k < 0) begin
+    error($sformatf("%s: no engine window or update packet for the close at %0d", pass.name,
+                    heavy.accept_cycle));
+    return;
+  end
+
+  // Values in force at the engine start
+  if (taken - engine_windows[pass.s][w].start <= -2) begin
+    if (pass.edge_addr == REG_DEADLINE) deadline = pass.edge_value;
+    else budget = pass.edge_value;
+  end
+  age = int'(engine_windows[pass.s][w].start - engine_windows[pass.s][w].close);
+  count = engine_windows[pass.s][w].count;
+  failed = frame_check.status_log[0][pass.s][k] == STATUS_FAILED;
+  allowed = count > own_port_limit(engine_windows[pass.s][w]);
+  allowed_last = count > own_limit_of(pass.last_budget, pass.last_deadline, age);
+  $display(
+      "FIGURE %s: H = S%s%0d, count %0d, status %0d, in force B %0d D %0d own limit %0d, last written B %0d D %0d own limit %0d",
+      pass.name, (taken < engine_windows[pass.s][w].start) ? "-" : "+",
+      (taken < engine_windows[pass.s][w].start) ? engine_windows[pass.s][w].start - taken :
+      taken - engine_windows[pass.s][w].start, count, frame_check.status_log[0][pass.s][k], budget,
+      deadline, own_port_limit(engine_windows[pass.s][w]), pass.last_budget, pass.last_deadline,
+      own_limit_of(pass.last_budget, pass.last_deadline, age));
+
+  if (taken - engine_windows[pass.s][w].start != pass.offset)
+    error($sformatf("%s: case not built, the write landed at H = S + %0d instead of S + %0d",
+                    pass.name, taken - engine_windows[pass.s][w].start, pass.offset));
+  if (engine_windows[pass.s][w].budget != budget || engine_windows[pass.s][w].deadline != deadline)
+    error($sformatf("%s: the window holds B %0d and D %0d, the values in force are %0d and %0d",
+                    pass.name, engine_windows[pass.s][w].budget, engine_windows[pass.s][w].deadline,
+                    budget, deadline));
+  if (allowed == allowed_last)
+    error($sformatf("%s: case not built, the last written values give the same verdict",
+                    pass.name));
+  if (failed != pass.fails || allowed != pass.fails)
+    error($sformatf("%s: status %0d at count %0d against the own limit %0d in force", pass.name,
+                    frame_check.status_log[0][pass.s][k], count,
+                    own_port_limit(engine_windows[pass.s][w])));
+endtask
+
+// A heavy single-round window runs alone in its lane, so only its own limit applies. In every pass
+// one write lands in the last cycle that still reaches the window's engine start or in the first
+// that misses it, and both registers are written again while the window counts. Two windows must
+// commit where the last written values would allow them to fail, and two must fail where the last
+// written values would not allow it, so a check that took the last writes would miss the first
+// pair and flag the second.
+task automatic test_limits_in_force();
+  int count[NUM_TYPES];
+  int lead[NUM_TYPES];
+  int age[NUM_TYPES];
+  in_force_case_t passes[$];
+  model.failures_allowed[0] = 1;
+  fork
+    watch_engine_windows();
+  join_none
+  for (int s = 0; s < NUM_TYPES; s++) calibrate_start(s, count[s], lead[s], age[s]);
+  if (lead[0] < 5 || lead[1] < 5) begin
+    error("the engine starts too soon after the closing TLAST to place the writes");
+    return;
+  end
+
+  passes.push_back('{"DEADLINE raised at S - 2", 0, START_LOW,
+                     age[0] + 80 + count[0] - START_MARGIN, REG_DEADLINE,
+                     age[0] + 80 + count[0] + START_MARGIN, -2, START_LOW + 1,
+                     age[0] + 80 + count[0] - START_MARGIN, 0});
+  passes.push_back('{"BUDGET_Z lowered at S - 1", 1, count[1] + START_MARGIN, START_LOW,
+                     REG_BUDGET_Z, START_LOW, -1, START_LOW + 1, START_LOW + 1, 0});
+  passes.push_back('{"BUDGET_X lowered at S - 2", 0, count[0] + START_MARGIN, START_LOW,
+                     REG_BUDGET_X, START_LOW, -2, count[0] + START_MARGIN + 1,
+                     age[0] + 80 + count[0] + START_MARGIN, 1});
+  passes.push_back('{"DEADLINE raised at S - 1", 1, START_LOW,
+                     age[1] + 80 + count[1] - START_MARGIN, REG_DEADLINE,
+                     age[1] + 80 + count[1] + START_MARGIN, -1, START_LOW + 1,
+                     age[1] + 80 + count[1] + START_MARGIN + 1, 1});
+  foreach (passes[n]) in_force_pass(passes[n], lead[passes[n].s]);
+  check_failures_against_limit();
+endtask
+
 // LOGICAL_RESP WHILE BUSY
 
 // A response with valid, result, invalid and expired all set: an expired round after a discard,
@@ -436,4 +560,5 @@ endtask
 `RK_TEST("distance_flush_round_order", test_distance_flush_round_order())
 `RK_TEST("weight_slots_at_header", test_weight_slots_at_header())
 `RK_TEST("budget_write_at_start", test_budget_write_at_start())
+`RK_TEST("limits_in_force_d15", test_limits_in_force())
 `RK_TEST("logical_resp_busy", test_logical_resp_busy())

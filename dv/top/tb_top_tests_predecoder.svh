@@ -460,13 +460,15 @@ endtask
 // ENGINE WINDOWS
 // The count, the touched list and the engine start are not at the ports, so they are read from the
 // power and deadline controller's inputs. The close is found from the age, which needs no offset
-// between the clocks.
+// between the clocks. A window holds the budget and deadline in force at its engine start.
 typedef struct {
   longint start;
   longint close;
   int count;
   longint finish;  // last cycle in which the count moved
   int touched;  // touched-list length in that cycle
+  int budget;
+  int deadline;
 } engine_window_t;
 
 // Charged count: the count plus 45/16 cycles per touched entry, rounded down
@@ -488,7 +490,9 @@ task automatic watch_engine_windows();
       if (!rst_n) continue;
       if (dut.u_power.i_job_start[s]) begin
         stamp_t age = dut.u_power.o_now - dut.u_power.i_job_close_time[s];
-        engine_windows[s].push_back('{cycle, cycle - longint'(age), 0, cycle, 0});
+        int budget = limit_in_force(s == 0 ? REG_BUDGET_X : REG_BUDGET_Z, cycle);
+        int deadline = limit_in_force(REG_DEADLINE, cycle);
+        engine_windows[s].push_back('{cycle, cycle - longint'(age), 0, cycle, 0, budget, deadline});
       end else if (size > 0 && dut.u_power.i_budget_run[s]) begin
         engine_windows[s][size-1].count++;
         engine_windows[s][size-1].finish = cycle;
@@ -501,8 +505,9 @@ endtask
 
 // A window's limit for the charged count before the floor of the budget register, with the lane's
 // other windows that the ports show waiting at cycle t (closed and their update packet not
-// finished), oldest first. With none waiting there is no such limit.
-function automatic longint port_formula(int s, engine_window_t window, longint t, int budget);
+// finished), oldest first. With none waiting there is no such limit. Every term takes the budget
+// that the engine window holds, not the one the window behind will start with.
+function automatic longint port_formula(int s, engine_window_t window, longint t);
   longint queued[$];
   longint tightest = longint'(1) << 40;
   for (int p = 0; p < NUM_PATCHES; p++)
@@ -515,25 +520,24 @@ function automatic longint port_formula(int s, engine_window_t window, longint t
   queued.sort();
   if (queued.size() == 0) return tightest;
   foreach (queued[k]) begin
-    longint term = queued[k] - window.close - (k + 1) * budget;
+    longint term = queued[k] - window.close - (k + 1) * window.budget;
     if (term < tightest) tightest = term;
   end
-  return frame_check.deadline - (window.start - window.close) - 80 + tightest;
+  return window.deadline - (window.start - window.close) - 80 + tightest;
 endfunction
 
 // Limit of the count alone, the window's own deadline
-function automatic longint own_port_limit(engine_window_t window, int budget);
-  longint limit = frame_check.deadline - (window.start - window.close) - 80;
-  return (limit < budget) ? budget : limit;
+function automatic longint own_port_limit(engine_window_t window);
+  longint limit = window.deadline - (window.start - window.close) - 80;
+  return (limit < window.budget) ? window.budget : limit;
 endfunction
 
 // Least limit of the charged count that the ports allow over the window's time
-function automatic longint least_port_limit(int s, engine_window_t window, longint update_tlast,
-                                            int budget);
+function automatic longint least_port_limit(int s, engine_window_t window, longint update_tlast);
   longint least = longint'(1) << 40;
   for (longint t = window.start - 5; t <= update_tlast; t++) begin
-    longint limit = port_formula(s, window, t, budget);
-    if (limit < budget) limit = budget;
+    longint limit = port_formula(s, window, t);
+    if (limit < window.budget) limit = window.budget;
     if (limit < least) least = limit;
   end
   return least;
@@ -542,9 +546,6 @@ endfunction
 // Every failed window must have run its count past its own deadline, or its charged count past
 // the least limit of the windows behind that the ports allow.
 task automatic check_failures_against_limit();
-  bit [31:0] budget[NUM_TYPES];
-  read_reg(REG_BUDGET_X, budget[0]);
-  read_reg(REG_BUDGET_Z, budget[1]);
   for (int p = 0; p < NUM_PATCHES; p++)
   for (int s = 0; s < NUM_TYPES; s++)
   foreach (frame_check.status_log[p][s][k]) begin
@@ -561,11 +562,12 @@ task automatic check_failures_against_limit();
                       frame_check.header_log[p][s][k]));
       continue;
     end
-    least = least_port_limit(s, engine_windows[s][found], update_tlast, budget[s]);
-    own = own_port_limit(engine_windows[s][found], budget[s]);
-    $display("FIGURE patch %0d type %0d header %h failed at count %0d, charged %0d, own limit %0d, least port limit %0d",
+    least = least_port_limit(s, engine_windows[s][found], update_tlast);
+    own = own_port_limit(engine_windows[s][found]);
+    $display("FIGURE patch %0d type %0d header %h failed at count %0d, charged %0d, own limit %0d, least port limit %0d, budget %0d, deadline %0d",
              p, s, frame_check.header_log[p][s][k], engine_windows[s][found].count,
-             charged_count(engine_windows[s][found]), own, least);
+             charged_count(engine_windows[s][found]), own, least, engine_windows[s][found].budget,
+             engine_windows[s][found].deadline);
     if (engine_windows[s][found].count <= own && charged_count(engine_windows[s][found]) <= least)
       error($sformatf("patch %0d type %0d header %h failed at count %0d and charged count %0d within the limits %0d and %0d",
                       p, s, frame_check.header_log[p][s][k], engine_windows[s][found].count,
