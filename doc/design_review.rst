@@ -436,11 +436,17 @@ who had not worked on the controller (R8-13 and R8-14).
        the buffers that fixed part of it pushed setup to -36.1 ps on ``i_engine_node_wr_mask``, and
        repair stopped.
      - high
-     - Open. The SDC window on these ports is wider than the cycle allows once the neighbour is
-       credited with the smallest tree. Either the write side's min delay is taken from the engine
-       unit's own earliest flop, which launches these ports (a per-port credit with its reason), or
-       the engine's and peel unit's trees are balanced in one lane backend layout.
-     - ``make pnr PNR_UNITS=rk_lane_peel`` (fifth layout, stopped in detailed routing)
+     - Open. The lane backend is now laid out whole, so the engine-to-peel writes are internal and
+       one clock-tree synthesis places both ends. Two layouts at full size failed in clock-tree
+       synthesis, where hold repair left 3,015 and 2,805 endpoints short (worst -635.6 and -530.2 ps
+       before repair, -403.6 and -251.4 ps after it) and detailed placement could not place 78 and
+       52 of the hold buffers. Most endpoints are inputs of the backend, timed with the 40 ps
+       neighbour credit against flops clocked 270 to 540 ps after the edge, and the rest are the
+       edge banks' write data, whose macro clocks arrived up to 962 ps after the edge behind a leaf
+       that drove two macros over a long wire. It needs an input credit that follows the top's
+       balanced clock tree, or a shorter tree in the backend, before a third layout.
+     - ``make pnr PNR_UNITS=rk_lane_peel`` (fifth layout, stopped in detailed routing),
+       ``make pnr PNR_UNITS=rk_lane_backend`` (two layouts, both failed in clock-tree synthesis)
    * - R8-6
      - A LOGICAL_RESP read while a request was outstanding showed the previous response's result,
        invalid and expired bits beside busy, so a host that skipped bit 4 took an old result. The
@@ -509,18 +515,33 @@ who had not worked on the controller (R8-13 and R8-14).
        cycles after its own listed in the order 50, 20 give L = 1,079 where the formula in close
        order gives 1,109, and a window that counts 1,080 to 1,109 overruns.
      - medium
-     - Open. The specification now takes the terms in listing order and states the exception and its
-       bound (Budget), and the port bound of Failures under backpressure holds only for windows
-       listed in close order. The fix is to place each close in the list by its stamp.
-     - Worked at the controller's ports in a scratch bench, no test in the suite
+     - The controller places each close in the lane's list by its stamp. It compares the close with
+       every listed entry in parallel by the sign of the 33-bit difference of placed stamps, places
+       it after equal or earlier stamps and moves the later entries up one place, in the same cycle
+       as a leaving entry and a job start mark. The specification takes the terms in close order
+       (Budget), and the port bound of Failures under backpressure no longer depends on the listing
+       order.
+     - Assertions ``a_list_sorted`` and ``a_list_whole``. ``tb_power_ctrl_close_order``: this case,
+       with no overrun at counts of 1,080 and 1,109 and the overrun two cycles after the counted
+       cycle that reaches 1,110, the same charged, the engine's window offered between or after the
+       others, late closes in the cycle of an engine start, of a commit start and during the count,
+       equal stamps, a window leaving from the middle, nine windows offered newest first, three of
+       them across the carry and the wrap of the count, and random traffic with one close in three
+       out of order. Top ``held_round_listed_first_d15`` (charged count 952 between the
+       listing-order limit 902 and the close-order limit 1,002, closes 118 cycles apart). Both failed
+       on the listing-order controller and pass.
    * - R8-14
      - No bench runs longer than 2^32 cycles, so the carry bit of the controller's cycle count is
        always 0 and a stamp is never placed above the count's low bits. A fault that always places
        a stamp below them passes every bench, and the count's assertion checks only its low 32 bits.
      - low
-     - Open. A directed case that starts the count just below 2^32, worked in a scratch bench, gave
-       the formulas exactly. It needs a way into the bench that the shipped benches do not have.
-     - No test
+     - ``a_now_counts`` checks every bit of the 33-bit count. The bench forces the count from
+       outside the RTL to just below 2^32 and 2^33.
+     - ``tb_power_ctrl_count_carry``: per lane and crossing, windows close and start on both sides
+       of it, the count runs across it while the list changes, and one window waits 40,000 cycles
+       across it at a deadline of 65,535. Each is checked at its limit and one past, random traffic
+       crosses both, and all 33 bits of the count are checked in every cycle.
+       ``tb_power_ctrl_close_order`` also crosses both with closes out of order.
    * - R8-15
      - The window manager's third layout, with R8-1, shows a new same-cycle path after global
        routing: the patch configuration at ``i_active_cfg`` decides the close and the list entry

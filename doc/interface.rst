@@ -361,12 +361,12 @@ Budget
     The limit leaves every window waiting behind the engine enough time for its own deadline. A
     window waits in its lane from the cycle in which the window manager lists its close, which is
     the cycle after the close is taken (see Writes near a close) and so after its closing round has
-    passed the round buffer and the defect compressor, until its commit
-    starts in that lane, wherever it is held meanwhile (the window manager's job list, the
-    predecoder or the commit merge). Its commit starts when its header enters the lane's commit
-    queue. Windows can leave out of close order, and each takes only its own stamp with it. The
-    stamp of a window is its close (the cycle of its closing TLAST handshake), however late it is
-    listed. A discard never waits, because it takes no engine time.
+    passed the round buffer and the defect compressor, until its commit starts in that lane,
+    wherever it is held meanwhile (the window manager's job list, the predecoder or the commit
+    merge). Its commit starts when its header enters the lane's commit queue. Windows can leave out
+    of close order, and each takes only its own stamp with it. The stamp of a window is its close
+    (the cycle of its closing TLAST handshake), however late it is listed. A discard never waits,
+    because it takes no engine time.
 
     With C the close of the window in the engine, A its age (from C to the engine's start), B the
     lane's budget register, D the deadline register and S1 to Sq the stamps of the first q other
@@ -404,7 +404,9 @@ Budget
 
     Stamps are 32 bits. The limits equal the formulas as long as every window's commit starts
     less than 2^32 cycles after its close, however late the window is listed. This is the only
-    limit of the stamps. Past it, L0 and L still lie between B and 65,535.
+    limit of the stamps. Past it, L0 and L still lie between B and 65,535 and every window still
+    waits until its commit starts, but the windows that wait beside one past the limit may be taken
+    out of close order. The limits follow the formulas again once the lane has no window waiting.
 
 Failures under backpressure
     A window that the model corrects can still fail by overrun when windows wait behind it, for

@@ -182,12 +182,17 @@ module rk_power_ctrl
     // Place of the new close
     // The close goes after every entry with its stamp or an earlier one. The sign of the difference
     // of placed stamps orders any two stamps less than 2^32 apart, across the wrap of the count.
+    // Past that limit the compare is not transitive, so an entry counts as earlier only when every
+    // entry below it does. The close then has one place and no entry is lost or held twice.
     always_comb begin
+      logic below_earlier;
+      below_earlier = 1'b1;
       for (int k = 0; k < STAMP_DEPTH; k++) begin
         logic [STAMP_W:0] gap;
         gap = close_placed - stamp_r[lane][k];
-        later[k] = i_close_valid && listed[k] && gap[STAMP_W];
-        earlier[k] = listed[k] && !later[k];
+        earlier[k] = below_earlier && listed[k] && !(i_close_valid && gap[STAMP_W]);
+        later[k] = listed[k] && !earlier[k];
+        below_earlier = earlier[k];
       end
       first_later[0] = !earlier[0];
       for (int k = 1; k < STAMP_DEPTH; k++) first_later[k] = earlier[k-1] && !earlier[k];
@@ -195,7 +200,7 @@ module rk_power_ctrl
     end
 
     // Entries move down past a leaving entry and up past the new close. The three takes of an
-    // entry exclude each other while the list is sorted.
+    // entry exclude each other.
     assign leaving_below = {shifted[STAMP_DEPTH-2:0], 1'b0};
 
     always_comb begin
@@ -391,24 +396,44 @@ module rk_power_ctrl
   ) + (STAMP_W + 1)'(1));
 
   // List checks
+  // The list is sorted unless it has held a window past the stamp limit since it was last empty.
   // The next list must hold each kept entry and the new close as often as they occur, each with
   // its own engine mark. With the count of entries this leaves nothing lost or duplicated.
   localparam int ENTRY_W = $bits(window_id_t) + STAMP_W + 2;
 
   logic [NUM_TYPES-1:0] list_sorted;
   logic [NUM_TYPES-1:0] list_whole;
+  logic [NUM_TYPES-1:0] past_limit_r;  // a window past the stamp limit since the list was empty
 
   for (genvar lane = 0; lane < NUM_TYPES; lane++) begin : g_list
     logic [ENTRY_W-1:0] source[STAMP_DEPTH+1];
     logic [STAMP_DEPTH:0] source_valid;
     logic [ENTRY_W-1:0] entry_nxt[STAMP_DEPTH];
+    logic past_limit;
+
+    always_comb begin
+      past_limit = past_limit_r[lane];
+      for (int k = 0; k < STAMP_DEPTH; k++) begin
+        logic [STAMP_W:0] age;
+        age = now_r - stamp_r[lane][k];
+        if ((POS_W'(k) < used_r[lane]) && age[STAMP_W]) past_limit = 1'b1;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || (used_r[lane] == '0)) begin
+        past_limit_r[lane] <= 1'b0;
+      end else begin
+        past_limit_r[lane] <= past_limit;
+      end
+    end
 
     always_comb begin
       list_sorted[lane] = 1'b1;
       for (int k = 1; k < STAMP_DEPTH; k++) begin
         logic [STAMP_W:0] gap;
         gap = stamp_r[lane][k] - stamp_r[lane][k-1];
-        if ((POS_W'(k) < used_r[lane]) && gap[STAMP_W]) list_sorted[lane] = 1'b0;
+        if ((POS_W'(k) < used_r[lane]) && gap[STAMP_W] && !past_limit) list_sorted[lane] = 1'b0;
       end
     end
 
