@@ -84,6 +84,13 @@ the closing window (H <= T + 11), and as free from the header handshake of its l
 on. The specification leaves the response open between the two, so there the model takes the
 design's response and the testbench prints it.
 
+A round of a patch whose disable flush window has just closed is judged by the disable's H against
+the round's TLAST handshake T2. The model holds the round and drops it uncounted for H <= T2 - 3,
+and for H = T2 - 2 when the write response came at H + 4, which shows that the weight unit was
+awake. Otherwise the round has passed the round buffer, so the model counts its detection events and
+outside bits at the old distance before it drops it. The copy of the model that takes the disable
+ahead of the closing round is given the write's real H for this.
+
 A run can dump errors and corrections (``+DUMP=<file>``), and ``dv/scripts/residual_check.py``
 confirms zero residual syndrome and reports logical parity from the dump with NumPy.
 ``four_patch_d15`` writes its dump in every run, and ``make residual`` checks the dump of the last
@@ -234,10 +241,16 @@ binomial probability at p = 0.1%. A short d = 5 set (``threshold_d5``) runs in `
        from T + 5 to T + 32. Up to T + 11 it cancels the flush, from T + 14 the round is dropped
        with none of its events or outside bits counted and the next round opens a new stream. Also
        with no enable, and with a distance change pending, where the round is the reference of the
-       new stream at the new distance. Each case starts from reset and checks every counter. Both
-       fail on the current design, which counts the dropped round's events and outside bits, at
-       some H from T + 13 on opens a stream with the round, and takes the round after a distance
-       change at the old distance
+       new stream at the new distance. Each case starts from reset and checks every counter
+   * - ``late_disable_d3``, ``late_disable_d7``
+     - the same two rounds with no change pending, and a disable written at every H from T + 5 to
+       T + 11, which makes the closing window its flush window. The round behind it (TLAST at
+       T2 = T + 8) is held and dropped uncounted at T + 5, and also at T + 6 when the write response
+       shows that the weight unit was awake. At T + 6 after a wake and from T + 7 on it has passed
+       the round buffer, and its events and outside bits are counted before it is dropped. A later
+       round is dropped and an enable opens a new stream. Each case starts from reset and checks
+       every counter and every later window. Both fail on the current design, which holds the round
+       at T + 6 after a wake
    * - ``cfg_before_first_packet``
      - enable, disable, distance and mode written to an idle patch 7 and 2 cycles before the first
        beat of its next packet, and a dropped packet followed by the next one 1 and 3 cycles after

@@ -551,6 +551,7 @@ package rk_ref_model_pkg;
     rk_patch_cfg cfg_written[NUM_PATCHES];
     rk_patch_cfg cfg_active[NUM_PATCHES];
     bit cfg_pending[NUM_PATCHES];
+    longint cfg_taken[NUM_PATCHES];  // H of the last PATCH_CFG write on an open stream
     bit stream_open[NUM_PATCHES];
     bit [15:0] expected_round[NUM_PATCHES];
     stab_bits_t previous[NUM_PATCHES][NUM_TYPES];
@@ -585,6 +586,15 @@ package rk_ref_model_pkg;
     longint idle_taken[NUM_PATCHES][$];  // H
     longint idle_dropped[NUM_PATCHES][$];  // TLAST of a dropped packet that did not see it, or -1
     int idle_free_placements;
+
+    // A disable flush and the patch's rounds that may have left the round buffer before the disable
+    // was pending. A round whose verdict waits for the write response keeps its counts aside.
+    longint disable_taken[NUM_PATCHES];  // H of the disable, -1 once a round was held
+    int disable_distance[NUM_PATCHES];
+    bit late_undecided[NUM_PATCHES];
+    longint late_defects[NUM_PATCHES][NUM_TYPES];
+    longint late_outside[NUM_PATCHES];
+    int rounds_past_hold;
 
     // Per patch and type lane state
     rk_job jobs[NUM_PATCHES][NUM_TYPES][$];
@@ -642,6 +652,12 @@ package rk_ref_model_pkg;
         clone.cfg_written[p] = cfg_written[p].copy();
         clone.cfg_active[p] = cfg_active[p].copy();
         clone.cfg_pending[p] = cfg_pending[p];
+        clone.cfg_taken[p] = cfg_taken[p];
+        clone.disable_taken[p] = disable_taken[p];
+        clone.disable_distance[p] = disable_distance[p];
+        clone.late_undecided[p] = late_undecided[p];
+        clone.late_defects[p] = late_defects[p];
+        clone.late_outside[p] = late_outside[p];
         clone.stream_open[p] = stream_open[p];
         clone.expected_round[p] = expected_round[p];
         clone.new_stream[p] = new_stream[p];
@@ -690,6 +706,7 @@ package rk_ref_model_pkg;
       clone.failures_allowed = failures_allowed;
       clone.failed_last = failed_last;
       clone.idle_free_placements = idle_free_placements;
+      clone.rounds_past_hold = rounds_past_hold;
       clone.undecided = undecided;
       clone.undecided_taken = undecided_taken;
       clone.undecided_patch = undecided_patch;
@@ -718,6 +735,9 @@ package rk_ref_model_pkg;
         cfg_written[p] = new();
         cfg_active[p] = new();
         cfg_pending[p] = 0;
+        cfg_taken[p] = -1;
+        disable_taken[p] = -1;
+        late_undecided[p] = 0;
         stream_open[p] = 0;
         marked_reference[p] = 0;
         seq[p] = 0;
@@ -787,6 +807,7 @@ package rk_ref_model_pkg;
       cfg_written[p].unpack(value);
       if (stream_open[p]) begin
         cfg_pending[p] = 1;
+        cfg_taken[p]   = taken;
         return 0;
       end
       if (!value[0]) marked_reference[p] = 0;
@@ -980,6 +1001,10 @@ package rk_ref_model_pkg;
       bit structural;
 
       if (keep_packets[p]) accepted[p].push_back(pkt);
+      if (disable_taken[p] >= 0 && pkt.beats == 8 && past_hold(pkt)) begin
+        cnt_dropped++;
+        return;
+      end
       if (!stream_open[p] && idle_base[p] != null) begin
         place_idle_writes(pkt);
         cfg = cfg_active[p];
@@ -1071,10 +1096,54 @@ package rk_ref_model_pkg;
       end
     endfunction
 
-    local function void count_outside(rk_syn_packet pkt, int d);
+    local function int outside_bits(rk_syn_packet pkt, int d);
+      int n = count_bits(pkt.erasures & ~qubit_mask(d));
       for (int s = 0; s < NUM_TYPES; s++)
-      cnt_outside_bits += count_bits({128'b0, pkt.outcomes[s] & ~plaq_mask(s, d)});
-      cnt_outside_bits += count_bits(pkt.erasures & ~qubit_mask(d));
+      n += count_bits({128'b0, pkt.outcomes[s] & ~plaq_mask(s, d)});
+      return n;
+    endfunction
+
+    local function void count_outside(rk_syn_packet pkt, int d);
+      cnt_outside_bits += outside_bits(pkt, d);
+    endfunction
+
+    // A disable whose H is 3 or more cycles before the TLAST handshake T2 of the patch's next
+    // round holds that round, which is then dropped uncounted. A later disable finds the round past
+    // the round buffer, and its events and outside bits are counted at the old distance before the
+    // window manager drops it. At H = T2 - 2 the round is held only when the weight unit was
+    // awake, which the write response tells (settle_cfg_wake).
+    local function bit past_hold(rk_syn_packet pkt);
+      int p = pkt.patch;
+      int d = disable_distance[p];
+      longint lead = pkt.accept_cycle - disable_taken[p];
+      if (lead >= 3) begin
+        disable_taken[p] = -1;
+        return 0;
+      end
+      for (int s = 0; s < NUM_TYPES; s++) begin
+        stab_bits_t outcome = pkt.outcomes[s] & plaq_mask(s, d);
+        late_defects[p][s] = count_bits({128'b0, outcome ^ previous[p][s]});
+        previous[p][s] = outcome;
+      end
+      late_outside[p] = outside_bits(pkt, d);
+      if (lead == 2) late_undecided[p] = 1;
+      else count_past_hold(p);
+      return 1;
+    endfunction
+
+    local function void count_past_hold(int p);
+      for (int s = 0; s < NUM_TYPES; s++) cnt_defects[s] += late_defects[p][s];
+      cnt_outside_bits += late_outside[p];
+      rounds_past_hold++;
+    endfunction
+
+    // Called with the first o_axil_bvalid cycle of a PATCH_CFG write, H + 5 when the weight unit
+    // woke for it and H + 4 when it was awake.
+    function void settle_cfg_wake(int p, longint taken, bit woke);
+      if (!late_undecided[p] || taken != disable_taken[p]) return;
+      late_undecided[p] = 0;
+      if (woke) count_past_hold(p);
+      else disable_taken[p] = -1;
     endfunction
 
     local function void close_stream(int p);
@@ -1175,6 +1244,10 @@ package rk_ref_model_pkg;
           marked_reference[p] = cfg_active[p].enable && cfg_active[p].distance != cfg.distance;
           stream_open[p] = 0;
           clear_buffer(p);
+          if (cfg.enable && !cfg_active[p].enable) begin
+            disable_taken[p] = cfg_taken[p];
+            disable_distance[p] = cfg.distance;
+          end
         end
       end
     endfunction

@@ -302,13 +302,14 @@ module tb_top;
   endfunction
 
   // Address bits [1:0] are ignored. A partial strobe or a read-only target takes nothing.
+  // A write that the model takes ahead of its handshake is given its H in taken.
   function automatic int apply_write(rk_block_model target, bit [11:0] addr, bit [31:0] data,
-                                     bit [3:0] strb);
+                                     bit [3:0] strb, longint taken = -1);
     bit [11:0] word = {addr[11:2], 2'b00};
     if (!is_mapped(word)) return RESP_SLVERR;
     if (strb != 4'hF) return RESP_OKAY;
     if (word >= REG_PATCH_CFG && word < REG_PATCH_CFG + 16)
-      return target.write_patch_cfg((word - REG_PATCH_CFG) >> 2, data, cycle);
+      return target.write_patch_cfg((word - REG_PATCH_CFG) >> 2, data, (taken < 0) ? cycle : taken);
     case (word)
       REG_WEIGHT_CMD: return target.write_weight(data, cycle);
       REG_DEADLINE: begin

@@ -567,6 +567,8 @@ bit [31:0] tracked_data;
 int tracked_seq;
 longint tracked_write_cycle;
 longint tracked_offset;
+bit tracked_aimed;  // the write is aimed at T + tracked_aim
+longint tracked_aim;
 meet_order_e tracked_order;
 longint last_accept_cycle = -1_000_000;
 
@@ -604,6 +606,7 @@ function automatic void settle_tracked();
       tracked_packet.patch, tracked_seq, tracked_packet.accept_cycle
   );
   tracked_armed = 0;
+  tracked_aimed = 0;
   tracked_offset = tracked_write_cycle - tracked_packet.accept_cycle;
   tracked_after_header = header >= 0 && header < tracked_write_cycle;
   tracked_order = meet_order(tracked_offset, tracked_fast, tracked_after_header);
@@ -627,7 +630,8 @@ function automatic void deliver_packet(rk_syn_packet pkt);
     end else begin
       start_alternate();
       tracked_write_first = 0;
-      void'(apply_write(alt_model, tracked_addr, tracked_data, 4'hF));
+      void'(apply_write(alt_model, tracked_addr, tracked_data, 4'hF,
+                        tracked_aimed ? pkt.accept_cycle + tracked_aim : -1));
       alt_model.accept_packet(pkt);
       model.accept_packet(pkt);
     end

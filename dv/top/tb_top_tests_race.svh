@@ -8,6 +8,8 @@ typedef enum {
 
 localparam int RACE_FIRST_OFFSET = 5;
 localparam int RACE_LAST_OFFSET = 32;
+localparam int LATE_DISABLE_FIRST = 5;  // T2 - 3 with the next round's TLAST at T2 = T + 8
+localparam int LATE_DISABLE_LAST = MEET_LAST_EARLY;
 
 int race_probes;
 int race_wrong;
@@ -157,6 +159,150 @@ task automatic race_probe(race_e kind, int d, int offset);
   expect_active(0);
 endtask
 
+// PATCH_CFG write responses. The response comes at H + 5 when the weight unit wakes for the write
+// and at H + 4 when it is awake, which decides a disable at H = T2 - 2.
+longint cfg_response_delay;
+
+function automatic void cfg_response(bit [11:0] addr, longint taken, longint delay);
+  int p = (addr - REG_PATCH_CFG) >> 2;
+  if (delay != 4 && delay != 5) return;
+  cfg_response_delay = delay;
+  model.settle_cfg_wake(p, taken, delay == 5);
+  if (alt_model != null) alt_model.settle_cfg_wake(p, taken, delay == 5);
+endfunction
+
+initial begin : cfg_response_monitor
+  longint aw_at = -1;
+  longint w_at = -1;
+  bit [11:0] addr;
+  longint taken;
+  forever begin
+    @(negedge clk);
+    sample_point();
+    if (!rst_n) begin
+      aw_at = -1;
+      w_at  = -1;
+      continue;
+    end
+    if (axil_awvalid && axil_awready) begin
+      aw_at = cycle;
+      addr  = {axil_awaddr[11:2], 2'b00};
+    end
+    if (axil_wvalid && axil_wready) w_at = cycle;
+    if (axil_bvalid && aw_at >= 0 && w_at >= 0) begin
+      taken = (aw_at > w_at) ? aw_at : w_at;
+      if (addr >= REG_PATCH_CFG && addr < REG_PATCH_CFG + 16)
+        cfg_response(addr, taken, cycle - taken);
+      aw_at = -1;
+      w_at  = -1;
+    end
+  end
+end
+
+// No change is pending when the closing round comes, and a disable is written at H = T + offset
+// with the next round back to back (T2 = T + 8). Up to T + 11 the disable belongs to the closing
+// window, which becomes its flush window. A disable up to T2 - 3 holds the next round, which is
+// dropped with none of its events or outside bits counted. From T2 - 1, and at T2 - 2 when the
+// weight unit wakes for the write, the round is already past the round buffer, so its events and
+// outside bits are counted before it is dropped. A further round is held and dropped, and after an
+// enable the patch opens a new stream.
+task automatic late_disable_probe(int d, int offset);
+  rk_syn_packet closing;
+  rk_syn_packet next;
+  rk_block_model specified;
+  rk_frame_checker specified_check;
+  rk_job job;
+  bit predecoder = predecoder_patches[0];
+  bit [31:0] disable_word = cfg_word(0, 0, d, predecoder);
+  int past_before;
+  int past;
+  int past_needed;
+  longint lead;  // T2 - H
+  int waited = 0;
+  longint taken;
+  string name = $sformatf("d %0d, disable at T+%0d", d, offset);
+  string verdict;
+
+  apply_reset();
+  configure(0, 1, 0, d);
+  wait_ready();
+  race_to_close();
+  while (model.total_pending_jobs() != 0 && waited++ < 20_000) @(negedge clk);
+  wait_cycles(MEET_QUIET_CYCLES);
+
+  plants[0].set_distance(d);
+  closing = plants[0].next_round(1);
+  next = race_round(d);
+  if (!race_close_fast(closing))
+    error($sformatf("%s: case not built, the closing round does not close fast", name));
+  tracked_packet = closing;
+  tracked_addr = REG_PATCH_CFG;
+  tracked_data = disable_word;
+  tracked_packet_seen = 0;
+  tracked_write_seen = 0;
+  tracked_armed = 1;
+  tracked_aim = offset;
+  tracked_aimed = 1;
+  cfg_response_delay = 0;
+  offer(closing);
+  offer(next);
+  wait_accepted_packet(closing);
+
+  // The copy that took the disable ahead of the closing round is the one the specification gives
+  specified = alt_model;
+  specified_check = alt_check;
+  past_before = specified.rounds_past_hold;
+  expect_model_job(name, 0, 0, 1, d);
+  job = specified.jobs[0][0][$];
+  if (!job.flush || !job.top_open || job.distance != d)
+    error($sformatf("%s: the model took no flush window with an open top at d = %0d", name, d));
+  axil_write_at(REG_PATCH_CFG, disable_word, closing.accept_cycle + offset, taken, 1);
+  wait_accepted_packet(next);
+  if (next.first_cycle != closing.accept_cycle + 1 || next.accept_cycle != closing.accept_cycle + 8)
+    error($sformatf(
+          "%s: the next round's beats came from T+%0d to T+%0d, not T+1 to T+8",
+          name,
+          next.first_cycle - closing.accept_cycle,
+          next.accept_cycle - closing.accept_cycle
+          ));
+  wait_cycles(ROUND_CYCLES);
+
+  // A later round is held and dropped, and the enable comes after it
+  send_and_wait(plant_round(0));
+  wait_cycles(ROUND_CYCLES);
+  write_reg(REG_PATCH_CFG, cfg_word(1, 0, d, predecoder));
+  wait_cycles(IDLE_WRITE_MARGIN);
+
+  // A window of the new stream and its end. The copy in the other order may hold windows that
+  // never come, so only the specified one is waited for.
+  run_patch(0, 2 * d + 1, 1, 0, 0);
+  waited = 0;
+  while (waited++ < 20_000 && (specified.jobs[0][0].size() != 0 ||
+                               specified.jobs[0][1].size() != 0))
+    @(negedge clk);
+  resolve_alternate();
+  if (model != specified) begin
+    model = specified;
+    frame_check = specified_check;
+    frame_check.silent = 0;
+  end
+
+  past = specified.rounds_past_hold - past_before;
+  lead = next.accept_cycle - taken;
+  past_needed = lead <= 1 || (lead == 2 && cfg_response_delay == 5);
+  if (past != past_needed)
+    error($sformatf("%s: the model counted %0d rounds past the hold, the case needs %0d", name,
+                    past, past_needed));
+  verdict = $sformatf("response at H+%0d, round held", cfg_response_delay);
+  if (past) verdict = $sformatf("response at H+%0d, round past the hold", cfg_response_delay);
+  race_probes++;
+  race_figures(name, verdict);
+  expect_model_drops(name, 0, 2);
+  expect_drops(name, 0);
+  check_counters();
+  expect_active(0);
+endtask
+
 // Patch 0 alone at the distance given by +D
 task automatic test_disable_race();
   int d = 3;
@@ -177,6 +323,23 @@ task automatic test_disable_race();
            race_probes, race_wrong, meet_cases, meet_cases_free);
 endtask
 
+// Patch 0 alone at the distance given by +D, with no change pending at the close
+task automatic test_late_disable();
+  int d = 3;
+  void'($value$plusargs("D=%d", d));
+  if (d < 3 || d > 11 || d % 2 == 0) begin
+    error($sformatf("late_disable runs at an odd distance from 3 to 11, not %0d", d));
+    return;
+  end
+  set_noise(0, 0.003, 0.003);
+  for (int offset = LATE_DISABLE_FIRST; offset <= LATE_DISABLE_LAST; offset++)
+    late_disable_probe(d, offset);
+  drain(30_000);
+  $display("FIGURE late_disable: %0d probes, %0d with a counter off the model, %0d past the hold",
+           race_probes, race_wrong, model.rounds_past_hold);
+endtask
+
 // DISPATCH
 
 `RK_TEST("disable_race", test_disable_race())
+`RK_TEST("late_disable", test_late_disable())
