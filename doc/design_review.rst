@@ -13,7 +13,9 @@ the fix before R4-7 changed it. A sixth reading, of the long-wait fix, added the
 interface specification against the ports wherever two requests meet, added the rows from R7-1 on.
 The rows from R8-1 on come from the unit layouts' timing reports, from the release tests of the
 stamps, the disable race and the model, and from a reading of the 32-bit stamp change by a reviewer
-who had not worked on the controller (R8-13 and R8-14).
+who had not worked on the controller (R8-13 and R8-14). A reading of the close-order list of
+R8-13 and of the registered close entry of R8-15, by a reviewer who had no part in either, added
+R9-1.
 
 .. list-table::
    :header-rows: 1
@@ -490,8 +492,14 @@ who had not worked on the controller (R8-13 and R8-14).
      - low
      - Open, and stated in the specification (Streams and round order). Holding every round of a
        patch behind its previous round would close it, at one round per about 15 cycles for a patch
-       sending back to back instead of one per 8.
-     - No test
+       sending back to back instead of one per 8. The tests of the range found that a disable at
+       T + 6 (T2 - 2) while the weight unit wakes for it still holds the round, whose events and
+       outside bits then go uncounted, where the specification gives the hold at T2 - 2 only with the
+       unit awake and the model counts the round.
+     - ``late_disable_d3`` and ``late_disable_d7`` (a disable at every H from T + 5 to T + 11 with
+       no change pending and the next round back to back, each case from reset, every counter and
+       every later window checked against the model). Both fail at T + 6 and are listed as known
+       issues.
    * - R8-11
      - The frame took a window's latency as a 16-bit difference of stamps. A window committed 65,601
        cycles after its close read as 65 cycles, was not counted late and landed in histogram bin 0.
@@ -553,3 +561,18 @@ who had not worked on the controller (R8-13 and R8-14).
        registered source, with its reason in the SDC, or a register on the close entry with the
        cycle taken back elsewhere on the path to the close, is needed before a fourth layout.
      - ``make pnr PNR_UNITS=rk_window_manager`` (third layout, stopped after global routing)
+   * - R9-1
+     - A window that waits more than 2^32 cycles, past the stamp limit, makes the compare of the
+       close-order insert of R8-13 non-transitive. With A listed, the count moved on 2^31 + 10
+       cycles, B listed, the count moved on 2^31 + 200 and C listed, A counts as later than C and B
+       as earlier, so the insert writes C twice and drops B. The lost and doubled entries stay until
+       reset, and the doubled one holds L at B for every later window of the lane.
+     - low
+     - An entry counts as earlier than the new close only when every entry below it does, so the
+       close has one place and no entry is lost or held twice. Past the limit the waiting windows
+       may be taken out of close order, as the specification now states (Budget), and the limits
+       follow the formulas again once the lane has no window waiting. The sortedness assertion
+       skips a list that has held a window past the limit since it was last empty.
+     - ``tb_power_ctrl_past_limit`` (this case, the list checked after each step, the commits
+       empty it, and the next window meets its own limit exactly). It failed on the first form of
+       the insert.
