@@ -86,13 +86,13 @@ Both long runs and the burst beside quiet patches were run again on commit 3851e
 | Cover points of the test plan hit | all | 79 of 79 | `make coverage` |
 | Planted faults killed | all, at most 2 waived | 32 of 34 killed, 2 waived as equivalent (lane, row 22, and power, row 36), in the CI run of the paragraph below | `make mutants` |
 | Window order, union-find roots and merges, ingress order and drop counts, predecoder leave order and pairs | proved | every proof, cover and harness simulation passes, bounded at the depths given in `formal/README.rst` and `formal/predecoder/README.rst`, 196 s at 5 jobs in the CI run of the paragraph below | `make formal` |
-| Cells and area of the full design, ASAP7 | | 242,553 cells, 70,812 µm² of which macros 38,802 µm², 141 macros, 33,940 flops, 17 clock gates | `make synth` |
-| Setup slack at 384 MHz, slow corner, before placement | >= 0 | +167 ps (to `o_syn_tready`), +810 ps between registers | `make synth` |
-| Hold slack, fast corner, before clock-tree synthesis | >= 0 | -2.3 ps at macro write-enable pins, total -2,069 ps | `make synth` |
-| Control outputs of the netlist known after reset from X (Icarus) | every cycle after reset | all, in each of the 5,723 cycles checked after a 4-cycle reset, STATUS.ready at cycle 2,056, 6 windows committed, 103 s and 0.88 GB | `make gls-reset` |
-| Top-level tests on the netlist (Verilator), self-checking against the model | pass | `gap_late_short` passes (31,470 cycles, both lanes, the predecoder, egress stalls and a logical readout, 383 s with its dump), `four_patch_d15` passes (60,132 cycles, four d = 15 patches at p = 0.1%, 72 windows, p99.9 latency 495 cycles, engine duty 9.6% (X) and 10.4% (Z), 781 s with its dump) | `make gls-top`, `make power-quiet` |
-| Power at the slow corner before placement, `gap_late_short` on the netlist, 31,471 cycles | | 36.11 mW (internal 17.17, switching 0.19, leakage 18.75), macros 33.71 mW (93.4%), clock-gated units 35.06 mW (97.1%), logic shared with free-running flops 0.006 mW | `make power` |
-| Quiet-chip power, same corner, four d = 15 patches at p = 0.1% (`four_patch_d15`), 60,134 cycles | | 47.88 mW (internal 28.79, switching 0.35, leakage 18.73), macros 44.94 mW (93.9%), clock-gated units 46.82 mW (97.8%), logic shared with free-running flops 0.007 mW | `make power-quiet` |
+| Cells and area of the full design, ASAP7 | | 253,726 cells, 72,359 µm² of which macros 38,802 µm², 141 macros, 36,214 flops, 17 clock gates, commit 00e8902 | `make synth` |
+| Setup slack at 384 MHz, slow corner, before placement | >= 0 | +161 ps (to `o_syn_tready`), +520 ps between registers, commit 00e8902 | `make synth` |
+| Hold slack, fast corner, before clock-tree synthesis | >= 0 | -2.3 ps at macro write-enable pins, total -2,062 ps, commit 00e8902 | `make synth` |
+| Control outputs of the netlist known after reset from X (Icarus) | every cycle after reset | all, in each of the 5,723 cycles checked after a 4-cycle reset, STATUS.ready at cycle 2,056, 6 windows committed, 147 s and 0.93 GB, commit 00e8902 | `make gls-reset` |
+| Top-level tests on the netlist (Verilator), self-checking against the model | pass | `gap_late_short` passes (31,470 cycles, both lanes, the predecoder, egress stalls and a logical readout, 383 s with its dump), `four_patch_d15` passes (60,132 cycles, four d = 15 patches at p = 0.1%, 72 windows, p99.9 latency 495 cycles, engine duty 9.6% (X) and 10.4% (Z), 781 s with its dump), netlist of commit 13644e7 | `make gls-top`, `make power-quiet` |
+| Power at the slow corner before placement, `gap_late_short` on the netlist, 31,471 cycles | | 36.11 mW (internal 17.17, switching 0.19, leakage 18.75), macros 33.71 mW (93.4%), clock-gated units 35.06 mW (97.1%), logic shared with free-running flops 0.006 mW, netlist of commit 13644e7 | `make power` |
+| Quiet-chip power, same corner, four d = 15 patches at p = 0.1% (`four_patch_d15`), 60,134 cycles | | 47.88 mW (internal 28.79, switching 0.35, leakage 18.73), macros 44.94 mW (93.9%), clock-gated units 46.82 mW (97.8%), logic shared with free-running flops 0.007 mW, netlist of commit 13644e7 | `make power-quiet` |
 | Unit layouts | routed, no DRC, slack >= 0 | at the SDC's current credit of 40 ps the ingress, the weight table, the Pauli frame, the host registers, the power controller and the lane commit unit routed clean, and the defect compressor's earlier layout passes; the local predecoder and the lane engine unit routed clean at the earlier credit of 500 ps and need new layouts; the lane peel unit (hold, R8-5) and the window manager (setup, R8-15) not (table below) | `make pnr`, `make pnr-sta` |
 
 The test, coverage, residual, formal and mutant figures come from `.ci/run` on a clean clone of
@@ -222,12 +222,11 @@ repair buffers (`REPAIR_BUFFER_PERCENT`) and set the macros per clock leaf
 (`CTS_MACRO_CLUSTER_SIZE`). A layout resumes from its last finished step when its sources have not
 changed.
 
-The gate-level runs take the flattened netlist of `make synth`. The synthesis, gate-level and power
-figures above come from the netlist of commit 13644e7. The RTL has changed since in the power
-controller (R5-2 and R5-3), the window manager and the host registers' drop count (R7-1), the
-reset gating of four top outputs (R7-2), the 32-bit close stamps (R6-1, R8-11), the window
-manager's skid buffer (R8-1), the round hold at the ingress (R8-9), and the frame read and the busy
-LOGICAL_RESP (R8-2, R8-6), and the netlist has not been built again. Icarus runs the reset from X
+The gate-level runs take the flattened netlist of `make synth`. The synthesis and reset figures above
+come from the netlist of commit 00e8902, which has the close-order list of the power controller and
+the registered close entry of the window manager. The power controller has changed since (known
+issues). The netlist test and power figures come from the netlist of commit 13644e7, because the
+netlist build of 00e8902 was stopped to leave the machine to the layouts and the CI run. Icarus runs the reset from X
 (`make gls-reset`) with the installed ASAP7 cell models, and every control output is known in every
 cycle after reset.
 Verilator runs the top-level tests on the netlist, self-checking against the model as at RTL
@@ -254,20 +253,22 @@ and macro behind a clock gate, the gates and the logic that feeds only those end
 of both totals is the fake macros' own figures (known issues). Without the macros the design draws
 2.40 mW on `gap_late_short` and 2.94 mW on the quiet chip.
 
-Cells and area per unit from `make synth` (units mapped again with their hierarchy kept):
+Cells and area per unit from `make synth` on commit 00e8902 (units mapped again with their hierarchy
+kept):
 
 | Unit | Cells | Area (µm²) |
 | --- | --- | --- |
-| Decode lane 0 (with predecoder 18,120, backend 33,590: engine unit 15,321, peel unit 17,292, commit unit 977) | 51,716 | 24,335 |
-| Window manager | 33,347 | 8,424 |
-| Weight table and configuration | 29,734 | 5,590 |
-| Pauli frame | 22,301 | 3,487 |
-| Ingress | 12,861 | 2,335 |
-| Power and deadline controller | 11,944 | 1,605 |
-| Host registers and statistics | 5,995 | 984 |
-| Defect compressor | 1,301 | 188 |
+| Decode lane 0 (with predecoder 18,492, backend 34,188: engine unit 15,322, peel unit 17,697, commit unit 1,169) | 52,686 | 24,461 |
+| Window manager | 34,900 | 8,693 |
+| Weight table and configuration | 29,918 | 5,608 |
+| Pauli frame | 22,677 | 3,556 |
+| Power and deadline controller | 20,201 | 2,638 |
+| Ingress | 16,946 | 2,947 |
+| Host registers and statistics | 6,098 | 999 |
+| Defect compressor | 1,478 | 217 |
 
-Lane 1 is within 3% of lane 0. The sums differ a little from the flat netlist.
+The power controller grew from 11,944 cells with the close-order list of R8-13. Lane 1 is within 3%
+of lane 0. The sums differ a little from the flat netlist.
 
 ## Known issues
 
