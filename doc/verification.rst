@@ -479,17 +479,17 @@ the count in every cycle. The model adds the offset of the forced start to its c
 The controller's assertions are turned off for the clock edge that sees each jump, because the
 count's own assertion would fire there.
 
+The two runs above pass on the controller as it stands. ``tb_power_ctrl_close_order`` failed on the controller
+that took the windows behind in listing order: every out-of-order case overran at the listing-order
+limit, for example at a count of 1,080 in the case of R8-13. With the model switched to listing
+order, the same run agreed with that controller in every cycle, directed limits apart.
+
 ``tb_power_ctrl_past_limit`` lists three windows with waits of 2^31 + 10 and 2^31 + 200 cycles
 between them, so that the first is older than the third by more than the stamp limit, and checks
 that each lane lists each of them exactly once, that their commit starts empty the lists, and that
 a window alone after them overruns exactly one count past its own deadline, as one before them does.
 It failed on the first form of the close-order insert, which wrote the third window twice and lost
 the second (R9-1 in the design review).
-
-Both runs pass on the controller as it stands. ``tb_power_ctrl_close_order`` failed on the controller
-that took the windows behind in listing order: every out-of-order case overran at the listing-order
-limit, for example at a count of 1,080 in the case of R8-13. With the model switched to listing
-order, the same run agreed with that controller in every cycle, directed limits apart.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
