@@ -479,9 +479,9 @@ the count in every cycle. The model adds the offset of the forced start to its c
 The controller's assertions are turned off for the clock edge that sees each jump, because the
 count's own assertion would fire there.
 
-The two runs above pass on the controller as it stands. ``tb_power_ctrl_close_order`` failed on the controller
-that took the windows behind in listing order: every out-of-order case overran at the listing-order
-limit, for example at a count of 1,080 in the case of R8-13. With the model switched to listing
+The two runs above pass on the controller as it stands. ``tb_power_ctrl_close_order`` failed on the
+controller that took the windows behind in listing order: every out-of-order case overran at the
+listing-order limit, for example at a count of 1,080 in the case of R8-13. With the model switched to listing
 order, the same run agreed with that controller in every cycle, directed limits apart.
 
 ``tb_power_ctrl_past_limit`` lists three windows with waits of 2^31 + 10 and 2^31 + 200 cycles
