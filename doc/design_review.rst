@@ -557,10 +557,20 @@ R9-1.
        the seal is now offered in that cycle. It takes about 718 ps between the two generic
        1,000 ps port budgets and misses by 114.5 ps (TNS -4,575.7 ps).
      - high
-     - Open. ``i_active_cfg`` leaves flops in the weight unit, so a budget that follows from that
-       registered source, with its reason in the SDC, or a register on the close entry with the
-       cycle taken back elsewhere on the path to the close, is needed before a fourth layout.
-     - ``make pnr PNR_UNITS=rk_window_manager`` (third layout, stopped after global routing)
+     - The window manager registers the close entry towards the power controller, so
+       ``o_stamp_valid``, ``o_stamp_id`` and ``o_stamp_time`` leave flops loaded at the job list
+       insert, and the controller lists the close one cycle later. The controller takes a stamp only
+       in a cycle in which the window manager's clock runs, and an insert comes only while the unit
+       is busy, so each stamp is listed once and never late. The specification lists a close in the
+       cycle after it is taken (Budget), and the port bound of Failures under backpressure is
+       unchanged. ``o_seal_valid`` and ``o_round_taken`` still follow the configuration in the same
+       cycle, as the architecture's timing table states. Open until a routed layout confirms it.
+     - Assertions ``a_stamp_after_insert``, ``a_stamp_one_cycle`` and ``a_busy_at_insert``,
+       ``tb_window_manager``, the ``window_order`` proofs and every top test.
+       ``make pnr PNR_UNITS=rk_window_manager`` (fourth layout, stopped in detailed routing to
+       leave the machine to the CI run): after global routing no path reaches ``o_stamp_*`` from an
+       input, the worst setup slack is +1.2 ps from ``i_active_cfg`` to ``o_seal_valid`` and hold is
+       +22.6 ps
    * - R9-1
      - A window that waits more than 2^32 cycles, past the stamp limit, makes the compare of the
        close-order insert of R8-13 non-transitive. With A listed, the count moved on 2^31 + 10

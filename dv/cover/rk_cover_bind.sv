@@ -331,6 +331,7 @@ module rk_scd_top_cover
     input patch_cfg_t   [NUM_PATCHES-1:0]             active_cfg,
     input logic         [NUM_PATCHES-1:0]             stream_idle,
     input logic         [  NUM_TYPES-1:0][       7:0] waiting,  // listed for the budget
+    input logic                                       close_pending,  // on its way to the list
     input logic         [  NUM_TYPES-1:0]             engine_listed,
     input logic         [  NUM_TYPES-1:0]             job_start,
     input logic         [  NUM_TYPES-1:0]             budget_run,
@@ -359,7 +360,7 @@ module rk_scd_top_cover
   end
 
   always_comb begin
-    in_flight = 1'b0;
+    in_flight = close_pending;
     three_queued = 1'b0;
     budget_extended = 1'b0;
     for (int lane = 0; lane < NUM_TYPES; lane++) begin
@@ -542,6 +543,7 @@ bind rk_scd_top rk_scd_top_cover u_cover (
     .active_cfg    (active_cfg),
     .stream_idle   (stream_idle),
     .waiting       ({8'(u_power.used_r[1]), 8'(u_power.used_r[0])}),
+    .close_pending (stamp_valid),
     .engine_listed ({|u_power.engine_r[1], |u_power.engine_r[0]}),
     .job_start     (job_start),
     .budget_run    (budget_run),
