@@ -93,7 +93,7 @@ Both long runs and the burst beside quiet patches were run again on commit 3851e
 | Top-level tests on the netlist (Verilator), self-checking against the model | pass | `gap_late_short` passes (31,470 cycles, both lanes, the predecoder, egress stalls and a logical readout, 383 s with its dump), `four_patch_d15` passes (60,132 cycles, four d = 15 patches at p = 0.1%, 72 windows, p99.9 latency 495 cycles, engine duty 9.6% (X) and 10.4% (Z), 781 s with its dump), netlist of commit 13644e7 | `make gls-top`, `make power-quiet` |
 | Power at the slow corner before placement, `gap_late_short` on the netlist, 31,471 cycles | | 36.11 mW (internal 17.17, switching 0.19, leakage 18.75), macros 33.71 mW (93.4%), clock-gated units 35.06 mW (97.1%), logic shared with free-running flops 0.006 mW, netlist of commit 13644e7 | `make power` |
 | Quiet-chip power, same corner, four d = 15 patches at p = 0.1% (`four_patch_d15`), 60,134 cycles | | 47.88 mW (internal 28.79, switching 0.35, leakage 18.73), macros 44.94 mW (93.9%), clock-gated units 46.82 mW (97.8%), logic shared with free-running flops 0.007 mW, netlist of commit 13644e7 | `make power-quiet` |
-| Unit layouts | routed, no DRC, slack >= 0 | at the SDC's current credit of 40 ps the ingress, the weight table, the Pauli frame, the host registers, the power controller and the lane commit unit routed clean, and the defect compressor's earlier layout passes; the local predecoder and the lane engine unit routed clean at the earlier credit of 500 ps and need new layouts; the lane peel unit (hold, R8-5) and the window manager (setup, R8-15) not (table below) | `make pnr`, `make pnr-sta` |
+| Unit layouts | routed, no DRC, slack >= 0 | at the SDC's credit of 40 ps the compressor, the ingress, the weight table, the Pauli frame, the host registers and the power controller routed clean, the power controller before its last change (R9-1); the window manager's fourth layout met timing after global routing (+1.2 ps) and was stopped in detailed routing; the lane backend failed twice in clock-tree synthesis (R8-5); the predecoder has only its layout at 500 ps (table below) | `make pnr`, `make pnr-sta` |
 
 The test, coverage, residual, formal and mutant figures come from `.ci/run` on a clean clone of
 commit 3851ee2 with an empty HOME, run with `TEST_JOBS=5 TOP_JOBS=5 FORMAL_JOBS=5 MUTANT_JOBS=4`
@@ -104,123 +104,87 @@ have changed since.
 The full design is over 40,000 cells, so `make pnr` lays it out unit by unit from one config and
 SDC (`syn/flow/config.mk`, `syn/constraints.sdc`), and the top is timed whole by `make synth` only.
 The units are the ingress, the defect compressor, the window manager, the local predecoder
-(`rk_predecoder` with its array and stores), the three units of the lane backend, the Pauli frame,
-the weight table and configuration, the host registers and the power controller, each at full size.
-The lane backend is split along its own structure:
-
-- the engine unit (`rk_lane_engine`), the growth engine with the union-find tracker and the touched
-  list,
-- the peel unit (`rk_lane_peel`), the peeler, the clear behind it, the node RAM and the edge banks,
-- the commit unit (`rk_lane_commit`), the commit merge, the commit start for the budget and the
-  lane ready.
-
-The node RAM and the edge banks sit with the peeler, because its walk runs from the RAM output to
-the next read address in the same cycle through more logic than the engine's root lookups. The
-touched list sits with the engine, which writes it, because the peeler and the clear read it from
-counters and take its output into registers. Every signal between the three units is registered on
-one side at least. It leaves a flop or the read output of a RAM wrapper, or it reaches a flop or a
-macro pin through little more than a multiplexer. The engine's root lookups still run from the read
-data at its inputs to the next read address at its outputs. The SDC therefore gives the RAM ports
-of the engine and peel units budgets of their own that share this one cycle (R5-1 in the design
-review), and the generic 1,000 ps on the other ports. Every unit has one clock port, on which the SDC
-creates the clock. The lane units take the ungated clock and their enables and gate their clocks
-inside, so each clock tree has one root. The top (clock gates of the other units and port gating),
-the decode lane (`rk_decode_lane`: the predecoder's clock gate and the masking of its job ready) and
-the lane backend (`rk_lane_backend`: wiring between its units) are not laid out on their own. Layout
-figures at 384 MHz, slow corner for setup and the worse corner for hold, with the neighbour credit
-of the SDC that each row was timed with (below the table):
+(`rk_predecoder` with its array and stores), the lane backend (`rk_lane_backend`: the growth engine
+with the union-find tracker and the touched list, the peeler with the node RAM and the edge banks,
+and the commit merge), the Pauli frame, the weight table and configuration, the host registers and
+the power controller, each at full size. Every unit has one clock port, on which the SDC creates the
+clock. The three units of the lane backend gate their clocks inside from that port, so one
+clock-tree synthesis places the engine's flops and the peel unit's RAM registers, and the writes
+between them are internal. The top (clock gates of the other units and port gating) and the decode
+lane (`rk_decode_lane`: the predecoder's clock gate and the masking of its job ready) are not laid out
+on their own. The config sets the macro halo, utilization and clock leaves of the lane backend and the
+predecoder, which need room around their macros. Layout figures at 384 MHz, slow corner for setup and
+the worse corner for hold, with the neighbour credit of the SDC that each row was timed with (below
+the table):
 
 | Unit | Cells | Area (µm²) | Utilization | Setup WNS | Setup TNS | Hold WNS | Router DRC | Routed | Credit |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| Defect compressor | 1,493 | 207 | 44% | +556.2 ps | 0 | +0.3 ps (slow) | 0 | yes, on earlier RTL | 40 ps (`make pnr-sta`) |
+| Defect compressor | 1,842 | 251 | 46% | +602.7 ps | 0 | +24.6 ps (slow) | 0 | yes, on this release's RTL | 40 ps |
 | Host registers and statistics | 9,361 | 1,259 | 43% | +170.0 ps | 0 | +38.4 ps (slow) | 0 | yes | 40 ps |
-| Ingress | 22,050 (1 macro) | 3,395 (macros 275) | 42% | +28.1 ps | 0 | +9.8 ps (fast) | 0 | yes, on this release's RTL | 40 ps |
+| Ingress | 22,050 (1 macro) | 3,395 (macros 275) | 42% | +28.1 ps | 0 | +9.8 ps (fast) | 0 | yes | 40 ps |
 | Local predecoder (`rk_predecoder`), 5 µm macro halo, 25% | 22,698 (4 macros) | 4,113 (macros 1,101) | 26% | +544.8 ps | 0 | +35.5 ps | 0 | yes | 500 ps |
-| Lane engine unit (`rk_lane_engine`) | 18,522 (28 macros) | 9,795 (macros 7,705) | 42% | +192.9 ps | 0 | +22.2 ps | 0 | yes | 500 ps |
-| Lane peel unit (`rk_lane_peel`), 5 µm halo, 30% | 30,923 after global routing (30 macros) | | 33% | -36.1 ps at `i_engine_node_wr_mask` to the node RAM's write register, flow estimate after global routing | -1,315 ps | -404.4 ps at 2,408 endpoints, flow estimate after global routing | | stopped in detailed routing (fifth layout, R8-5) | 50 ps |
-| Lane commit unit (`rk_lane_commit`) | 1,610 | 204 | 51% | +221.1 ps | 0 | +23.9 ps (slow) | 0 | yes | 40 ps (50 ps in the layout) |
-| Power and deadline controller | 21,149 | 2,788 | 41% | +218.3 ps | 0 | +48.9 ps (slow) | 0 | yes, on this release's RTL | 40 ps |
+| Lane backend (`rk_lane_backend`), 5 µm halo, 30% | 29,920 after synthesis (58 macros), 41,328 in clock-tree synthesis | 19,960 after synthesis | 31% | no violation at clock-tree synthesis | 0 | -251.4 ps at 2,805 endpoints after repair, placement estimate | | failed in clock-tree synthesis (two layouts, R8-5) | 40 ps |
+| Power and deadline controller | 25,173 | 3,262 | 41% | +157.5 ps | 0 | +47.6 ps (fast) | 0 | yes, on commit ae89dfc (close order, before R9-1) | 40 ps |
 | Pauli frame | 29,709 | 4,147 | 40% | +255.0 ps | 0 | +49.7 ps (fast) | 0 | yes, third layout | 40 ps (50 ps in the layout) |
-| Window manager | 43,570 after global routing (12 macros) | | 42% | -114.5 ps at `o_stamp_id` from `i_active_cfg`, flow estimate after global routing (R8-15) | -4,575.7 ps | +20.4 ps, flow estimate after global routing | | stopped after global routing (third layout) | 40 ps |
+| Window manager | 43,309 after global routing (12 macros) | | 42% | +1.2 ps at `o_seal_valid` from `i_active_cfg`, flow estimate after global routing | 0 | +22.6 ps, flow estimate after global routing | | stopped in detailed routing (fourth layout) | 40 ps |
 | Weight table and configuration | 36,386 (4 macros) | 5,969 (macros 1,101) | 43% | +199.3 ps | 0 | +24.5 ps (fast) | 0 | yes, third layout | 40 ps (50 ps in the layout) |
 
 Figures without a stage are the signoff STA of `make pnr` on the routed design with extracted
-parasitics. The default macro halo is 2 µm and the default utilization 40%. The compressor ran
-before the TNS lines were added to the STA script, and its TNS is given as 0 because its worst slack
-is positive at both corners. The compressor and the ingress were laid out on earlier code, and
-their own RTL has not changed since. The lane units, the predecoder, the power controller and the
-host registers ran on the code as it stands. The engine unit was laid out with the lane RAM shares
-of an earlier SDC (1,200 ps read, 1,304 ps engine) and timed again against the current one with `make pnr-sta`, which gives its
-setup figure. With the SDC it was laid out with, its setup slack was +342.9 ps.
+parasitics. The default macro halo is 2 µm and the default utilization 40%. The ingress, the host
+registers, the Pauli frame and the weight table were laid out on commit f36c067, whose RTL of those
+units is this release's. The compressor was laid out again on f36c067 at 40 ps (2,546 s at one
+router thread beside other work), and its RTL has not changed since. The power controller was laid out on commit ae89dfc, with the close-order list of R8-13, in 6,838 s at 3 router threads beside other work. Its worst setup path ends at the list's stamp registers, and the prefix that R9-1 added to the insert since has not been laid out. The predecoder's
+layout is from the earlier credit of 500 ps. Its routed design is not kept, so it has not been timed
+against 40 ps and needs a new layout. The weight table, the Pauli frame and the commit unit were laid
+out with a credit of 50 ps and timed again at 40 ps with `make pnr-sta`, which gives their figures.
 
-The SDC credited a neighbouring unit with 500 ps of clock latency on min paths when the rows marked
-500 ps were laid out. It now credits 40 ps, the least over the routed units of a tree's earliest
-flop less its skew (R8-4 in the design review), and `make pnr` fails a unit whose own tree is below
-it. The routed designs of the 500 ps rows are not kept, so they have not been timed against 40 ps,
-and each needs a new layout. The weight table, the Pauli frame and the commit unit were laid out
-with a credit of 50 ps and timed again at 40 ps with `make pnr-sta`, which gives their figures. The
-host registers were laid out at 40 ps on this release's RTL (busy LOGICAL_RESP and the frame read
-wake), in 903 s at 3 router threads. The compressor's row is its layout with 500 ps timed again at
-40 ps, and its RTL has gained the 32-bit close stamp since.
+The SDC credits a neighbouring unit with 40 ps of clock latency on min paths, the least over the
+routed units of a tree's earliest flop less its skew (R8-4 in the design review), and `make pnr`
+fails a unit whose own tree is below it.
 
-The predecoder's first layout routed with no DRC violation but stopped on the final power-grid
-check, because rows that started 2 µm past a macro (the platform's row halo) left a 3 µm sliver at
-the core edge that no power strap crossed. The config now starts the rows at the placement halo, and
-the second layout passed every step of the flow (8,099 s at 3 router threads).
+The window manager's fourth layout ran on the RTL with the registered close entry of R8-15, which is
+this release's. After global routing no path reached `o_stamp_valid`, `o_stamp_id` or
+`o_stamp_time` from an input, and the worst setup slack was +1.2 ps from `i_active_cfg` to
+`o_seal_valid`, after the flow had resized four cells on it and on `o_round_taken`. It was stopped in
+detailed routing, 40 minutes in, to leave the machine to the CI run of this release, so it has no
+signoff figures and does not count as an attempt. Its third layout, before the register, had shown
+-114.5 ps to `o_stamp_id`, and its second -142.7 ps from `i_evt` to `o_evt_ready`, since removed by
+the skid buffer of R8-1.
 
-The weight table's third layout, on the code as it stands, routed clean in 7,466 s at 3 router
-threads. Its first two were stopped in detailed routing, the second in its first iteration at 8 GB
-beside two other routes. The window manager's second layout ran on the code before the drop of a
-disabled patch's round (R7-1) and was stopped when its detailed route began, because it could not
-have finished before the figures were recorded. Its global-routing stage showed the event at
-`i_evt` deciding `o_evt_ready` in the same cycle through about 730 ps of logic, which the skid buffer
-of R8-1 has since taken out. Its third layout, on this release's RTL at 5 router threads, showed
-after global routing a new same-cycle path from `i_active_cfg` to `o_stamp_id` at -114.5 ps (R8-15),
-which the seal offer in the cycle of the round's end made, and it was stopped there because it could
-not pass.
+The lane backend was laid out whole twice on commit f36c067, beside the compressor's layout and
+simulations. Both runs stopped in clock-tree synthesis, where the flow repairs
+hold and then legalizes the buffers it added:
 
-The Pauli frame's third layout, with the registered frame read of R8-2, routed clean in 2,789 s at 3
-router threads. Its second layout had shown -4.6 ps after global routing on the read from
-`i_frame_rd_addr` to `o_frame_rd_data`, a same-cycle path between two registers of the host block.
+- First layout, two macros to a clock leaf: hold repair found 3,015 endpoints short, the worst at
+  -635.6 ps, and left -403.6 ps at the edge banks' write data. Detailed placement then could not
+  place 78 of the buffers it had added.
+- Second layout, from the same placement, with a leaf's macros kept within 20 µm of each other
+  (`CTS_MACRO_DIAMETER`): 2,805 endpoints, the worst at -530.2 ps, -251.4 ps left at the same pins,
+  and 52 buffers that could not be placed.
 
-Before the split the lane backend was laid out whole, twice, and neither run reached detailed
-routing (clock skew between four clock roots, then memory). Since the split each lane unit has one
-clock root, and we record the layouts of the engine and peel units below, one line each.
+The timing of the first run's tree shows two causes. The backend's inputs are timed with the 40 ps
+credit, while its own flops are clocked 270 to 540 ps after the edge at the fast corner, so each
+input path needs up to about 450 ps of hold buffers. And an edge-bank leaf drove two macros over a
+long wire, so their write clock arrived up to 962 ps after the edge, and the other subtrees were
+delayed to match it. A third layout needs an input credit for the backend that follows the top's
+balanced clock tree, or a shallower tree in the backend, with macro placement that leaves a leaf
+beside every macro. A layout at a reduced size was not tried, because the package fixes the node
+address fields for d = 15 and no smaller build of them has been elaborated or tested.
 
-- Engine unit, first layout: default halo and utilization, stopped in detailed routing to leave
-  memory to the tests (setup +350.7 ps and hold +19.7 ps estimated after global routing).
-- Engine unit with a 6 µm halo on the pin edge and 1 µm on the other: macro placement failed,
-  because the macros with their halos took 20,295 of the 23,977 µm² of the floorplan.
-- Engine unit, default halo and utilization, macros clustered two to a clock leaf: routed clean in
-  5,910 s at 3 threads, 630 hold buffers, 9.5 GB at the peak of detailed routing.
-- Peel unit, first layout (default halo and utilization, read share 600 ps): stopped in clock-tree
-  synthesis. The read data missed its share by 520.1 ps, because the share holds the macros' clock
-  latency, and hold repair stopped at the flow's cap of 20% of the instances in buffers.
-- Peel unit, 6/1 µm halo, one macro to a clock leaf: OpenROAD's clock-tree synthesis crashed (a
-  clustering of one macro left no sinks).
-- Peel unit, 6/1 µm halo, two macros to a clock leaf, read share 1,200 ps: stopped in clock-tree
-  synthesis, -85.0 ps at the read data and hold at the buffer cap (1,440 endpoints, -167.5 ps). The
-  bottom row of node RAM macros had their clock leaves up to 69 µm away, because no free sites lay
-  next to them, and their clock arrived 387 to 695 ps after the edge.
-- Peel unit, 5 µm halo, 30% utilization, two macros to a clock leaf, read share 1,200 ps: stopped in
-  clock-tree synthesis, -119.9 ps at the read data, and hold left at -30.1 ps when repair reached
-  the buffer cap after 4,649 buffers.
-- Peel unit, 5 µm halo, 30% utilization, two macros to a clock leaf, read share 1,350 ps, buffer
-  cap 40%: hold repaired at clock-tree synthesis with 5,560 buffers, and global routing left one
-  endpoint short, `o_touched_rd_en` at -11.5 ps against the generic 1,000 ps output budget. Its
-  detailed route, at 2 threads on a shared machine, had finished its first iteration (10,448
-  violations, 10 GB) when this was written, so it has no signoff figures.
-- Peel unit, fifth layout, as the fourth with a credit of 50 ps and the touched-list read ports on
-  the write side's shares (split since as in R8-3):
-  the hold repair at clock-tree synthesis found 5,204 endpoints and could not fix the RAM write
-  registers, and global routing left hold at -404.4 ps and setup at -36.1 ps (R8-5). It was stopped
-  in detailed routing, because it could not pass.
+Before the backend was laid out whole its units were laid out alone, with the SDC's shares of the
+lane RAM ports (since removed), one line each:
 
-The read share of the lane RAM ports was therefore raised from 600 to 1,350 ps and taken from the
-engine's share (R5-1 in the design review), and the config lets a run raise the flow's cap on
-repair buffers (`REPAIR_BUFFER_PERCENT`) and set the macros per clock leaf
-(`CTS_MACRO_CLUSTER_SIZE`). A layout resumes from its last finished step when its sources have not
-changed.
+- Engine unit, routed clean at the earlier credit of 500 ps: 18,522 cells (28 macros), setup
+  +192.9 ps, hold +22.2 ps, 5,910 s at 3 threads. Its first layout was stopped to free memory.
+- Commit unit, routed clean at 50 ps: 1,610 cells, setup +221.1 ps, hold +23.9 ps at 40 ps.
+- Peel unit, five layouts: the first three stopped in clock-tree synthesis (read data over its share,
+  hold repair at the buffer cap, a crash with one macro to a leaf), the fourth reached detailed
+  routing with one endpoint short after global routing, and the fifth, at 50 ps, left hold at
+  -404.4 ps at 2,408 endpoints and setup at -36.1 ps after global routing (R8-5).
+
+The config lets a run raise the flow's cap on repair buffers (`REPAIR_BUFFER_PERCENT`) and set the
+macros per clock leaf (`CTS_MACRO_CLUSTER_SIZE`) and their spread (`CTS_MACRO_DIAMETER`). A layout
+resumes from its last finished step when its sources have not changed.
 
 The gate-level runs take the flattened netlist of `make synth`. The synthesis and reset figures above
 come from the netlist of commit 00e8902, which has the close-order list of the power controller and
@@ -279,28 +243,23 @@ The rest of the list is here.
   Results are bit-exact, so only the schedule is affected, and the block-level latency target is met
   with room. What is left: the peeler's scan still spends a cycle on every visited entry, the next
   frontier is not prefetched during the fuse, and a union takes 3 cycles on the one node-RAM read port.
-- `make pnr` does not pass. The SDC now credits a neighbouring unit with 40 ps of clock latency on
-  min paths, from the smallest routed clock tree (R8-4 in the design review), where the earlier
-  layouts had 500 ps. The ingress, the weight table, the Pauli frame, the host registers, the power
-  controller and the lane commit unit have been laid out since and pass at 40 ps. The defect compressor, timed again at 40 ps with
-  `make pnr-sta`, passes, but its RTL has gained the 32-bit close stamp since its layout. The local
-  predecoder and the lane engine unit routed clean with 500 ps, their routed designs are not kept,
-  and each needs a new layout, as does the compressor.
-- The ingress and the power controller were laid out again on this release's RTL at 40 ps and
-  routed clean (2,473 s at 3 and 1,615 s at 4 router threads). The ingress grew from 15,824 to 22,050
-  cells with the per-patch queues of the round hold (R8-9), and its setup slack fell from +252.5 ps
-  to +28.1 ps.
-- The window manager's third layout, with the skid buffer of R8-1, no longer shows the path from
-  `i_evt` to `o_evt_ready`, but it shows a new one from `i_active_cfg` to `o_stamp_id` at -114.5 ps
-  after global routing (R8-15). It was stopped there. A budget on `i_active_cfg` that follows from
-  its registered source in the weight unit, or a register on the close entry, is needed before a
-  fourth layout.
-- The lane peel unit cannot close hold on the lane RAM write ports with the new credit (R8-5).
-  Its fifth layout, with a credit of 50 ps, reached -404.4 ps of hold at 2,408 endpoints
-  after global routing, where the engine's writes reach the RAM wrappers' write registers with 100 ps
-  of write share and a clock that arrives 400 to 700 ps late, and the repair pushed setup to
-  -36.1 ps. It was stopped in detailed routing. A per-port min delay from the engine unit's own
-  tree, or one layout of the lane backend with balanced trees, is needed before another attempt.
+- `make pnr` does not pass. The lane backend failed twice in clock-tree synthesis (R8-5, below), and
+  the local predecoder has been laid out only at the earlier credit of 500 ps. Its routed design is
+  not kept, so it needs a new layout at 40 ps. The power controller routed clean with the
+  close-order list of R8-13 (+157.5 ps setup at the list's stamp registers), but the prefix added to
+  its insert since (R9-1) lengthens that path and has not been laid out.
+- The window manager's fourth layout, with the registered close entry of R8-15, was stopped in
+  detailed routing to leave the machine to the CI run. After global routing its worst setup slack
+  was +1.2 ps, from `i_active_cfg` to `o_seal_valid`, the path that the seal offer in the closing
+  cycle keeps, so the routed figure may fall below zero. If it does, the per-patch close compare can
+  be taken before the patch multiplexer.
+- The lane backend, laid out whole at full size, failed twice in clock-tree synthesis (R8-5 in the
+  design review, layout notes above). Hold repair left 3,015 and then 2,805 endpoints short, -403.6
+  and -251.4 ps after repair, and detailed placement could not place 78 and 52 of the buffers it
+  added. The backend's inputs are timed with the 40 ps neighbour credit against flops clocked up to
+  540 ps after the edge, and an edge-bank clock leaf drove two macros over a long wire. It needs an
+  input credit that follows the top's balanced clock tree, or a shallower tree in the backend,
+  before a third layout. A layout at a reduced size was not tried.
 - The touched-list charge of 45/16 cycles per entry is below the peel and clear of a worst-shaped
   window, which takes up to 5 cycles per entry and 11 per window (R4-8 and R8-12 in the design
   review). A charge that covers it made two Z windows of `four_patch_d15_long_seed104` overrun and
@@ -308,22 +267,24 @@ The rest of the list is here.
   behind, so the charge was left as it is. Windows behind a worst-shaped window can be delayed by up
   to about 2 cycles per touched entry of it and 11 cycles, less the 80-cycle reserve, which can make
   them late and lowers the own limit of one that needs more than the budget register.
-- A disable written from 2 cycles before the next round's TLAST to the last cycle that still belongs
-  to the closing window (T + 6 to T + 11 when the rounds come back to back) can find that round past
-  the round buffer. It is dropped and counted, but its detection events and outside bits
-  are counted too, as the interface specification states (R8-10). No test places a disable there.
-- A round held for a pending change can let a window of another patch that closed later be listed
-  first, and the lane budget takes its terms in listing order, so such a pair can lower the limit
-  by up to the smaller of the budget register and the distance between the two closes. The
-  interface specification states it (Budget), and no test drives it (R8-13).
-- No bench runs the power controller past 2^32 cycles, so the carry bit of its cycle count and the
-  placement of a stamp that is above the count's low bits are exercised by no test (R8-14).
-- `check_failures_against_limit`, `port_formula` and `own_port_limit` in the top testbench take the
-  DEADLINE and budget registers last written, not the ones in force at the engine's start. A test
-  that writes them between a window's start and its check can report a wrong bound.
+- `late_disable_d3` and `late_disable_d7` fail (R8-10). A disable written at H = T2 - 2, 2 cycles
+  before the TLAST handshake of the next round sent back to back (T + 6), while the weight unit
+  wakes for it (response at H + 5), still holds that round, so its detection events and outside bits
+  are not counted. The interface specification (Streams and round order) guarantees the hold at
+  T2 - 2 only while the weight unit is awake and says that a later write can find the round past the
+  round buffer, and the model counts the round as past. The round is dropped and counted, and the
+  frame updates and every later window match the model. From T + 7 to T + 11 the design counts the
+  round as stated. Either the specification states the hold at T2 - 2 whatever the weight unit does,
+  once the design's outcome with the unit awake at T2 - 1 is known, or the design is changed.
 - The power figures come from the netlist before placement (gate-level paragraph above). A figure
   with the clock trees and wire parasitics needs a routed layout of the whole design, which
   `make pnr` does not make, so the power of the laid-out chip is not known.
+- The synthesis and reset figures come from the netlist of commit 00e8902, and the netlist test and
+  power figures from that of 13644e7, because the netlist build of 00e8902 was stopped. The power
+  controller's RTL has changed since in two places that the netlist does not have: a close is placed
+  by a prefix of the earlier entries, which gives the same list within the stamp limit and keeps
+  every window past it (a review finding), and the list's sortedness check skips a list that has
+  held a window past the limit.
 - The netlist build spends most of its verilation in module inlining. Verilator 5.052 counts the
   instances of a cell's type once for every instance (`inEdges().size()` in the inlining decision),
   about 4.7 billion list steps for the 34,000 flops, 33,000 AO21 cells and the rest, whatever is
@@ -339,9 +300,9 @@ The rest of the list is here.
   the design, so `held_count`, `predecoder_switch`, the long run and a traced budget test fail on the
   netlist by design. The gate-level runs use `gap_late_short` and `four_patch_d15`, which have none of
   them.
-- Hold before clock-tree synthesis misses by 2.3 ps at macro write-enable pins in `make synth`. The
-  layouts repair hold after clock-tree synthesis (the predecoder and the lane backend both reached
-  +20 ps with the flow's 20 ps margin).
+- Hold before clock-tree synthesis misses by 2.3 ps at macro write-enable pins in `make synth`
+  (total -2,062 ps). The layouts repair hold after clock-tree synthesis, and every unit that routed
+  reached positive hold with the flow's 20 ps margin.
 - The lane budget gives every window behind the engine its own deadline (interface specification,
   Budget). A window counts from the cycle the window manager lists its close, so a window whose
   closing round is still in the round buffer when the count of the window ahead stops is not
