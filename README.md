@@ -107,7 +107,8 @@ was hit 8 times) and `make coverage` and `make residual` passed. `make formal` p
 clone of f62ff15 (871 s at 2 jobs). Its `make mutants` was stopped, because an earlier run left
 behind on the same folder wrote into it, so the planted-fault row below is still that of 3851ee2. The
 rows of the two changed units were run again on this code: the power rows (20 killed, 36 survives
-and stays waived) and the window rows (6, 7, 9, 10, 11 and 37, all killed). Only documents have changed since.
+and stays waived) and the window rows (6, 7, 9, 10, 11 and 37, all killed). Only documents have
+changed since.
 
 The full design is over 40,000 cells, so `make pnr` lays it out unit by unit from one config and
 SDC (`syn/flow/config.mk`, `syn/constraints.sdc`), and the top is timed whole by `make synth` only.
