@@ -95,7 +95,7 @@ Both long runs and the burst beside quiet patches were run again on commit 3851e
 | Quiet-chip power, same corner, four d = 15 patches at p = 0.1% (`four_patch_d15`), 60,134 cycles | | 47.88 mW (internal 28.79, switching 0.35, leakage 18.73), macros 44.94 mW (93.9%), clock-gated units 46.82 mW (97.8%), logic shared with free-running flops 0.007 mW, netlist of commit 13644e7 | `make power-quiet` |
 | Unit layouts | routed, no DRC, slack >= 0 | at the SDC's credit of 40 ps the compressor, the ingress, the weight table, the Pauli frame, the host registers and the power controller routed clean, the power controller before its last change (R9-1); the window manager's fourth layout met timing after global routing (+1.2 ps) and was stopped in detailed routing; the lane backend failed twice in clock-tree synthesis (R8-5); the predecoder has only its layout at 500 ps (table below) | `make pnr`, `make pnr-sta` |
 
-The test, coverage, residual, formal and mutant figures come from this release's code. `.ci/run` on
+The test, coverage, residual and formal figures come from this release's code. `.ci/run` on
 a clean clone of commit dca9afe with an empty HOME (`TEST_JOBS=4 TOP_JOBS=4 FORMAL_JOBS=4
 MUTANT_JOBS=3`), beside two layouts and a netlist build, passed lint and elab, and `make test` took
 2,645 s (100 tests passing, `tb_lane_targets`, `late_disable_d3` and `late_disable_d7` failing as
@@ -105,7 +105,7 @@ list alone as the windows in flight. Commit f62ff15 also counts a close on its w
 on that clone the top testbench was built again, the distance and disable tests ran again (the point
 was hit 8 times) and `make coverage` and `make residual` passed. `make formal` passed on a clean
 clone of f62ff15 (871 s at 2 jobs). Its `make mutants` was stopped, because an earlier run left
-behind on the same folder wrote into it, so the planted-fault row below is still that of 3851ee2. The
+behind on the same folder wrote into it, so the planted-fault row above is still that of 3851ee2. The
 rows of the two changed units were run again on this code: the power rows (20 killed, 36 survives
 and stays waived) and the window rows (6, 7, 9, 10, 11 and 37, all killed). Only documents have
 changed since.
