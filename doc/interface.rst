@@ -182,12 +182,19 @@ other patches pass it meanwhile. When that close is the flush window of a disabl
 dropped and counted as a dropped packet, none of its detection events or outside bits are counted
 whatever the timing of a later enable, and the first packet of the patch after the enable opens a new
 stream. When the close is the flush window of a distance change, the held round is the reference of the
-new stream. The hold acts on a change that is pending when the round would leave. Let T2 be the cycle
-of the TLAST handshake of the round. A write with H <= T2 - 3 is pending in time, and a write with
-H <= T2 - 2 also when the weight unit is awake. A later write can find the round already past the round
-buffer. Such a round of a disabled patch is dropped and counted by the window manager after its
-detection events and outside bits have been counted, and a later enable still comes into force only
-after that drop.
+new stream. The hold acts on a change that is pending in cycle L, in which the round's first beat
+would leave the round buffer. A write with H <= L - 4 is pending in time, and a write with H = L - 3
+also when the weight unit is awake. A later write finds the round already past the round buffer. Such
+a round of a disabled patch is dropped and counted by the window manager after its detection events
+and outside bits have been counted, and a later enable still comes into force only after that drop.
+
+Let T2 be the cycle of the TLAST handshake of the round. L is T2 + 1 when the round finds the round
+buffer empty and the compressor done with every earlier round. When the round follows, back to back,
+a packet that meets the conditions of the second item under Writes near a close (its first beat in the
+cycle after that packet's TLAST, so T2 = T + 8), L is T2 + 2, because the compressor spends one cycle
+on the end of the earlier round. Otherwise L can be later by the compressor's work on earlier rounds.
+A write that is in time for L = T2 + 1 is then in time too, and for a later write it is free whether
+the round is held.
 
 A round that arrives with the first flag of a new stream while the window manager still holds the old
 stream open is handled as a gap. After a distance-change flush the patch's stream stays open for the
