@@ -484,10 +484,11 @@ controller that took the windows behind in listing order: every out-of-order cas
 listing-order limit, for example at a count of 1,080 in the case of R8-13. With the model switched to listing
 order, the same run agreed with that controller in every cycle, directed limits apart.
 
-``tb_power_ctrl_past_limit`` lists three windows with waits of 2^31 + 10 and 2^31 + 200 cycles
-between them, so that the first is older than the third by more than the stamp limit, and checks
-that each lane lists each of them exactly once, that their commit starts empty the lists, and that
-a window alone after them overruns exactly one count past its own limit L0, as one before them does.
+``tb_power_ctrl_past_limit`` runs the controller bench without its model. It lists three windows
+with waits of 2^31 + 10 and 2^31 + 200 cycles between them, so that the first is older than the
+third by more than the stamp limit, and checks that each lane lists each of them exactly once, that
+their commit starts empty the lists, and that a window alone after them overruns exactly one count
+past its own limit L0, as one before them does.
 It failed on the first form of the close-order insert, which wrote the third window twice and lost
 the second (R9-1 in the design review).
 

@@ -5,12 +5,14 @@ module tb_power_ctrl
     parameter bit LONG_WAITS = 1'b0,  // only the cases with waits and stamp distances past 2^15
     parameter bit WRAP_MARKS = 1'b0,  // with LONG_WAITS, only the cases of R6-1 and R6-2
     parameter bit CLOSE_ORDER = 1'b0,  // closes offered out of stamp order
-    parameter bit COUNT_CARRY = 1'b0  // the count started below 2^32 and 2^33
+    parameter bit COUNT_CARRY = 1'b0,  // the count started below 2^32 and 2^33
+    parameter bit PAST_LIMIT = 1'b0  // only the windows listed across the stamp limit, no model
 );
 
   int seed = 11;  // +seed=N overrides
-  localparam int WATCHDOG = (LONG_WAITS || COUNT_CARRY) ? 4_000_000 : 2_000_000;
-  localparam int ERROR_LIMIT = (LONG_WAITS || CLOSE_ORDER || COUNT_CARRY) ? 200 : 10;
+  localparam int WATCHDOG =
+      PAST_LIMIT ? 100_000 : (LONG_WAITS || COUNT_CARRY) ? 4_000_000 : 2_000_000;
+  localparam int ERROR_LIMIT = (LONG_WAITS || CLOSE_ORDER || COUNT_CARRY || PAST_LIMIT) ? 200 : 10;
   localparam int JOBS = 2000;  // per lane
   localparam int IO_RESERVE = 80;
   localparam int BEHIND = 7;  // waiting windows that the limit counts
@@ -296,132 +298,136 @@ module tb_power_ctrl
       $fatal(1, "TEST FAILED: watchdog at %0d cycles, jobs %0d and %0d", cycles, jobs_done[0],
              jobs_done[1]);
 
-    if (!rst_n) begin
-      if (unit_en !== '1) fail("enables low in reset");
-      expect_en   = '1;
-      since_reset = 0;
-      last_close  = 0;
-      foreach (count[l]) begin
-        close_window(l);
-        count[l] = 0;
-        charge[l] = 0;
-        expect_overrun[l] = 1'b0;
-        job_seen[l] = 1'b0;
-        mismatch_told[l] = 1'b0;
-        ran_last[l] = 1'b0;
-        listed[l].delete();
-        snapshots[l].delete();
-      end
-    end else begin
-      if (unit_en !== expect_en) fail($sformatf("enables %b, expected %b", unit_en, expect_en));
-      if (now !== stamp_of(since_reset))
-        fail($sformatf("now %0d, expected %0d", now, stamp_of(since_reset)));
-      if (CLOSE_ORDER || COUNT_CARRY) begin
-        if (u_dut.now_r !== 33'(longint'(since_reset) + time_offset))
-          fail($sformatf("count %0d, expected %0d", u_dut.now_r,
-                         33'(longint'(since_reset) + time_offset)));
-        if (now == '0) carries++;
-        if (u_dut.now_r[32]) high_cycles++;
-      end
-      for (int lane = 0; lane < NUM_TYPES; lane++) begin
-        if (overrun[lane] !== expect_overrun[lane] && !mismatch_told[lane]) begin
-          fail($sformatf(
-               {"lane %0d overrun %0d, expected %0d ",
-                "(age %0d count %0d charge %0d own %0d limit %0d)"},
-               lane,
-               overrun[lane],
-               expect_overrun[lane],
-               age[lane],
-               count[lane],
-               charge[lane],
-               own[lane],
-               limit[lane]
-               ));
-          mismatch_told[lane] = 1'b1;
+    // The past-limit cases check the controller without the model
+    if (!PAST_LIMIT) begin
+      if (!rst_n) begin
+        if (unit_en !== '1) fail("enables low in reset");
+        expect_en   = '1;
+        since_reset = 0;
+        last_close  = 0;
+        foreach (count[l]) begin
+          close_window(l);
+          count[l] = 0;
+          charge[l] = 0;
+          expect_overrun[l] = 1'b0;
+          job_seen[l] = 1'b0;
+          mismatch_told[l] = 1'b0;
+          ran_last[l] = 1'b0;
+          listed[l].delete();
+          snapshots[l].delete();
         end
-      end
-      gated_cycles += NUM_UNITS - $countones(unit_en);
-      for (int unit = 0; unit < NUM_UNITS; unit++) begin
-        if (unit_en[unit]) unit_high[unit]++;
-        else unit_low[unit]++;
-      end
-      for (int lane = 0; lane < NUM_TYPES; lane++) begin
-        if (!unit_en[int'(UNIT_ENGINE_X)+lane] &&
-            (unit_en[int'(UNIT_PRE_X)+lane] || unit_en[int'(UNIT_PEEL_X)+lane]))
-          lane_split[lane]++;
-      end
+      end else begin
+        if (unit_en !== expect_en) fail($sformatf("enables %b, expected %b", unit_en, expect_en));
+        if (now !== stamp_of(since_reset))
+          fail($sformatf("now %0d, expected %0d", now, stamp_of(since_reset)));
+        if (CLOSE_ORDER || COUNT_CARRY) begin
+          if (u_dut.now_r !== 33'(longint'(since_reset) + time_offset))
+            fail($sformatf("count %0d, expected %0d", u_dut.now_r,
+                           33'(longint'(since_reset) + time_offset)));
+          if (now == '0) carries++;
+          if (u_dut.now_r[32]) high_cycles++;
+        end
+        for (int lane = 0; lane < NUM_TYPES; lane++) begin
+          if (overrun[lane] !== expect_overrun[lane] && !mismatch_told[lane]) begin
+            fail($sformatf(
+                 {"lane %0d overrun %0d, expected %0d ",
+                  "(age %0d count %0d charge %0d own %0d limit %0d)"},
+                 lane,
+                 overrun[lane],
+                 expect_overrun[lane],
+                 age[lane],
+                 count[lane],
+                 charge[lane],
+                 own[lane],
+                 limit[lane]
+                 ));
+            mismatch_told[lane] = 1'b1;
+          end
+        end
+        gated_cycles += NUM_UNITS - $countones(unit_en);
+        for (int unit = 0; unit < NUM_UNITS; unit++) begin
+          if (unit_en[unit]) unit_high[unit]++;
+          else unit_low[unit]++;
+        end
+        for (int lane = 0; lane < NUM_TYPES; lane++) begin
+          if (!unit_en[int'(UNIT_ENGINE_X)+lane] &&
+              (unit_en[int'(UNIT_PRE_X)+lane] || unit_en[int'(UNIT_PEEL_X)+lane]))
+            lane_split[lane]++;
+        end
 
-      check_protocol();
-      for (int lane = 0; lane < NUM_TYPES; lane++) begin
-        int behind[$];
-        int offered[$];
-        if (job_start[lane]) close_at_start[lane] = close_of(lane, job_id[lane]);
-        track_list(lane);
-        behind_seen(lane, behind, offered);
-        if (job_start[lane]) begin
-          close_window(lane);
-          age[lane] = since_reset - close_at_start[lane];
-          if (age[lane] > largest_age) largest_age = age[lane];
-          job_seen[lane] = 1'b1;
-          mismatch_told[lane] = 1'b0;
-          first_eval[lane] = 1'b1;
-          limit_held[lane] = 1'b0;
-          since_start[lane] = 0;
-          took_floor[lane] = 1'b0;
-          took_formula[lane] = 1'b0;
-          expect_overrun[lane] = 1'b0;
-          count[lane] = 0;
-          charge[lane] = 0;
-        end else if (job_seen[lane]) begin
-          since_start[lane]++;
+        check_protocol();
+        for (int lane = 0; lane < NUM_TYPES; lane++) begin
+          int behind[$];
+          int offered[$];
+          if (job_start[lane]) close_at_start[lane] = close_of(lane, job_id[lane]);
+          track_list(lane);
+          behind_seen(lane, behind, offered);
+          if (job_start[lane]) begin
+            close_window(lane);
+            age[lane] = since_reset - close_at_start[lane];
+            if (age[lane] > largest_age) largest_age = age[lane];
+            job_seen[lane] = 1'b1;
+            mismatch_told[lane] = 1'b0;
+            first_eval[lane] = 1'b1;
+            limit_held[lane] = 1'b0;
+            since_start[lane] = 0;
+            took_floor[lane] = 1'b0;
+            took_formula[lane] = 1'b0;
+            expect_overrun[lane] = 1'b0;
+            count[lane] = 0;
+            charge[lane] = 0;
+          end else if (job_seen[lane]) begin
+            since_start[lane]++;
 
-          // The limit is taken once at the fourth cycle and then whenever the count has moved
-          if (since_start[lane] >= FIRST_LIMIT && (ran_last[lane] || !limit_held[lane])) begin
-            last_limit  = limit[lane];
-            own[lane]   = own_limit(lane, age[lane]);
-            limit[lane] = budget_limit(lane, age[lane], close_at_start[lane], behind);
-            if (first_eval[lane]) first_limit[lane] = limit[lane];
-            if (CLOSE_ORDER || COUNT_CARRY) begin
-              int in_offer_order;
-              bit above;
-              in_offer_order = budget_limit(lane, age[lane], close_at_start[lane], offered);
-              above = stamp_of(close_at_start[lane]) > stamp_of(since_reset);
-              foreach (behind[k]) above |= stamp_of(behind[k]) > stamp_of(since_reset);
-              if (above) limits_above++;
-              if (budget_run[lane] && in_offer_order != limit[lane]) order_decides++;
-              if (past_limits(lane, own[lane], in_offer_order) !=
-                  past_limits(lane, own[lane], limit[lane]))
-                order_flips++;
+            // The limit is taken once at the fourth cycle and then whenever the count has moved
+            if (since_start[lane] >= FIRST_LIMIT && (ran_last[lane] || !limit_held[lane])) begin
+              last_limit  = limit[lane];
+              own[lane]   = own_limit(lane, age[lane]);
+              limit[lane] = budget_limit(lane, age[lane], close_at_start[lane], behind);
+              if (first_eval[lane]) first_limit[lane] = limit[lane];
+              if (CLOSE_ORDER || COUNT_CARRY) begin
+                int in_offer_order;
+                bit above;
+                in_offer_order = budget_limit(lane, age[lane], close_at_start[lane], offered);
+                above = stamp_of(close_at_start[lane]) > stamp_of(since_reset);
+                foreach (behind[k]) above |= stamp_of(behind[k]) > stamp_of(since_reset);
+                if (above) limits_above++;
+                if (budget_run[lane] && in_offer_order != limit[lane]) order_decides++;
+                if (past_limits(lane, own[lane], in_offer_order) !=
+                    past_limits(lane, own[lane], limit[lane]))
+                  order_flips++;
+              end
+              if (budget_run[lane]) begin
+                if (own[lane] == int'(budget[lane]) || limit[lane] == int'(budget[lane]))
+                  took_floor[lane] = 1'b1;
+                else took_formula[lane] = 1'b1;
+              end
+              if (past_limits(lane, own[lane], limit[lane]) && !expect_overrun[lane]) begin
+                expect_overrun[lane] = 1'b1;
+                overruns[lane]++;
+                if (count[lane] <= own[lane]) charge_overruns++;
+                if (!first_eval[lane] && !past_limits(lane, own[lane], last_limit))
+                  queue_overruns++;
+              end
+              if (limit[lane] == NO_LIMIT && count[lane] <= own[lane] &&
+                  count[lane] + charge[lane] > own[lane])
+                charge_spared++;
+              first_eval[lane] = 1'b0;
+              limit_held[lane] = 1'b1;
             end
             if (budget_run[lane]) begin
-              if (own[lane] == int'(budget[lane]) || limit[lane] == int'(budget[lane]))
-                took_floor[lane] = 1'b1;
-              else took_formula[lane] = 1'b1;
+              count[lane]++;
+              charge[lane] = charge_of(int'(touched[lane]));
             end
-            if (past_limits(lane, own[lane], limit[lane]) && !expect_overrun[lane]) begin
-              expect_overrun[lane] = 1'b1;
-              overruns[lane]++;
-              if (count[lane] <= own[lane]) charge_overruns++;
-              if (!first_eval[lane] && !past_limits(lane, own[lane], last_limit)) queue_overruns++;
-            end
-            if (limit[lane] == NO_LIMIT && count[lane] <= own[lane] &&
-                count[lane] + charge[lane] > own[lane])
-              charge_spared++;
-            first_eval[lane] = 1'b0;
-            limit_held[lane] = 1'b1;
           end
-          if (budget_run[lane]) begin
-            count[lane]++;
-            charge[lane] = charge_of(int'(touched[lane]));
-          end
+          ran_last[lane] = job_seen[lane] && !job_start[lane] && budget_run[lane];
+          if (listed[lane].size() > BEHIND + 1) beyond_seven++;
         end
-        ran_last[lane] = job_seen[lane] && !job_start[lane] && budget_run[lane];
-        if (listed[lane].size() > BEHIND + 1) beyond_seven++;
+        if (close_valid && close_cycle > last_close) last_close = close_cycle;
+        if (close_valid) offers++;
+        expect_en = busy | wake;
+        since_reset++;
       end
-      if (close_valid && close_cycle > last_close) last_close = close_cycle;
-      if (close_valid) offers++;
-      expect_en = busy | wake;
-      since_reset++;
     end
   end
 
@@ -438,7 +444,7 @@ module tb_power_ctrl
     for (int lane = 0; lane < NUM_TYPES; lane++) begin
       bit quiet;
       bit moved;
-      quiet = rst_n && (u_dut.used_r[lane] == '0);
+      quiet = !PAST_LIMIT && rst_n && (u_dut.used_r[lane] == '0);
       if (quiet && quiet_last[lane]) begin
         moved = (held_tightest[lane] != longint'(u_dut.tightest_r[lane]));
         for (int k = 0; k < BEHIND; k++)
@@ -460,8 +466,10 @@ module tb_power_ctrl
   int next_window = 0;
 
   always @(negedge clk) begin
-    busy = NUM_UNITS'($urandom()) & NUM_UNITS'($urandom());
-    wake = NUM_UNITS'($urandom()) & NUM_UNITS'($urandom()) & NUM_UNITS'($urandom());
+    if (!PAST_LIMIT) begin
+      busy = NUM_UNITS'($urandom()) & NUM_UNITS'($urandom());
+      wake = NUM_UNITS'($urandom()) & NUM_UNITS'($urandom()) & NUM_UNITS'($urandom());
+    end
   end
 
   function automatic window_id_t new_id();
@@ -1014,29 +1022,17 @@ module tb_power_ctrl
   // COUNT CARRY
   localparam int TRAFFIC_LEAD = 20000;  // cycles of random traffic before a forced carry
 
-  // Moves the count while the lists are empty and both lanes idle. A released count keeps the
-  // forced value until the next clock edge. The controller's assertions are off for the edge that
-  // sees the jump, because its own count check would fire there.
-  task automatic move_count(longint value);
+  // Forces the count to the given value. A released count keeps the forced value until the next
+  // clock edge. The controller's assertions are off for the edge that sees the jump, because its
+  // own count check would fire there. With leave_reset the count is held over the last edge of a
+  // reset, and the reset is left with it.
+  task automatic move_count(longint value, bit leave_reset = 1'b0);
     $assertoff(0, u_dut);
     force u_dut.now_r = 33'(value);
+    if (leave_reset) @(negedge clk);
     release u_dut.now_r;
     time_offset = value - longint'(since_reset);
-    #1;
-    if (u_dut.now_r !== 33'(value) || now !== stamp_t'(value))
-      fail($sformatf("count %0h after its release, forced %0h", u_dut.now_r, value));
-    @(negedge clk);
-    $asserton(0, u_dut);
-  endtask
-
-  // Holds the count over the last edge of a reset and leaves the reset with it
-  task automatic leave_reset_at(longint value);
-    $assertoff(0, u_dut);
-    force u_dut.now_r = 33'(value);
-    @(negedge clk);
-    release u_dut.now_r;
-    time_offset = value;
-    rst_n = 1'b1;
+    if (leave_reset) rst_n = 1'b1;
     #1;
     if (u_dut.now_r !== 33'(value) || now !== stamp_t'(value))
       fail($sformatf("count %0h after its release, forced %0h", u_dut.now_r, value));
@@ -1128,6 +1124,115 @@ module tb_power_ctrl
     empty_lists();
   endtask
 
+  // PAST LIMIT
+  // Every task below starts and ends at a falling edge.
+  localparam int LIMIT_WAIT = 8;  // cycles from the job start past the first limit
+
+  function automatic window_id_t id_of(int n);
+    return '{patch: patch_t'(n % NUM_PATCHES), seq: seq_t'(n / NUM_PATCHES)};
+  endfunction
+
+  task automatic close_ago(int n, int ago);
+    close_valid = 1'b1;
+    close_id = id_of(n);
+    close_time = now - stamp_t'(ago);
+    @(negedge clk);
+    close_valid = 1'b0;
+  endtask
+
+  task automatic commit_both(int n);
+    commit_start = '1;
+    commit_id = {id_of(n), id_of(n)};
+    @(negedge clk);
+    commit_start = '0;
+  endtask
+
+  // Both lanes must hold exactly the given windows, in any order
+  task automatic expect_listed(int windows[$], string name);
+    for (int lane = 0; lane < NUM_TYPES; lane++) begin
+      if (int'(u_dut.used_r[lane]) != windows.size())
+        fail($sformatf(
+             "%s: lane %0d lists %0d windows, expected %0d",
+             name,
+             lane,
+             u_dut.used_r[lane],
+             windows.size()
+             ));
+      foreach (windows[w]) begin
+        int seen;
+        seen = 0;
+        for (int k = 0; k < int'(u_dut.used_r[lane]); k++)
+        if (u_dut.id_r[lane][k] == id_of(windows[w])) seen++;
+        if (seen != 1)
+          fail($sformatf("%s: lane %0d lists window %0d %0d times", name, lane, windows[w], seen));
+      end
+    end
+  endtask
+
+  // A window alone in its lane, with the given age at its start, is held to its own deadline and
+  // must pass it exactly.
+  task automatic expect_own_limit(int n, int age, string name);
+    int allowed;
+    int counted;
+    allowed = int'(deadline) - age - IO_RESERVE;
+    close_ago(n, age);
+    job_start = '1;
+    job_id = {id_of(n), id_of(n)};
+    job_close_time = {now - stamp_t'(age), now - stamp_t'(age)};
+    @(negedge clk);
+    job_start = '0;
+    repeat (LIMIT_WAIT) @(negedge clk);
+    counted = 0;
+    while (counted < allowed + 1) begin
+      budget_run = '1;
+      @(negedge clk);
+      counted++;
+      budget_run = '0;
+      repeat (2) @(negedge clk);
+      for (int lane = 0; lane < NUM_TYPES; lane++) begin
+        if (overrun[lane] && counted <= allowed)
+          fail($sformatf(
+               "%s: lane %0d overran at count %0d, its own limit is %0d",
+               name,
+               lane,
+               counted,
+               allowed
+               ));
+        if (!overrun[lane] && counted > allowed)
+          fail($sformatf(
+               "%s: lane %0d did not overrun at count %0d past %0d", name, lane, counted, allowed));
+      end
+    end
+    commit_both(n);
+    repeat (4) @(negedge clk);
+    expect_listed('{}, {name, ", after its commit"});
+  endtask
+
+  // The deadline register stays at 1440 and the budget register at 100
+  task automatic past_limit_cases();
+    budget = {TIME_W'(100), TIME_W'(100)};
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (4) @(negedge clk);
+    expect_own_limit(1, 101, "window before the long waits");
+
+    // Three windows listed with waits past 2^31 between them, so that the first is older than the
+    // third by more than the stamp limit
+    close_ago(11, 5);
+    move_count(u_dut.now_r + CARRY / 2 + 10);
+    close_ago(12, 3);
+    move_count(u_dut.now_r + CARRY / 2 + 200);
+    close_ago(13, 2);
+    repeat (2) @(negedge clk);
+    expect_listed('{11, 12, 13}, "windows past the stamp limit");
+
+    commit_both(11);
+    commit_both(12);
+    commit_both(13);
+    repeat (4) @(negedge clk);
+    expect_listed('{}, "windows past the stamp limit, after their commits");
+    expect_own_limit(2, 101, "window after the long waits");
+  endtask
 
   // RANDOM TRAFFIC
   localparam int DEADLINE_EVERY = 8;  // jobs per lane between deadline changes
@@ -1304,6 +1409,15 @@ module tb_power_ctrl
     void'($value$plusargs("seed=%d", seed));
     $display("tb_power_ctrl: seed %0d", seed);
     void'($urandom(seed));
+
+    // The past-limit cases run alone, from their own reset
+    if (PAST_LIMIT) begin
+      past_limit_cases();
+      if (errors != 0) $fatal(1, "TEST FAILED: %0d errors", errors);
+      $display("TEST PASSED");
+      $finish;
+    end
+
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
 
@@ -1342,8 +1456,8 @@ module tb_power_ctrl
     time_offset = 0;
     repeat (4) @(negedge clk);
     for (int lane = 0; lane < NUM_TYPES; lane++) fresh[lane].delete();
-    if (COUNT_CARRY) leave_reset_at(COUNT_WRAP - TRAFFIC_LEAD);
-    else if (CLOSE_ORDER) leave_reset_at(CARRY - TRAFFIC_LEAD);
+    if (COUNT_CARRY) move_count(.value(COUNT_WRAP - TRAFFIC_LEAD), .leave_reset(1'b1));
+    else if (CLOSE_ORDER) move_count(.value(CARRY - TRAFFIC_LEAD), .leave_reset(1'b1));
     else rst_n = 1'b1;
 
     wait (jobs_done[0] >= JOBS && jobs_done[1] >= JOBS);

@@ -1,0 +1,1 @@
+dv/unit/power/tb_power_ctrl.sv
