@@ -446,7 +446,8 @@ R9-1.
        neighbour credit against flops clocked 270 to 540 ps after the edge, and the rest are the
        edge banks' write data, whose macro clocks arrived up to 962 ps after the edge behind a leaf
        that drove two macros over a long wire. It needs an input credit that follows the top's
-       balanced clock tree, or a shorter tree in the backend, before a third layout.
+       balanced clock tree, or a shorter tree in the backend. After these two counted attempts the
+       miss stands in the README's known issues with its best figures.
      - ``make pnr PNR_UNITS=rk_lane_peel`` (fifth layout, stopped in detailed routing),
        ``make pnr PNR_UNITS=rk_lane_backend`` (two layouts, both failed in clock-tree synthesis)
    * - R8-6
@@ -564,13 +565,12 @@ R9-1.
        is busy, so each stamp is listed once and never late. The specification lists a close in the
        cycle after it is taken (Budget), and the port bound of Failures under backpressure is
        unchanged. ``o_seal_valid`` and ``o_round_taken`` still follow the configuration in the same
-       cycle, as the architecture's timing table states. Open until a routed layout confirms it.
+       cycle, as the architecture's timing table states. Closed by the fifth layout below.
      - Assertions ``a_stamp_after_insert``, ``a_stamp_one_cycle`` and ``a_busy_at_insert``,
        ``tb_window_manager``, the ``window_order`` proofs and every top test.
-       ``make pnr PNR_UNITS=rk_window_manager`` (fourth layout, stopped in detailed routing to
-       leave the machine to the CI run): after global routing no path reaches ``o_stamp_*`` from an
-       input, the worst setup slack is +1.2 ps from ``i_active_cfg`` to ``o_seal_valid`` and hold is
-       +22.6 ps
+       ``make pnr PNR_UNITS=rk_window_manager`` (fifth layout, routed with no router DRC
+       violation): worst setup slack +21.0 ps at ``o_round_taken``, +22.9 ps from ``i_active_cfg``
+       to ``o_seal_valid``, worst hold +33.4 ps at the fast corner, timing met at both corners
    * - R9-1
      - A window that waits more than 2^32 cycles, past the stamp limit, makes the compare of the
        close-order insert of R8-13 non-transitive. With A listed, the count moved on 2^31 + 10

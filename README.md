@@ -86,14 +86,14 @@ Both long runs and the burst beside quiet patches were run again on commit 3851e
 | Cover points of the test plan hit | all | 79 of 79 | `make coverage` |
 | Planted faults killed | all, at most 2 waived | 32 of 34 killed, 2 waived as equivalent (lane, row 22, and power, row 36), in the CI run on commit 3851ee2 (paragraph below) | `make mutants` |
 | Window order, union-find roots and merges, ingress order and drop counts, predecoder leave order and pairs | proved | every proof, cover and harness simulation passes, bounded at the depths given in `formal/README.rst` and `formal/predecoder/README.rst`, 196 s at 5 jobs in the CI run of the paragraph below | `make formal` |
-| Cells and area of the full design, ASAP7 | | 253,726 cells, 72,359 µm² of which macros 38,802 µm², 141 macros, 36,214 flops, 17 clock gates, commit 00e8902 | `make synth` |
-| Setup slack at 384 MHz, slow corner, before placement | >= 0 | +161 ps (to `o_syn_tready`), +520 ps between registers, commit 00e8902 | `make synth` |
-| Hold slack, fast corner, before clock-tree synthesis | >= 0 | -2.3 ps at macro write-enable pins, total -2,062 ps, commit 00e8902 | `make synth` |
-| Control outputs of the netlist known after reset from X (Icarus) | every cycle after reset | all, in each of the 5,723 cycles checked after a 4-cycle reset, STATUS.ready at cycle 2,056, 6 windows committed, 147 s and 0.93 GB, commit 00e8902 | `make gls-reset` |
-| Top-level tests on the netlist (Verilator), self-checking against the model | pass | `gap_late_short` passes (31,470 cycles, both lanes, the predecoder, egress stalls and a logical readout, 383 s with its dump), `four_patch_d15` passes (60,132 cycles, four d = 15 patches at p = 0.1%, 72 windows, p99.9 latency 495 cycles, engine duty 9.6% (X) and 10.4% (Z), 781 s with its dump), netlist of commit 13644e7 | `make gls-top`, `make power-quiet` |
-| Power at the slow corner before placement, `gap_late_short` on the netlist, 31,471 cycles | | 36.11 mW (internal 17.17, switching 0.19, leakage 18.75), macros 33.71 mW (93.4%), clock-gated units 35.06 mW (97.1%), logic shared with free-running flops 0.006 mW, netlist of commit 13644e7 | `make power` |
-| Quiet-chip power, same corner, four d = 15 patches at p = 0.1% (`four_patch_d15`), 60,134 cycles | | 47.88 mW (internal 28.79, switching 0.35, leakage 18.73), macros 44.94 mW (93.9%), clock-gated units 46.82 mW (97.8%), logic shared with free-running flops 0.007 mW, netlist of commit 13644e7 | `make power-quiet` |
-| Unit layouts | routed, no DRC, slack >= 0 | at the SDC's credit of 40 ps the compressor, the ingress, the weight table, the Pauli frame, the host registers and the power controller routed clean, the power controller before its last change (R9-1); the window manager's fourth layout met timing after global routing (+1.2 ps) and was stopped in detailed routing; the lane backend failed twice in clock-tree synthesis (R8-5); the predecoder has only its layout at 500 ps (table below) | `make pnr`, `make pnr-sta` |
+| Cells and area of the full design, ASAP7 | | 253,837 cells, 72,391 µm² of which macros 38,802 µm², 141 macros, 36,214 flops, 17 clock gates, commit a851bce | `make synth` |
+| Setup slack at 384 MHz, slow corner, before placement | >= 0 | +122.1 ps (to `o_syn_tready`), +410.6 ps between registers, commit a851bce | `make synth` |
+| Hold slack, fast corner, before clock-tree synthesis | >= 0 | -2.3 ps at macro write-enable pins, total -2,073 ps, commit a851bce | `make synth` |
+| Control outputs of the netlist known after reset from X (Icarus) | every cycle after reset | all, in each of the 5,723 cycles checked after a 4-cycle reset, STATUS.ready at cycle 2,056, 6 windows committed, 417 s and 0.93 GB, netlist of commit 73a6552, whose RTL is that of a851bce | `make gls-reset` |
+| Top-level tests on the netlist (Verilator), self-checking against the model | pass | `gap_late_short` passes (31,473 cycles, both lanes, the predecoder, egress stalls and a logical readout, 139 s with its dump), `four_patch_d15` passes (60,134 cycles, four d = 15 patches at p = 0.1%, 72 windows, p99.9 latency 495 cycles, engine duty 9.6% (X) and 10.4% (Z), 267 s with its dump), netlist build 1,779 s and 4.9 GB, netlist of commit a851bce | `make gls-top`, `make power-quiet` |
+| Power at the slow corner before placement, `gap_late_short` on the netlist, 31,471 cycles | | 36.50 mW (internal 17.52, switching 0.20, leakage 18.79), macros 33.79 mW (92.6%), clock-gated units 35.20 mW (96.4%), logic shared with free-running flops 0.004 mW, netlist of commit a851bce | `make power` |
+| Quiet-chip power, same corner, four d = 15 patches at p = 0.1% (`four_patch_d15`), 60,134 cycles | | 48.61 mW (internal 29.48, switching 0.36, leakage 18.77), macros 45.33 mW (93.3%), clock-gated units 47.31 mW (97.3%), logic shared with free-running flops 0.004 mW, netlist of commit a851bce | `make power-quiet` |
+| Unit layouts | routed, no DRC, slack >= 0 | at the SDC's credit of 40 ps the compressor, the ingress, the weight table, the Pauli frame, the host registers and the power controller routed clean, the power controller on commit 73a6552; the window manager and the predecoder routed clean on commit a851bce; the lane backend failed twice in clock-tree synthesis (R8-5) (table below) | `make pnr`, `make pnr-sta` |
 
 The test, coverage, residual and formal figures come from this release's code. `.ci/run` on
 a clean clone of commit dca9afe with an empty HOME (`TEST_JOBS=4 TOP_JOBS=4 FORMAL_JOBS=4
@@ -131,34 +131,33 @@ the table):
 | Defect compressor | 1,842 | 251 | 46% | +602.7 ps | 0 | +24.6 ps (slow) | 0 | yes, on this release's RTL | 40 ps |
 | Host registers and statistics | 9,361 | 1,259 | 43% | +170.0 ps | 0 | +38.4 ps (slow) | 0 | yes | 40 ps |
 | Ingress | 22,050 (1 macro) | 3,395 (macros 275) | 42% | +28.1 ps | 0 | +9.8 ps (fast) | 0 | yes | 40 ps |
-| Local predecoder (`rk_predecoder`), 5 µm macro halo, 25% | 22,698 (4 macros) | 4,113 (macros 1,101) | 26% | +544.8 ps | 0 | +35.5 ps | 0 | yes | 500 ps |
+| Local predecoder (`rk_predecoder`), 5 µm macro halo, 25% | 24,642 (4 macros) | 4,302 (macros 1,101) | 26% | +539.8 ps | 0 | +20.9 ps (fast) | 0 | yes, on commit a851bce | 40 ps |
 | Lane backend (`rk_lane_backend`), 5 µm halo, 30% | 29,920 after synthesis (58 macros), 41,328 in clock-tree synthesis | 19,960 after synthesis | 31% | no violation at clock-tree synthesis | 0 | -251.4 ps at 2,805 endpoints after repair, placement estimate | | failed in clock-tree synthesis (two layouts, R8-5) | 40 ps |
-| Power and deadline controller | 25,173 | 3,262 | 41% | +157.5 ps | 0 | +47.6 ps (fast) | 0 | yes, on commit ae89dfc (close order, before R9-1) | 40 ps |
+| Power and deadline controller | 24,913 | 3,234 | 41% | +139.7 ps | 0 | +51.2 ps (fast) | 0 | yes, on commit 73a6552, whose RTL is that of a851bce | 40 ps |
 | Pauli frame | 29,709 | 4,147 | 40% | +255.0 ps | 0 | +49.7 ps (fast) | 0 | yes, third layout | 40 ps (50 ps in the layout) |
-| Window manager | 43,309 after global routing (12 macros) | | 42% | +1.2 ps at `o_seal_valid` from `i_active_cfg`, flow estimate after global routing | 0 | +22.6 ps, flow estimate after global routing | | stopped in detailed routing (fourth layout) | 40 ps |
+| Window manager | 41,164 (12 macros) | 9,122 (macros 3,302) | 42% | +21.0 ps (to `o_round_taken[1]`) | 0 | +33.4 ps (fast) | 0 | yes, on commit a851bce | 40 ps |
 | Weight table and configuration | 36,386 (4 macros) | 5,969 (macros 1,101) | 43% | +199.3 ps | 0 | +24.5 ps (fast) | 0 | yes, third layout | 40 ps (50 ps in the layout) |
 
 Figures without a stage are the signoff STA of `make pnr` on the routed design with extracted
 parasitics. The default macro halo is 2 µm and the default utilization 40%. The ingress, the host
 registers, the Pauli frame and the weight table were laid out on commit f36c067, whose RTL of those
 units is this release's. The compressor was laid out again on f36c067 at 40 ps (2,546 s at one
-router thread beside other work), and its RTL has not changed since. The power controller was laid out on commit ae89dfc, with the close-order list of R8-13, in 6,838 s at 3 router threads beside other work. Its worst setup path ends at the list's stamp registers, and the prefix that R9-1 added to the insert since has not been laid out. The predecoder's
-layout is from the earlier credit of 500 ps. Its routed design is not kept, so it has not been timed
-against 40 ps and needs a new layout. The weight table, the Pauli frame and the commit unit were laid
+router thread beside other work), and its RTL has not changed since. The power controller was laid out
+on commit 73a6552, with the prefix of R9-1, in 8,679 s at 3 router threads beside other work (worst
+setup path at the list's stamp registers). The window manager (4,663 s) and the predecoder (2,350 s)
+were laid out on commit a851bce at 3 router threads each, side by side with the netlist build.
+The weight table, the Pauli frame and the commit unit were laid
 out with a credit of 50 ps and timed again at 40 ps with `make pnr-sta`, which gives their figures.
 
 The SDC credits a neighbouring unit with 40 ps of clock latency on min paths, the least over the
 routed units of a tree's earliest flop less its skew (R8-4 in the design review), and `make pnr`
 fails a unit whose own tree is below it.
 
-The window manager's fourth layout ran on the RTL with the registered close entry of R8-15, which is
-this release's. After global routing no path reached `o_stamp_valid`, `o_stamp_id` or
-`o_stamp_time` from an input, and the worst setup slack was +1.2 ps from `i_active_cfg` to
-`o_seal_valid`, after the flow had resized four cells on it and on `o_round_taken`. It was stopped in
-detailed routing, 40 minutes in, to leave the machine to the CI run of this release, so it has no
-signoff figures and does not count as an attempt. Its third layout, before the register, had shown
--114.5 ps to `o_stamp_id`, and its second -142.7 ps from `i_evt` to `o_evt_ready`, since removed by
-the skid buffer of R8-1.
+The window manager's fifth layout, on the RTL with the registered close entry of R8-15, routed clean.
+Its worst setup path is now `o_round_taken`, +21.0 ps, and `i_active_cfg` to `o_seal_valid` has
++22.9 ps. Its fourth layout, on the same RTL, was stopped in detailed routing and did not count as an
+attempt. Its third layout, before the register, had shown -114.5 ps to `o_stamp_id`, and its second
+-142.7 ps from `i_evt` to `o_evt_ready`, since removed by the skid buffer of R8-1.
 
 The lane backend was laid out whole twice on commit f36c067, beside the compressor's layout and
 simulations. Both runs stopped in clock-tree synthesis, where the flow repairs
@@ -252,16 +251,8 @@ The rest of the list is here.
   Results are bit-exact, so only the schedule is affected, and the block-level latency target is met
   with room. What is left: the peeler's scan still spends a cycle on every visited entry, the next
   frontier is not prefetched during the fuse, and a union takes 3 cycles on the one node-RAM read port.
-- `make pnr` does not pass. The lane backend failed twice in clock-tree synthesis (R8-5, below), and
-  the local predecoder has been laid out only at the earlier credit of 500 ps. Its routed design is
-  not kept, so it needs a new layout at 40 ps. The power controller routed clean with the
-  close-order list of R8-13 (+157.5 ps setup at the list's stamp registers), but the prefix added to
-  its insert since (R9-1) lengthens that path and has not been laid out.
-- The window manager's fourth layout, with the registered close entry of R8-15, was stopped in
-  detailed routing to leave the machine to the CI run. After global routing its worst setup slack
-  was +1.2 ps, from `i_active_cfg` to `o_seal_valid`, the path that the seal offer in the closing
-  cycle keeps, so the routed figure may fall below zero. If it does, the per-patch close compare can
-  be taken before the patch multiplexer.
+- `make pnr` does not pass, because the lane backend failed twice in clock-tree synthesis (R8-5,
+  below). Every other unit routed clean at the 40 ps credit on this release's RTL.
 - The lane backend, laid out whole at full size, failed twice in clock-tree synthesis (R8-5 in the
   design review, layout notes above). Hold repair left 3,015 and then 2,805 endpoints short, -403.6
   and -251.4 ps after repair, and detailed placement could not place 78 and 52 of the buffers it
