@@ -569,8 +569,8 @@ R9-1.
      - Assertions ``a_stamp_after_insert``, ``a_stamp_one_cycle`` and ``a_busy_at_insert``,
        ``tb_window_manager``, the ``window_order`` proofs and every top test.
        ``make pnr PNR_UNITS=rk_window_manager`` (fifth layout, routed with no router DRC
-       violation): worst setup slack +21.0 ps at ``o_round_taken``, +22.9 ps from ``i_active_cfg``
-       to ``o_seal_valid``, worst hold +33.4 ps at the fast corner, timing met at both corners
+       violation): worst setup slack +21.0 ps at ``o_round_taken``, +22.9 ps at
+       ``o_seal_valid``, worst hold +33.4 ps at the fast corner, timing met at both corners
    * - R9-1
      - A window that waits more than 2^32 cycles, past the stamp limit, makes the compare of the
        close-order insert of R8-13 non-transitive. With A listed, the count moved on 2^31 + 10

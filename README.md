@@ -154,7 +154,7 @@ routed units of a tree's earliest flop less its skew (R8-4 in the design review)
 fails a unit whose own tree is below it.
 
 The window manager's fifth layout, on the RTL with the registered close entry of R8-15, routed clean.
-Its worst setup path is now `o_round_taken`, +21.0 ps, and `i_active_cfg` to `o_seal_valid` has
+Its worst setup path now ends at `o_round_taken`, +21.0 ps, and `o_seal_valid` has
 +22.9 ps. Its fourth layout, on the same RTL, was stopped in detailed routing and did not count as an
 attempt. Its third layout, before the register, had shown -114.5 ps to `o_stamp_id`, and its second
 -142.7 ps from `i_evt` to `o_evt_ready`, since removed by the skid buffer of R8-1.
