@@ -252,7 +252,8 @@ The rest of the list is here.
   with room. What is left: the peeler's scan still spends a cycle on every visited entry, the next
   frontier is not prefetched during the fuse, and a union takes 3 cycles on the one node-RAM read port.
 - `make pnr` does not pass, because the lane backend failed twice in clock-tree synthesis (R8-5,
-  below). Every other unit routed clean at the 40 ps credit on this release's RTL.
+  below). Every other unit is routed clean on this release's RTL and timed at the 40 ps credit,
+  the weight table and the Pauli frame by `make pnr-sta` after their layouts at 50 ps.
 - The lane backend, laid out whole at full size, failed twice in clock-tree synthesis (R8-5 in the
   design review, layout notes above). Hold repair left 3,015 and then 2,805 endpoints short, -403.6
   and -251.4 ps after repair, and detailed placement could not place 78 and 52 of the buffers it
