@@ -3,8 +3,7 @@ Verification
 
 The block is checked against one transaction-level reference model written from the interface
 specification. The model and the tests were written without reading the RTL bodies. Where the model
-and
-the design disagree, the specification decides which one is changed.
+and the design disagree, the specification decides which one is changed.
 
 Reference model
 ---------------
@@ -12,31 +11,26 @@ Reference model
 The model has two layers.
 
 - ``rk_ref_decoder_pkg`` decodes one window of one type. It builds the graph of the window from its
-own
-  lattice code, grows clusters in half-edge units, unites them by size, peels the forest and applies the
-  region filter. It checks itself on every window: the parity of every merge, one root per cluster, an
-  acyclic forest, and that every defect is covered an odd number of times by the corrections.
+  own lattice code, grows clusters in half-edge units, unites them by size, peels the forest and
+  applies the region filter. It checks itself on every window: the parity of every merge, one root
+  per cluster, an acyclic forest, and that every defect is covered an odd number of times by the
+  corrections.
 - ``rk_ref_model_pkg`` models everything around it: streams and reference rounds, round order,
-drops,
-  windows and flushes, cut bitmaps, sequence numbers, update packets, resynchronisation, shadowed
-  weights and configuration, the logical history, the frame bits the host reads and the counters. The
-  predecoder is modelled and switchable per patch.
+  drops, windows and flushes, cut bitmaps, sequence numbers, update packets, resynchronisation,
+  shadowed weights and configuration, the logical history, the frame bits the host reads and the
+  counters. The predecoder is modelled and switchable per patch.
 
 Some outcomes depend on timing that the specification leaves open. A test then takes them from what
-the
-ports show:
+the ports show:
 
 - a failed window from the status in its header, after which the model folds it as the specification
   says,
 - a ring overflow from the round that raised the ring-overflow interrupt while it was the only round
-in
-  flight, because the ring sizes are left to the design,
+  in flight, because the ring sizes are left to the design,
 - the reference round after a second failure from the first good window after the discard, from
-which
-  the model replays the packets it kept,
+  which the model replays the packets it kept,
 - the start of a window's commit from the first cycle its header is shown at egress, which bounds
-the
-  model's count of held windows from above.
+  the model's count of held windows from above.
 
 Testbench
 ---------
@@ -44,17 +38,14 @@ Testbench
 The top-level testbench (``dv/top/tb_top.sv``) contains:
 
 - a seeded phenomenological plant with data flips, measurement flips and erasures, and directed
-error
-  injection,
+  error injection,
 - a readout front end that formats packets, obeys TREADY and counts the rounds its 8-packet buffer
   cannot take,
 - a frame consumer with random stalls that checks every update packet against the model (header
-fields
-  exactly, toggle words as a set, order per patch and type) and keeps its own frame,
+  fields exactly, toggle words as a set, order per patch and type) and keeps its own frame,
 - an AXI4-Lite bus-functional model,
 - a residual check after every commit, logical parity at every stream end, a cycle watchdog and the
-RTL
-  assertions.
+  RTL assertions.
 
 When a host write and the window close it meets are both seen, the testbench applies them to the
 model in the order the specification gives and to a copy of the model in the other order. Where the
@@ -99,23 +90,19 @@ passing run of the current build, so CI does not run the test twice.
 The hardest units have testbenches of their own with their own models: ingress and compressor
 (``tb_front``, ``tb_defect_compressor``), window manager (``tb_window_manager``), the decode lane
 (``tb_decode_lane`` against ``rk_ref_decoder_pkg``, plus ``tb_cluster_engine`` and ``tb_peeler``),
-the
-Pauli frame (``tb_pauli_frame``), the power controller (``tb_power_ctrl``), host registers
+the Pauli frame (``tb_pauli_frame``), the power controller (``tb_power_ctrl``), host registers
 (``tb_host_regs``), the weight tables (``tb_weight_config``), the predecoder (``tb_predecoder``
 against the model's predecoder class) and the RAM wrappers (``tb_sram``). Every unit test runs the
-unit behind the
-real clock gate with the top's enable rule, so a unit that drops its busy flag too early hangs or
-loses
-an event.
+unit behind the real clock gate with the top's enable rule, so a unit that drops its busy flag too
+early hangs or loses an event.
 
 Top-level tests
 ---------------
 
 Every test runs on a fixed seed (``dv/top/tests.list``) and is run by ``make test``. Each test
-starts
-in a process of its own, because Verilator inlines every task into the process that calls it, and
-one
-process that called every test grew into a C++ function that took over half an hour to compile.
+starts in a process of its own, because Verilator inlines every task into the process that calls it,
+and one process that called every test grew into a C++ function that took over half an hour to
+compile.
 
 The stratified threshold run (``make threshold``, ``dv/top/tb_top_threshold.svh`` and
 ``dv/scripts/threshold.py``) runs experiments with exactly k faults per stratum on fixed seeds,
@@ -536,18 +523,15 @@ T + 36, inside the free ranges, and counted the overrun up to H = T + 444.
   a commit starts, so the count is checked from below only inside that interval.
 
 The predecoder is also on in ``four_patch_d15`` and the long run, and on some patches of about half
-of
-the other tests. ``+PREDECODER=<hex mask>`` turns it on for the patches in the mask in every
+of the other tests. ``+PREDECODER=<hex mask>`` turns it on for the patches in the mask in every
 configuration a test writes.
 
 ``four_patch_d15_long``, the 2,000-round use-case run, is kept out of CI for its length. It fails
-when
-the 99.9th-percentile latency is over 1,440 cycles, a window is more than one window late or a
-lane's
-engine enable duty is over 25%. On a quiet chip nothing may fail either, so it also fails on any
-failed or discarded header in either lane, and on a non-zero overrun, failed-window, ring-overflow,
-dropped-packet, lost-round or late-window counter read over the host bus at the end. It runs on the
-CI seed and on seed 104, where a window failed under the earlier budget rule.
+when the 99.9th-percentile latency is over 1,440 cycles, a window is more than one window late or a
+lane's engine enable duty is over 25%. On a quiet chip nothing may fail either, so it also fails on
+any failed or discarded header in either lane, and on a non-zero overrun, failed-window,
+ring-overflow, dropped-packet, lost-round or late-window counter read over the host bus at the end.
+It runs on the CI seed and on seed 104, where a window failed under the earlier budget rule.
 
 Predecoder against the engine alone
 -----------------------------------
@@ -766,12 +750,10 @@ Coverage
 
 Every testbench is built once with Verilator line, branch and user coverage (``--coverage-line
 --coverage-user``), and every test run writes its own data file (``build/coverage/<test>.dat``).
-There
-is no second simulation pass for coverage. ``make coverage`` merges the files of the last ``make
-test`` with ``verilator_coverage`` and sums them per RTL file with ``dv/scripts/coverage.py``. It
-also
-leaves an lcov file (``build/coverage/merged.info``) and annotated sources
-(``build/coverage/annotate``) for reading what was missed.
+There is no second simulation pass for coverage. ``make coverage`` merges the files of the last
+``make test`` with ``verilator_coverage`` and sums them per RTL file with
+``dv/scripts/coverage.py``. It also leaves an lcov file (``build/coverage/merged.info``) and
+annotated sources (``build/coverage/annotate``) for reading what was missed.
 
 - A line counts as hit when any line or branch point that covers it was hit.
 - Branches are the if, else and ``?:`` points that Verilator records, plus every case item.
@@ -797,9 +779,8 @@ assertion section of every module, from ```ifndef SYNTHESIS`` to its ```endif``,
 No RTL is left out because a test does not reach it.
 
 Cover points on internal signals are bound into the RTL from ``dv/cover/rk_cover_bind.sv``, so the
-RTL
-files carry none. They sit on the union-find tracker, the predecoder and its isolation array, the
-decode lane ports, the window commit ports and the top. The bind file is compiled into every
+RTL files carry none. They sit on the union-find tracker, the predecoder and its isolation array,
+the decode lane ports, the window commit ports and the top. The bind file is compiled into every
 testbench, so a unit test counts wherever it instantiates a bound module. Cover points seen at the
 ports (syndrome stream, frame updates, host bus and resets) are covergroups and cover properties in
 ``dv/top/tb_top_cover.svh``.
@@ -842,13 +823,10 @@ ports (syndrome stream, frame updates, host bus and resets) are covergroups and 
        point per port, ``c_first_cycle_syndrome``, ``c_first_cycle_host``
 
 DR-10 (a sampling method), DR-13 (a synthesis figure), DR-14 (covered by DR-3 and DR-6), R3-3 (no
-unit
-of the block uses the one-port RAM wrapper) and R3-8 (union-find with unit weights, no design
-change)
-have no cover point. The cover monitors of the isolation array and the tracker read internal
+unit of the block uses the one-port RAM wrapper) and R3-8 (union-find with unit weights, no design
+change) have no cover point. The cover monitors of the isolation array and the tracker read internal
 signals by name (``oldest``, ``pair_first``, ``root_x_r``, ``cluster_x_r``), so a rename there must
-be
-followed in the bind file.
+be followed in the bind file.
 
 Coverage costs build time and little run time. We timed ``make run-<test>`` with ``COVERAGE=0``
 (plain) and with the default ``COVERAGE=1`` under ``/usr/bin/time``. The machine was loaded, so CPU
