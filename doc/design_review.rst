@@ -204,7 +204,10 @@ R9-1.
      - Three rows in the specification's table of requests that meet, each with the order free. The
        frame unit now wakes when the host decodes the clear, so the two FRAME_CLEAR meetings are
        given exactly under Frame clear, and only the FRAME_ADDR meeting stays free.
-     - none needed beyond accepting either outcome
+     - Open for the two FRAME_CLEAR meetings, which are now exact and have no test.
+       ``frame_clear_meets_commit`` places FRAME_CLEAR around a commit, but reads the frame and
+       asks for the logical result well after both. The FRAME_ADDR meeting needs no test beyond
+       accepting either outcome
    * - R3-8
      - With every table weight at 1, growth has no half step, and union-find alone fails some weight-2
        errors at d = 5 in single-round mode (Z on (1, 1) and (2, 3)).
@@ -310,10 +313,12 @@ R9-1.
      - The SDC shares this cycle between the two units by what lies on each side. The read share
        holds the macros' clock insertion delay as well as their clock-to-output and the row
        multiplexer, and the write share gains that delay at the macro pins. The peel unit's layouts
-       needed 1,120 ps and then 1,320 ps of read share, so the shares are now 1,350 ps read,
-       1,154 ps engine and 100 ps write.
+       needed 1,120 ps and then 1,320 ps of read share, so the shares became 1,350 ps read,
+       1,154 ps engine and 100 ps write. Open. The shares were dropped from the SDC when the lane
+       backend was laid out whole, so the path now lies inside that unit, which has not routed
+       (R8-5).
      - ``make pnr`` and ``make pnr-sta`` of ``rk_lane_engine`` (routed, +192.9 ps against the
-       current shares) and ``make pnr`` of ``rk_lane_peel`` (not yet routed)
+       shares of that time) and ``make pnr`` of ``rk_lane_peel`` (never routed)
    * - R5-2
      - With DEADLINE at 65,535, a window that waits 40,000 cycles before its engine start and a
        window behind it that closed 35,000 cycles after it give a stamp difference that is read as a
@@ -410,10 +415,11 @@ R9-1.
        budget by 11.5 ps after global routing. The peeler's scan drives it about 1,620 ps after the
        edge, and on the engine's side it passes only a multiplexer to the touched-list macros.
      - medium
-     - The SDC splits the cycle of the touched-list read ports 1,800 ps to the peel unit and 804 ps
-       to the engine unit, with its reason.
-     - ``make pnr`` of ``rk_lane_peel`` and ``rk_lane_engine``. Neither has been laid out with the
-       split yet (R8-5)
+     - The SDC split the cycle of the touched-list read ports 1,800 ps to the peel unit and 804 ps
+       to the engine unit, with its reason. Open. The split was dropped from the SDC when the lane
+       backend was laid out whole, so the path now lies inside that unit, which has not routed
+       (R8-5).
+     - None. Neither ``rk_lane_peel`` nor ``rk_lane_engine`` was laid out with the split
    * - R8-4
      - The SDC credited a neighbouring unit with 500 ps of clock latency on min paths at both corners,
        taken from the lane's tree. The defect compressor's tree reaches its earliest flop after
@@ -428,8 +434,9 @@ R9-1.
      - ``make pnr`` and ``make pnr-sta`` at 40 ps: the compressor timed again passes (hold +0.3 ps
        slow), the lane commit unit went to -36.5 ps at 50 ps and passes laid out again (+23.9 ps),
        the weight table's third layout passes (+24.5 ps), and the Pauli frame (+49.7 ps) and the host
-       registers (+38.4 ps) laid out again pass. The other units need new layouts (README, known
-       issues)
+       registers (+38.4 ps) laid out again pass. Every other unit but the lane backend has since
+       routed clean at 40 ps (README, Measured results), and the lane backend failed in clock-tree
+       synthesis (R8-5)
    * - R8-5
      - With the credit of R8-4 the peel unit's fifth layout cannot close hold on the lane RAM write
        ports. The engine's writes reach the RAM wrappers' write registers with at most 100 ps left
@@ -485,7 +492,7 @@ R9-1.
        buffer only after the window manager has taken the patch's previous round, and a patch is not
        idle while one of its rounds is on its way there. Rounds of other patches pass the held one.
      - ``disable_race_d3`` and ``disable_race_d7`` (enable at every H from T + 5 to T + 32, no enable,
-       a distance change),, ``tb_front`` (hold assertions)
+       a distance change), ``tb_front`` (hold assertions)
    * - R8-10
      - The hold of R8-9 sees a write from H + 3. With the next round back to back (TLAST at T + 8) a
        disable written from about T + 6 to T + 11 still belongs to the closing window but finds the
@@ -515,7 +522,8 @@ R9-1.
        cycles on a window of pairs followed by chains).
      - medium
      - Open. Let the clear keep up with the scan. It shares the touched list's read port with the
-       scan, whose enable is the path of R8-3, so it waits for that layout.
+       scan, whose enable is the path of R8-3, so it waits for a routed layout of the lane backend
+       (R8-5).
      - Shaped windows on the lane bench and the model (R4-8), no test in the suite
    * - R8-13
      - A round held under R8-9 can be passed by a round of another patch, whose window is then listed

@@ -168,8 +168,10 @@ binomial probability at p = 0.1%. A short d = 5 set (``threshold_d5``) runs in `
      - the predecoder runs while the X weights are all equal (also when weights outside the lattice
        differ) and escalates every X defect while one differs
    * - ``predecoder_entries_d15``
-     - 32 defects held at once are resolved and a 33rd escalates the window, also when the 33 are
-       spread over rounds t-R-1 to t, and not when they are further apart
+     - 16 pairs (32 defects) in one round at d = 15 with radius 1, then with a 33rd defect, and
+       split over nearby rounds. Every pair is in reach of its neighbours, so every defect
+       escalates in both of its windows whatever the entry count. The 32-entry limit is checked in
+       ``tb_predecoder``
    * - ``time_weight_single_round_d5``
      - a time weight written to a single-round patch makes its X table unequal, so the predecoder
        escalates every X defect until the weight is written back. A weight outside the lattice and
@@ -858,15 +860,16 @@ boundary contact that merges without the boundary node as its root was dropped, 
 boundary node always stays the root of such a cluster. The interrupt causes are sampled on every
 read of IRQ_STATUS.
 
-The figures below come from the ``make test`` of ``.ci/run`` and ``make coverage``. Lines are at
-98.5% (3,022 of 3,069) and branches at 93.5% (4,614 of 4,934). Five files are under 90% of their
-branches: ``rk_engine_ports`` (89.2%), ``rk_cluster_engine`` (85.7%), ``rk_peeler`` (89.6%),
-``rk_predecoder_array`` (84.1%) and ``rk_predecoder`` (86.9%). Of the 79 cover points 77 were hit.
-``c_pre_pair_across_commit`` (a resolved time pair across the cut) and
-``c_r3_5_time_weight_single_round`` (a time-weight write to a patch in single-round mode) were never
-hit in that run. Closing them is described under Coverage closure below.
+The figures below come from an earlier ``make test`` of ``.ci/run`` and its ``make coverage``,
+before the coverage closure below. Lines were at 98.5% (3,022 of 3,069) and branches at 93.5% (4,614
+of 4,934). Five files were under 90% of their branches: ``rk_engine_ports`` (89.2%),
+``rk_cluster_engine`` (85.7%), ``rk_peeler`` (89.6%), ``rk_predecoder_array`` (84.1%) and
+``rk_predecoder`` (86.9%). Of the 79 cover points 77 were hit. ``c_pre_pair_across_commit`` (a
+resolved time pair across the cut) and ``c_r3_5_time_weight_single_round`` (a time-weight write to a
+patch in single-round mode) were never hit in that run. Closing them is described under Coverage
+closure below.
 
-The hit counts of the last run, summed over the instances of each point:
+The hit counts of that run, summed over the instances of each point:
 
 .. list-table::
    :header-rows: 1
@@ -1039,7 +1042,9 @@ After the run above we closed the five files under 90% and the two cover points 
 ``make test``. We built and ran ``make run-tb_cluster_engine``, ``make run-tb_peeler``,
 ``make run-tb_predecoder`` and ``make run-tb_decode_lane`` with ``COVERAGE=1``, built the top
 testbench once and ran every test of ``make top``. All of them passed. The other unit tests and
-``make coverage`` were not run, so the totals above are still those of the last full run.
+``make coverage`` were not run then, so the totals above are those of the earlier full run. The
+figures of the release code, from a full run with these tests and exclusions, are in the README's
+results table.
 
 The figures below are branches as ``dv/scripts/coverage.py`` counts them, summed over every instance
 in the data of these tests. Before means the unit tests and top tests as they were, with the old
@@ -1122,6 +1127,5 @@ in the suite as a failing test listed in ``dv/known_issues.txt``.
 Not run yet
 -----------
 
-- ``make pnr`` to the end on the predecoder, the three lane units, the Pauli frame, the power
-  controller, the window manager and the weight table. The README gives the state of each.
+- ``make pnr`` to the end on the lane backend. The README gives its state.
 - A full ``make threshold`` with the strata of the Makefile.
