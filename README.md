@@ -1,5 +1,7 @@
 # Rockledge-SCD
 
+Version 1.0. The VERSION register reads 0x00010000.
+
 Rockledge-SCD is a streaming surface-code decoder for four rotated-surface-code patches of odd distance
 3 to 15. It turns 1 µs syndrome rounds into Pauli-frame updates by weighted union-find over sliding
 windows of 2d rounds, in one 384 MHz clock domain on ASAP7. Work follows the detection events: every
@@ -41,7 +43,7 @@ unit has its own clock gate, and nothing sweeps the lattice per round.
 | --- | --- |
 | `make test` | unit and top-level tests, built once with coverage on (the CI test command) |
 | `make coverage` | line, branch and cover-point figures from the data of the last `make test` |
-| `make lint` | Verilator -Wall and slang on the shipped builds |
+| `make lint` | Verilator -Wall and slang on the shipped builds, and the register header against the RTL package |
 | `make elab` | Yosys elaboration: no latch, loop, undriven or multiply driven net |
 | `make formal` | SymbiYosys proofs and the simulations of their harnesses |
 | `make mutants` | planted one-line faults, each against its test |
@@ -85,7 +87,7 @@ Both long runs and the burst beside quiet patches were run again on commit 3851e
 | Line and branch coverage of the shipped RTL | >= 90% each | 99.0% of lines (3,150 of 3,183), 97.2% of branches (5,049 of 5,196), every file above 90% but `rk_engine_ports` (see known issues) | `make coverage` |
 | Cover points of the test plan hit | all | 79 of 79 | `make coverage` |
 | Planted faults killed | all, at most 2 waived | 32 of 34 killed, 2 waived as equivalent (lane, row 22, and power, row 36), in the CI run on commit 3851ee2 (paragraph below) | `make mutants` |
-| Window order, union-find roots and merges, ingress order and drop counts, predecoder leave order and pairs | proved | every proof, cover and harness simulation passes, bounded at the depths given in `formal/README.rst` and `formal/predecoder/README.rst`, 196 s at 5 jobs in the CI run of the paragraph below | `make formal` |
+| Window order, union-find roots and merges, ingress order and drop counts, predecoder leave order and pairs | proved | every proof, cover and harness simulation passes, bounded at the depths given in `formal/README.rst` and `formal/predecoder/README.rst`, in the run of the paragraph below | `make formal` |
 | Cells and area of the full design, ASAP7 | | 253,837 cells, 72,391 µm² of which macros 38,802 µm², 141 macros, 36,214 flops, 17 clock gates, commit a851bce | `make synth` |
 | Setup slack at 384 MHz, slow corner, before placement | >= 0 | +122.1 ps (to `o_syn_tready`), +410.6 ps between registers, commit a851bce | `make synth` |
 | Hold slack, fast corner, before clock-tree synthesis | >= 0 | -2.3 ps at macro write-enable pins, total -2,073 ps, commit a851bce | `make synth` |
@@ -107,8 +109,9 @@ was hit 8 times) and `make coverage` and `make residual` passed. `make formal` p
 clone of f62ff15 (871 s at 2 jobs). Its `make mutants` was stopped, because an earlier run left
 behind on the same folder wrote into it, so the planted-fault row above is still that of 3851ee2. The
 rows of the two changed units were run again on this code: the power rows (20 killed, 36 survives
-and stays waived) and the window rows (6, 7, 9, 10, 11 and 37, all killed). Only documents have
-changed since.
+and stays waived) and the window rows (6, 7, 9, 10, 11 and 37, all killed). The RTL has not
+changed since. The power controller's bench now runs the past-limit case as one of its modes, and
+`make lint` checks the register header, both after the runs above.
 
 The full design is over 40,000 cells, so `make pnr` lays it out unit by unit from one config and
 SDC (`syn/flow/config.mk`, `syn/constraints.sdc`), and the top is timed whole by `make synth` only.
@@ -194,36 +197,28 @@ The config lets a run raise the flow's cap on repair buffers (`REPAIR_BUFFER_PER
 macros per clock leaf (`CTS_MACRO_CLUSTER_SIZE`) and their spread (`CTS_MACRO_DIAMETER`). A layout
 resumes from its last finished step when its sources have not changed.
 
-The gate-level runs take the flattened netlist of `make synth`. The synthesis and reset figures above
-come from the netlist of commit 00e8902, which has the close-order list of the power controller and
-the registered close entry of the window manager. The power controller has changed since (known
-issues). The netlist test and power figures come from the netlist of commit 13644e7, because the
-netlist build of 00e8902 was stopped to leave the machine to the layouts and the CI run. Icarus runs the reset from X
-(`make gls-reset`) with the installed ASAP7 cell models, and every control output is known in every
-cycle after reset.
-Verilator runs the top-level tests on the netlist, self-checking against the model as at RTL
-(`make gls-top`, and `make power-quiet` for `four_patch_d15`), and dumps their activity for OpenSTA's
-`report_power` at the slow corner (`make power`, `make power-quiet`). The Verilator build takes the
-installed combinational cells and our own models of the flop and the clock gate
-(`dv/gls/asap7_seq_cells.sv`), because the installed UDP flops cost it several triggers per flop.
-Its flops therefore start from the simulator's random initial values, and the start from X is
-covered by the Icarus run.
+The gate-level runs take the flattened netlist of `make synth`, of the commits that the results
+table names. Icarus runs the reset from X (`make gls-reset`) with the installed ASAP7 cell models,
+and every control output is known in every cycle after reset. Verilator runs the top-level tests on
+the netlist, self-checking against the model as at RTL (`make gls-top`, and `make power-quiet` for
+`four_patch_d15`), and dumps their activity for OpenSTA's `report_power` at the slow corner (`make
+power`, `make power-quiet`). The Verilator build takes the installed combinational cells and our own
+models of the flop and the clock gate (`dv/gls/asap7_seq_cells.sv`), because the installed UDP flops
+cost it several triggers per flop. Its flops therefore start from the simulator's random initial
+values, and the start from X is covered by the Icarus run.
 
 The Verilator build leaves the cell models out of the trace, so the VCD carries the nets of the
-netlist only. The installed OpenSTA's `read_vcd` takes
-pin names, so the power step writes the net of every pin from the netlist it has read and rewrites
-the VCD with every pin on its net's variable (`dv/gls/vcd_pins.py`). The activity is the netlist's
-own. In both dumps every one of the netlist's 869,038 pins was annotated, and the clock period
-measured from the dump was the SDC period of 2,604 ps. Each dump runs from the start of the test at
-cycle 9 to its end, so `make power` covers cycles 9 to 31,480 and `make power-quiet` cycles 9 to
-60,143. The netlist build took 4,139 s and 4.5 GB at `GLS_JOBS=2` on a machine shared with two
-layouts.
+netlist only. The installed OpenSTA's `read_vcd` takes pin names, so the power step writes the net
+of every pin from the netlist it has read and rewrites the VCD with every pin on its net's variable
+(`dv/gls/vcd_pins.py`). The activity is the netlist's own. In both dumps every one of the netlist's
+869,038 pins was annotated, and the clock period measured from the dump was the SDC period of 2,604
+ps. Each dump runs from the start of the test at cycle 9 to its end, so `make power` covers cycles 9
+to 31,480 and `make power-quiet` cycles 9 to 60,143.
 
 The power figures are taken before placement, so they have no clock tree and no wire capacitance,
 and the switching part counts pin capacitance only. The clock-gated units' share counts every flop
 and macro behind a clock gate, the gates and the logic that feeds only those endpoints. Nearly all
-of both totals is the fake macros' own figures (known issues). Without the macros the design draws
-2.40 mW on `gap_late_short` and 2.94 mW on the quiet chip.
+of both totals is the fake macros' own figures (known issues).
 
 Cells and area per unit from `make synth` on commit 00e8902 (units mapped again with their hierarchy
 kept):
@@ -251,16 +246,15 @@ The rest of the list is here.
   Results are bit-exact, so only the schedule is affected, and the block-level latency target is met
   with room. What is left: the peeler's scan still spends a cycle on every visited entry, the next
   frontier is not prefetched during the fuse, and a union takes 3 cycles on the one node-RAM read port.
-- `make pnr` does not pass, because the lane backend failed twice in clock-tree synthesis (R8-5,
-  below). Every other unit is routed clean on this release's RTL and timed at the 40 ps credit,
-  the weight table and the Pauli frame by `make pnr-sta` after their layouts at 50 ps.
-- The lane backend, laid out whole at full size, failed twice in clock-tree synthesis (R8-5 in the
-  design review, layout notes above). Hold repair left 3,015 and then 2,805 endpoints short, -403.6
-  and -251.4 ps after repair, and detailed placement could not place 78 and 52 of the buffers it
-  added. The backend's inputs are timed with the 40 ps neighbour credit against flops clocked up to
-  540 ps after the edge, and an edge-bank clock leaf drove two macros over a long wire. It needs an
-  input credit that follows the top's balanced clock tree, or a shallower tree in the backend,
-  before a third layout. A layout at a reduced size was not tried.
+- `make pnr` does not pass, because the lane backend, laid out whole at full size, failed twice in
+  clock-tree synthesis (R8-5 in the design review, layout notes above). Hold repair left 3,015 and
+  then 2,805 endpoints short, -403.6 and -251.4 ps after repair, and detailed placement could not
+  place 78 and 52 of the buffers it added. The backend's inputs are timed with the 40 ps neighbour
+  credit against flops clocked up to 540 ps after the edge, and an edge-bank clock leaf drove two
+  macros over a long wire. It needs an input credit that follows the top's balanced clock tree, or a
+  shallower tree in the backend, before a third layout. A layout at a reduced size was not tried.
+  Every other unit is routed clean on this release's RTL and timed at the 40 ps credit, the weight
+  table and the Pauli frame by `make pnr-sta` after their layouts at 50 ps.
 - The touched-list charge of 45/16 cycles per entry is below the peel and clear of a worst-shaped
   window, which takes up to 5 cycles per entry and 11 per window (R4-8 and R8-12 in the design
   review). A charge that covers it made two Z windows of `four_patch_d15_long_seed104` overrun and
@@ -280,18 +274,13 @@ The rest of the list is here.
 - The power figures come from the netlist before placement (gate-level paragraph above). A figure
   with the clock trees and wire parasitics needs a routed layout of the whole design, which
   `make pnr` does not make, so the power of the laid-out chip is not known.
-- The synthesis and reset figures come from the netlist of commit 00e8902, and the netlist test and
-  power figures from that of 13644e7, because the netlist build of 00e8902 was stopped. The power
-  controller's RTL has changed since in two places that the netlist does not have: a close is placed
-  by a prefix of the earlier entries, which gives the same list within the stamp limit and keeps
-  every window past it (a review finding), and the list's sortedness check skips a list that has
-  held a window past the limit.
 - The netlist build spends most of its verilation in module inlining. Verilator 5.052 counts the
   instances of a cell's type once for every instance (`inEdges().size()` in the inlining decision),
-  about 4.7 billion list steps for the 34,000 flops, 33,000 AO21 cells and the rest, whatever is
-  traced. On a loaded machine this took 20 to 50 minutes of CPU time, and the build needs about
-  4.5 GB. Verilator skips the build when its sources and options are unchanged, so `make power`
-  and `make power-quiet` reuse the build of `make gls-top` if they are given the same `GLS_JOBS`.
+  which for the netlist's tens of thousands of flops and AO21 cells is billions of list steps,
+  whatever is traced. On a loaded machine this took 20 to 50 minutes of CPU time (the last build's
+  time and memory are in the results table). Verilator skips the build when its sources and options
+  are unchanged, so `make power` and `make power-quiet` reuse the build of `make gls-top` if they
+  are given the same `GLS_JOBS`.
 - The 141 register-file macros are the platform's fake macros (no layout, empty GDS). Their
   Liberty file gives each a fixed leakage of 128.9 µW (18.2 mW in all) and 1.345 pJ for every edge
   at either clock pin, whatever is read or written. These made-up figures are over 90% of both power
@@ -302,7 +291,7 @@ The rest of the list is here.
   netlist by design. The gate-level runs use `gap_late_short` and `four_patch_d15`, which have none of
   them.
 - Hold before clock-tree synthesis misses by 2.3 ps at macro write-enable pins in `make synth`
-  (total -2,062 ps). The layouts repair hold after clock-tree synthesis, and every unit that routed
+  (results table). The layouts repair hold after clock-tree synthesis, and every unit that routed
   reached positive hold with the flow's 20 ps margin.
 - The lane budget gives every window behind the engine its own deadline (interface specification,
   Budget). A window counts from the cycle the window manager lists its close, so a window whose
