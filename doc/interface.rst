@@ -191,10 +191,10 @@ and outside bits have been counted, and a later enable still comes into force on
 Let T2 be the cycle of the TLAST handshake of the round. L is T2 + 1 when the round finds the round
 buffer empty and the compressor done with every earlier round. When the round follows, back to back,
 a packet that meets the conditions of the second item under Writes near a close (its first beat in the
-cycle after that packet's TLAST, so T2 = T + 8), L is T2 + 2, because the compressor spends one cycle
-on the end of the earlier round. Otherwise L can be later by the compressor's work on earlier rounds.
-A write that is in time for L = T2 + 1 is then in time too, and for a later write it is free whether
-the round is held.
+cycle after that packet's TLAST, so T2 = T + 8), L is T2 + 2, because the compressor wakes from idle
+for the earlier packet and takes its first beat a cycle late, which delays every later beat by one.
+Otherwise L can be later by the compressor's work on earlier rounds. A write that is in time for
+L = T2 + 1 is then in time too, and for a later write it is free whether the round is held.
 
 A round that arrives with the first flag of a new stream while the window manager still holds the old
 stream open is handled as a gap. After a distance-change flush the patch's stream stays open for the
