@@ -62,8 +62,9 @@ The register header for software is `sw/include/rk_scd_regs.h`. The specificatio
 
 Every figure below names the make target that measured it. The targets are the requirements' figures.
 The long run and the top-level figures were measured with the predecoder on, as a user would run it.
-Both long runs and the burst beside quiet patches were run again on commit 3851ee2, with the
-32-bit close stamps, the round hold and the skid buffer, and gave the same figures.
+The long runs, the burst beside quiet patches, both predecoder comparisons and the predecoder
+throughput were run on commit 834df6e, whose RTL is this release's, with the top testbench built
+without coverage.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -78,9 +79,9 @@ Both long runs and the burst beside quiet patches were run again on commit 3851e
 | d = 5 single-round, every X and Z error of weight <= 2 | corrected | corrected, with and without the predecoder | `make top-single_round_d5_exhaustive`, `make top-single_round_d5_exhaustive_predecoder` |
 | Random weight-7 errors at d = 15 | corrected | corrected, with and without the predecoder | `make top-weight7_d15`, `make top-weight7_d15_predecoder` |
 | Up to 6 erased data qubits at d = 7 | corrected | corrected | `make top-erasure_d7` |
-| Predecoder adds no logical failure, same errors on and off | none added | none added: 320 of 320 runs pass (d = 7 and 9 at p = 0.5% and 0.1%, 40 seeds each, one patch per run with and without the predecoder). Over 1,920 paired stream ends 0 added, 0 removed, failures with and without 39 and 39, 10 and 10, 13 and 13, 1 and 1. Left out are 96 stream ends with a residual syndrome, 1 with a failed window and 2 with a discard. Seed 26 at d = 9, p = 0.5% with the predecoder failed two X windows in a row past the bound (counts 1,272 and 1,268 against 1,265 and 1,258) and resynchronised, and the new stream matched the model. Run again on commit 3851ee2, with the same figures | `make predecoder-compare` |
+| Predecoder adds no logical failure, same errors on and off | none added | none added: 320 of 320 runs pass (d = 7 and 9 at p = 0.5% and 0.1%, 40 seeds each, one patch per run with and without the predecoder). Over 1,920 paired stream ends 0 added, 0 removed, failures with and without 39 and 39, 10 and 10, 13 and 13, 1 and 1. Left out are 96 stream ends with a residual syndrome, 1 with a failed window and 2 with a discard. Seed 26 at d = 9, p = 0.5% with the predecoder failed two X windows in a row past the bound (counts 1,272 and 1,268 against 1,265 and 1,258) and resynchronised, and the new stream matched the model. Same figures as on the lane before the budget change | `make predecoder-compare` |
 | Same, on the reference model alone, also counting windows that decode differently | none added | 1,920 stream ends, 0 added, 0 removed, the same failure counts, no window decoded differently | `make predecoder-compare COMPARE_MODEL=1` |
-| Predecoder throughput, heavy d = 15 windows (p = 0.3%) | <= 2 cycles per defect | 1.63 (X), 1.61 (Z) | `make run-tb_predecoder` |
+| Predecoder throughput, heavy d = 15 windows (p = 0.3%) | <= 2 cycles per defect | 1.68 (X), 1.62 (Z) | `make run-tb_predecoder` |
 | Logical failures per round at p = 0.1%, d = 5, 7, 9 | falling with d, RTL equal to the model | 1.6e-6, 1.2e-8, 0 (95% intervals 7.2e-7 to 1.7e-4, 3.1e-9 to 1.5e-5, 0 to 3.9e-4, which overlap), RTL equal to the model in every stratum, predecoder off | `make threshold` |
 | Lane window time at d = 15, p = 0.1%, mean | <= 150 cycles | 181 (X), 183 (Z) | `make run-tb_lane_targets` |
 | Lane window time, 99.9th percentile | <= 340 cycles | 427 (X), 460 (Z) | `make run-tb_lane_targets` |
@@ -220,21 +221,21 @@ and the switching part counts pin capacitance only. The clock-gated units' share
 and macro behind a clock gate, the gates and the logic that feeds only those endpoints. Nearly all
 of both totals is the fake macros' own figures (known issues).
 
-Cells and area per unit from `make synth` on commit 00e8902 (units mapped again with their hierarchy
+Cells and area per unit from `make synth` on commit 834df6e (units mapped again with their hierarchy
 kept):
 
 | Unit | Cells | Area (µm²) |
 | --- | --- | --- |
-| Decode lane 0 (with predecoder 18,492, backend 34,188: engine unit 15,322, peel unit 17,697, commit unit 1,169) | 52,686 | 24,461 |
-| Window manager | 34,900 | 8,693 |
-| Weight table and configuration | 29,918 | 5,608 |
+| Decode lane 0 (with predecoder 18,468, backend 34,338: engine unit 15,486, peel unit 17,683, commit unit 1,169) | 52,812 | 24,468 |
+| Window manager | 35,370 | 8,717 |
+| Weight table and configuration | 29,884 | 5,607 |
 | Pauli frame | 22,677 | 3,556 |
-| Power and deadline controller | 20,201 | 2,638 |
+| Power and deadline controller | 18,623 | 2,522 |
 | Ingress | 16,946 | 2,947 |
 | Host registers and statistics | 6,098 | 999 |
 | Defect compressor | 1,478 | 217 |
 
-The power controller grew from 11,944 cells with the close-order list of R8-13. Lane 1 is within 3%
+The power controller grew from 11,944 cells with the close-order list of R8-13. Lane 1 is within 2%
 of lane 0. The sums differ a little from the flat netlist.
 
 ## Known issues
