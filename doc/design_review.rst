@@ -491,16 +491,17 @@ R9-1.
        disable written from about T + 6 to T + 11 still belongs to the closing window but finds the
        round past the round buffer, so its events and outside bits are counted before it is dropped.
      - low
-     - Open, and stated in the specification (Streams and round order). Holding every round of a
-       patch behind its previous round would close it, at one round per about 15 cycles for a patch
-       sending back to back instead of one per 8. The tests of the range found that a disable at
-       T + 6 (T2 - 2) while the weight unit wakes for it still holds the round, whose events and
-       outside bits then go uncounted, where the specification gives the hold at T2 - 2 only with the
-       unit awake and the model counts the round.
+     - Closed. The specification (Streams and round order) states the hold against L, the cycle in
+       which the round's first beat would leave the round buffer. Behind a fast close L is T2 + 2, so
+       a disable at T + 6 holds the round whatever the weight unit does, and one at T + 7 only with
+       the unit awake. The model and the tests follow it (testbench fix). Holding every round of a
+       patch behind its previous round would remove the race, at one round per about 15 cycles for a
+       patch sending back to back instead of one per 8.
      - ``late_disable_d3`` and ``late_disable_d7`` (a disable at every H from T + 5 to T + 11 with
        no change pending and the next round back to back, each case from reset, every counter and
-       every later window checked against the model). Both fail at T + 6 and are listed as known
-       issues.
+       every later window checked against the model), ``late_disable_awake_d3`` and
+       ``late_disable_awake_d7`` (the same with a window of patch 1 keeping the weight unit awake,
+       every response at H + 4), ``disable_race_d3``, ``disable_race_d7``
    * - R8-11
      - The frame took a window's latency as a 16-bit difference of stamps. A window committed 65,601
        cycles after its close read as 65 cycles, was not counted late and landed in histogram bin 0.

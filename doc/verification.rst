@@ -85,9 +85,14 @@ on. The specification leaves the response open between the two, so there the mod
 design's response and the testbench prints it.
 
 A round of a patch whose disable flush window has just closed is judged by the disable's H against
-the round's TLAST handshake T2. The model holds the round and drops it uncounted for H <= T2 - 3,
-and for H = T2 - 2 when the write response came at H + 4, which shows that the weight unit was
-awake. Otherwise the round has passed the round buffer, so the model counts its detection events and
+L, the cycle in which the round's first beat would leave the round buffer (interface specification,
+Streams and round order). With T2 the round's TLAST handshake, the model takes L as T2 + 2 when the
+round's first beat came in the cycle after the TLAST handshake of a fast close, and as T2 + 1
+otherwise. It counts a close as fast when its round has no detection event and no erasure flag
+inside the lattice, no packet came in the 300 cycles before it and the model holds fewer windows
+than the 8 entries of the job list. The model holds the round and drops it uncounted for H <= L - 4,
+and for H = L - 3 when the write response came at H + 4, which shows that the weight unit was awake.
+Otherwise the round has passed the round buffer, so the model counts its detection events and
 outside bits at the old distance before it drops it. The copy of the model that takes the disable
 ahead of the closing round is given the write's real H for this.
 
@@ -242,15 +247,16 @@ binomial probability at p = 0.1%. A short d = 5 set (``threshold_d5``) runs in `
        with none of its events or outside bits counted and the next round opens a new stream. Also
        with no enable, and with a distance change pending, where the round is the reference of the
        new stream at the new distance. Each case starts from reset and checks every counter
-   * - ``late_disable_d3``, ``late_disable_d7``
+   * - ``late_disable_d3``, ``late_disable_d7``, ``late_disable_awake_d3``,
+       ``late_disable_awake_d7``
      - the same two rounds with no change pending, and a disable written at every H from T + 5 to
-       T + 11, which makes the closing window its flush window. The round behind it (TLAST at
-       T2 = T + 8) is held and dropped uncounted at T + 5, and also at T + 6 when the write response
-       shows that the weight unit was awake. At T + 6 after a wake and from T + 7 on it has passed
-       the round buffer, and its events and outside bits are counted before it is dropped. A later
-       round is dropped and an enable opens a new stream. Each case starts from reset and checks
-       every counter and every later window. Both fail on the current design, which holds the round
-       at T + 6 after a wake
+       T + 11, which makes the closing window its flush window. Behind the fast close the round
+       (TLAST at T2 = T + 8) would leave the round buffer at L = T + 10. It is held and dropped
+       uncounted up to T + 6, and at T + 7 when the weight unit was awake. Later it has passed the
+       round buffer, and its events and outside bits are counted before it is dropped. In the awake
+       tests a 7-error chain of patch 1 (d = 15, single-round mode) keeps a growth engine busy, and
+       every disable must be answered at H + 4. A later round is dropped and an enable opens a new
+       stream. Each case starts from reset and checks every counter and every later window
    * - ``cfg_before_first_packet``
      - enable, disable, distance and mode written to an idle patch 7 and 2 cycles before the first
        beat of its next packet, and a dropped packet followed by the next one 1 and 3 cycles after

@@ -19,6 +19,9 @@ package rk_ref_model_pkg;
   // H - T up to which a write is taken before the close of the window that T closes
   localparam int WRITE_LAST_IN_CLOSE = 11;
 
+  localparam int FAST_CLOSE_QUIET = 300;  // cycles without a packet before a fast close
+  localparam int JOB_LIST_ENTRIES = 8;
+
   // LATTICE
 
   function automatic int plaq_column(int stype, int i, int jj);
@@ -595,6 +598,8 @@ package rk_ref_model_pkg;
     longint late_defects[NUM_PATCHES][NUM_TYPES];
     longint late_outside[NUM_PATCHES];
     int rounds_past_hold;
+    longint last_accept;  // TLAST of the latest packet
+    longint fast_close_at;  // TLAST of the latest fast close, -1 for none
 
     // Per patch and type lane state
     rk_job jobs[NUM_PATCHES][NUM_TYPES][$];
@@ -707,6 +712,8 @@ package rk_ref_model_pkg;
       clone.failed_last = failed_last;
       clone.idle_free_placements = idle_free_placements;
       clone.rounds_past_hold = rounds_past_hold;
+      clone.last_accept = last_accept;
+      clone.fast_close_at = fast_close_at;
       clone.undecided = undecided;
       clone.undecided_taken = undecided_taken;
       clone.undecided_patch = undecided_patch;
@@ -766,6 +773,8 @@ package rk_ref_model_pkg;
       request_answered = 0;
       clear_patches = 0;
       undecided = null;
+      last_accept = -FAST_CLOSE_QUIET;
+      fast_close_at = -1;
       clear_counters();
     endfunction
 
@@ -999,7 +1008,10 @@ package rk_ref_model_pkg;
       qubit_bits_t erased;
       bit gap = 0;
       bit structural;
+      bit closes;
+      bit quiet = pkt.accept_cycle - last_accept >= FAST_CLOSE_QUIET;
 
+      last_accept = pkt.accept_cycle;
       if (keep_packets[p]) accepted[p].push_back(pkt);
       if (disable_taken[p] >= 0 && pkt.beats == 8 && past_hold(pkt)) begin
         cnt_dropped++;
@@ -1088,6 +1100,10 @@ package rk_ref_model_pkg;
 
       // Window close
       structural = cfg_pending[p] && cfg_written[p].structural_differs(cfg);
+      closes = pkt.final_round || cfg.single_round || buffered_tags[p].size() == 2 * cfg.distance;
+      if (closes && quiet && total_pending_jobs() < JOB_LIST_ENTRIES && erased == '0 &&
+          events[0] == '0 && events[1] == '0)
+        fast_close_at = pkt.accept_cycle;
       if (pkt.final_round) begin
         close_window(p, pkt.accept_cycle, CLOSE_FINAL);
         close_stream(p);
@@ -1107,16 +1123,16 @@ package rk_ref_model_pkg;
       cnt_outside_bits += outside_bits(pkt, d);
     endfunction
 
-    // A disable whose H is 3 or more cycles before the TLAST handshake T2 of the patch's next
-    // round holds that round, which is then dropped uncounted. A later disable finds the round past
-    // the round buffer, and its events and outside bits are counted at the old distance before the
-    // window manager drops it. At H = T2 - 2 the round is held only when the weight unit was
-    // awake, which the write response tells (settle_cfg_wake).
+    // A disable holds the patch's next round, which is then dropped uncounted, when H <= L - 4, or
+    // H = L - 3 with the weight unit awake (settle_cfg_wake). L is T2 + 2 when the round's first
+    // beat follows the TLAST of a fast close and T2 + 1 otherwise. A round past the hold has its
+    // events and outside bits counted at the old distance before the window manager drops it.
     local function bit past_hold(rk_syn_packet pkt);
       int p = pkt.patch;
       int d = disable_distance[p];
-      longint lead = pkt.accept_cycle - disable_taken[p];
-      if (lead >= 3) begin
+      bit behind_fast = fast_close_at >= 0 && pkt.first_cycle == fast_close_at + 1;
+      longint lead = pkt.accept_cycle + (behind_fast ? 2 : 1) - disable_taken[p];  // L - H
+      if (lead >= 4) begin
         disable_taken[p] = -1;
         return 0;
       end
@@ -1126,7 +1142,7 @@ package rk_ref_model_pkg;
         previous[p][s] = outcome;
       end
       late_outside[p] = outside_bits(pkt, d);
-      if (lead == 2) late_undecided[p] = 1;
+      if (lead == 3) late_undecided[p] = 1;
       else count_past_hold(p);
       return 1;
     endfunction

@@ -8,8 +8,10 @@ typedef enum {
 
 localparam int RACE_FIRST_OFFSET = 5;
 localparam int RACE_LAST_OFFSET = 32;
-localparam int LATE_DISABLE_FIRST = 5;  // T2 - 3 with the next round's TLAST at T2 = T + 8
+localparam int LATE_DISABLE_FIRST = 5;  // L - 5 with L = T2 + 2 = T + 10
 localparam int LATE_DISABLE_LAST = MEET_LAST_EARLY;
+localparam int AWAKE_DISTANCE = 15;
+localparam int AWAKE_BUDGET = 4000;
 
 int race_probes;
 int race_wrong;
@@ -41,11 +43,12 @@ function automatic rk_syn_packet race_round(int d);
   return pkt;
 endfunction
 
-// The conditions of a fast close as the model sees them before the closing round is offered
+// The conditions of a fast close as the model sees them before the closing round is offered. Every
+// window the model holds counts as an entry of the job list.
 function automatic bit race_close_fast(rk_syn_packet pkt);
   int d = model.cfg_active[0].distance;
   if (cycle - last_accept_cycle < MEET_QUIET_CYCLES) return 0;
-  if (model.total_pending_jobs() != 0) return 0;
+  if (model.total_pending_jobs() >= JOB_LIST_ENTRIES) return 0;
   if ((pkt.erasures & qubit_mask(d)) != 0) return 0;
   for (int s = 0; s < NUM_TYPES; s++)
   if (((pkt.outcomes[s] & plaq_mask(s, d)) ^ model.previous[0][s]) != 0) return 0;
@@ -160,7 +163,7 @@ task automatic race_probe(race_e kind, int d, int offset);
 endtask
 
 // PATCH_CFG write responses. The response comes at H + 5 when the weight unit wakes for the write
-// and at H + 4 when it is awake, which decides a disable at H = T2 - 2.
+// and at H + 4 when it is awake, which decides a disable at H = L - 3.
 longint cfg_response_delay;
 
 function automatic void cfg_response(bit [11:0] addr, longint taken, longint delay);
@@ -201,12 +204,13 @@ end
 
 // No change is pending when the closing round comes, and a disable is written at H = T + offset
 // with the next round back to back (T2 = T + 8). Up to T + 11 the disable belongs to the closing
-// window, which becomes its flush window. A disable up to T2 - 3 holds the next round, which is
-// dropped with none of its events or outside bits counted. From T2 - 1, and at T2 - 2 when the
-// weight unit wakes for the write, the round is already past the round buffer, so its events and
-// outside bits are counted before it is dropped. A further round is held and dropped, and after an
-// enable the patch opens a new stream.
-task automatic late_disable_probe(int d, int offset);
+// window, which becomes its flush window. Behind a fast close the round would leave the round
+// buffer in cycle L = T2 + 2. A disable up to L - 4 holds it, and it is dropped with none of its
+// events or outside bits counted. From L - 2, and at L - 3 when the weight unit wakes for the
+// write, the round is already past the round buffer, so its events and outside bits are counted
+// before it is dropped. A further round is held and dropped, and after an enable the patch opens a
+// new stream.
+task automatic late_disable_probe(int d, int offset, bit awake);
   rk_syn_packet closing;
   rk_syn_packet next;
   rk_block_model specified;
@@ -217,17 +221,41 @@ task automatic late_disable_probe(int d, int offset);
   int past_before;
   int past;
   int past_needed;
-  longint lead;  // T2 - H
+  longint lead;  // L - H
+  longint delay;  // of the disable's response
   int waited = 0;
   longint taken;
+  rk_syn_packet chain;
+  qubit_bits_t chain_errors = '0;
   string name = $sformatf("d %0d, disable at T+%0d", d, offset);
   string verdict;
 
+  if (awake) name = {name, ", awake"};
   apply_reset();
   configure(0, 1, 0, d);
   wait_ready();
+  if (awake) begin
+    write_reg(REG_BUDGET_X, AWAKE_BUDGET);
+    write_reg(REG_BUDGET_Z, AWAKE_BUDGET);
+    configure(1, 1, 1, AWAKE_DISTANCE);
+    plants[1].set_distance(AWAKE_DISTANCE);
+    send_round(1);
+    wait_cycles(ROUND_CYCLES);
+  end
   race_to_close();
   while (model.total_pending_jobs() != 0 && waited++ < 20_000) @(negedge clk);
+
+  // A chain of 7 errors on row 7 of patch 1 (single-round mode) keeps a growth engine busy for
+  // about 470 cycles after its close, and the weight unit is clocked while it is. The budget
+  // registers let the window run to its end. The disable's response at H + 4 shows that the unit
+  // was awake.
+  if (awake) begin
+    for (int c = 4; c <= 10; c++) chain_errors[qubit(7, c)] = 1;
+    plants[1].inject_z[plants[1].round] = chain_errors;
+    chain = plants[1].next_round();
+    offer(chain);
+    wait_accepted_packet(chain);
+  end
   wait_cycles(MEET_QUIET_CYCLES);
 
   plants[0].set_distance(d);
@@ -257,6 +285,9 @@ task automatic late_disable_probe(int d, int offset);
   if (!job.flush || !job.top_open || job.distance != d)
     error($sformatf("%s: the model took no flush window with an open top at d = %0d", name, d));
   axil_write_at(REG_PATCH_CFG, disable_word, closing.accept_cycle + offset, taken, 1);
+  delay = cfg_response_delay;
+  if (awake && delay != 4)
+    error($sformatf("%s: case not built, the disable was answered at H+%0d", name, delay));
   wait_accepted_packet(next);
   if (next.first_cycle != closing.accept_cycle + 1 || next.accept_cycle != closing.accept_cycle + 8)
     error($sformatf(
@@ -288,13 +319,13 @@ task automatic late_disable_probe(int d, int offset);
   end
 
   past = specified.rounds_past_hold - past_before;
-  lead = next.accept_cycle - taken;
-  past_needed = lead <= 1 || (lead == 2 && cfg_response_delay == 5);
+  lead = next.accept_cycle + 2 - taken;
+  past_needed = lead <= 2 || (lead == 3 && delay == 5);
   if (past != past_needed)
     error($sformatf("%s: the model counted %0d rounds past the hold, the case needs %0d", name,
                     past, past_needed));
-  verdict = $sformatf("response at H+%0d, round held", cfg_response_delay);
-  if (past) verdict = $sformatf("response at H+%0d, round past the hold", cfg_response_delay);
+  verdict = $sformatf("response at H+%0d, round held", delay);
+  if (past) verdict = $sformatf("response at H+%0d, round past the hold", delay);
   race_probes++;
   race_figures(name, verdict);
   expect_model_drops(name, 0, 2);
@@ -323,20 +354,23 @@ task automatic test_disable_race();
            race_probes, race_wrong, meet_cases, meet_cases_free);
 endtask
 
-// Patch 0 alone at the distance given by +D, with no change pending at the close
+// Patch 0 at the distance given by +D, with no change pending at the close. With +AWAKE=1 a window
+// of patch 1 keeps the weight unit awake.
 task automatic test_late_disable();
   int d = 3;
+  int awake = 0;
   void'($value$plusargs("D=%d", d));
+  void'($value$plusargs("AWAKE=%d", awake));
   if (d < 3 || d > 11 || d % 2 == 0) begin
     error($sformatf("late_disable runs at an odd distance from 3 to 11, not %0d", d));
     return;
   end
   set_noise(0, 0.003, 0.003);
   for (int offset = LATE_DISABLE_FIRST; offset <= LATE_DISABLE_LAST; offset++)
-    late_disable_probe(d, offset);
+    late_disable_probe(d, offset, awake != 0);
   drain(30_000);
-  $display("FIGURE late_disable: %0d probes, %0d with a counter off the model, %0d past the hold",
-           race_probes, race_wrong, model.rounds_past_hold);
+  $display("FIGURE late_disable, awake %0d: %0d probes, %0d with a counter off the model, %0d past the hold",
+           awake, race_probes, race_wrong, model.rounds_past_hold);
 endtask
 
 // DISPATCH
