@@ -263,15 +263,6 @@ The rest of the list is here.
   behind, so the charge was left as it is. Windows behind a worst-shaped window can be delayed by up
   to about 2 cycles per touched entry of it and 11 cycles, less the 80-cycle reserve, which can make
   them late and lowers the own limit of one that needs more than the budget register.
-- `late_disable_d3` and `late_disable_d7` fail (R8-10). A disable written at H = T2 - 2, 2 cycles
-  before the TLAST handshake of the next round sent back to back (T + 6), while the weight unit
-  wakes for it (response at H + 5), still holds that round, so its detection events and outside bits
-  are not counted. The interface specification (Streams and round order) guarantees the hold at
-  T2 - 2 only while the weight unit is awake and says that a later write can find the round past the
-  round buffer, and the model counts the round as past. The round is dropped and counted, and the
-  frame updates and every later window match the model. From T + 7 to T + 11 the design counts the
-  round as stated. Either the specification states the hold at T2 - 2 whatever the weight unit does,
-  once the design's outcome with the unit awake at T2 - 1 is known, or the design is changed.
 - The power figures come from the netlist before placement (gate-level paragraph above). A figure
   with the clock trees and wire parasitics needs a routed layout of the whole design, which
   `make pnr` does not make, so the power of the laid-out chip is not known.
