@@ -83,11 +83,11 @@ without coverage.
 | Same, on the reference model alone, also counting windows that decode differently | none added | 1,920 stream ends, 0 added, 0 removed, the same failure counts, no window decoded differently | `make predecoder-compare COMPARE_MODEL=1` |
 | Predecoder throughput, heavy d = 15 windows (p = 0.3%) | <= 2 cycles per defect | 1.68 (X), 1.62 (Z) | `make run-tb_predecoder` |
 | Logical failures per round at p = 0.1%, d = 5, 7, 9 | falling with d, RTL equal to the model | 1.6e-6, 1.2e-8, 0 (95% intervals 7.2e-7 to 1.7e-4, 3.1e-9 to 1.5e-5, 0 to 3.9e-4, which overlap), RTL equal to the model in every stratum, predecoder off | `make threshold` |
-| Lane window time at d = 15, p = 0.1%, mean | <= 150 cycles | 181 (X), 183 (Z) | `make run-tb_lane_targets` |
-| Lane window time, 99.9th percentile | <= 340 cycles | 427 (X), 460 (Z) | `make run-tb_lane_targets` |
+| Lane window time at d = 15, p = 0.1%, mean | <= 150 cycles | 181 (X), 182 (Z), in the CI run of the paragraph below | `make run-tb_lane_targets` |
+| Lane window time, 99.9th percentile | <= 340 cycles | 429 (X), 460 (Z), same run | `make run-tb_lane_targets` |
 | Line and branch coverage of the shipped RTL | >= 90% each | 99.0% of lines (3,150 of 3,183), 97.2% of branches (5,049 of 5,196), every file above 90% but `rk_engine_ports` (see known issues) | `make coverage` |
 | Cover points of the test plan hit | all | 79 of 79 | `make coverage` |
-| Planted faults killed | all, at most 2 waived | 32 of 34 killed, 2 waived as equivalent (lane, row 22, and power, row 36), in the CI run on commit 3851ee2 (paragraph below) | `make mutants` |
+| Planted faults killed | all, at most 2 waived | 32 of 34 killed, 2 waived as equivalent (lane, row 22, and power, row 36), in the CI run of the paragraph below | `make mutants` |
 | Window order, union-find roots and merges, ingress order and drop counts, predecoder leave order and pairs | proved | every proof, cover and harness simulation passes, bounded at the depths given in `formal/README.rst` and `formal/predecoder/README.rst`, in the run of the paragraph below | `make formal` |
 | Cells and area of the full design, ASAP7 | | 253,837 cells, 72,391 µm² of which macros 38,802 µm², 141 macros, 36,214 flops, 17 clock gates, commit a851bce | `make synth` |
 | Setup slack at 384 MHz, slow corner, before placement | >= 0 | +122.1 ps (to `o_syn_tready`), +410.6 ps between registers, commit a851bce | `make synth` |
@@ -98,21 +98,12 @@ without coverage.
 | Quiet-chip power, same corner, four d = 15 patches at p = 0.1% (`four_patch_d15`), 60,134 cycles | | 48.61 mW (internal 29.48, switching 0.36, leakage 18.77), macros 45.33 mW (93.3%), clock-gated units 47.31 mW (97.3%), logic shared with free-running flops 0.004 mW, netlist of commit a851bce | `make power-quiet` |
 | Unit layouts | routed, no DRC, slack >= 0 | at the SDC's credit of 40 ps the compressor, the ingress, the weight table, the Pauli frame, the host registers and the power controller routed clean, the power controller on commit 73a6552; the window manager and the predecoder routed clean on commit a851bce; the lane backend failed twice in clock-tree synthesis (R8-5) (table below) | `make pnr`, `make pnr-sta` |
 
-The test, coverage, residual and formal figures come from this release's code. `.ci/run` on
-a clean clone of commit dca9afe with an empty HOME (`TEST_JOBS=4 TOP_JOBS=4 FORMAL_JOBS=4
-MUTANT_JOBS=3`), beside two layouts and a netlist build, passed lint and elab, and `make test` took
-2,645 s (100 tests passing, `tb_lane_targets`, `late_disable_d3` and `late_disable_d7` failing as
-listed). Its `make coverage` then failed on one cover point that the registered close entry of R8-15
-had moved out of reach, `c_distance_change_window_in_flight`, because the point took the budget
-list alone as the windows in flight. Commit f62ff15 also counts a close on its way to that list, and
-on that clone the top testbench was built again, the distance and disable tests ran again (the point
-was hit 8 times) and `make coverage` and `make residual` passed. `make formal` passed on a clean
-clone of f62ff15 (871 s at 2 jobs). Its `make mutants` was stopped, because an earlier run left
-behind on the same folder wrote into it, so the planted-fault row above is still that of 3851ee2. The
-rows of the two changed units were run again on this code: the power rows (20 killed, 36 survives
-and stays waived) and the window rows (6, 7, 9, 10, 11 and 37, all killed). The RTL has not
-changed since. The power controller's bench now runs the past-limit case as one of its modes, and
-`make lint` checks the register header, both after the runs above.
+The lint, test, coverage, residual, formal and planted-fault figures come from one `.ci/run` on a
+clean clone of commit f224633 with an empty HOME and the default job counts, on the 8-core machine
+beside three threshold simulations and one testbench build. It passed in 1,942 s: lint 12 s, elab
+9 s, `make test` 796 s (104 tests passing, `tb_lane_targets` failing as listed), coverage 4 s,
+residual 0 s, formal 210 s at 8 jobs and mutants 909 s. Later commits change documents, the
+threshold script and the threshold strata of the Makefile only.
 
 The full design is over 40,000 cells, so `make pnr` lays it out unit by unit from one config and
 SDC (`syn/flow/config.mk`, `syn/constraints.sdc`), and the top is timed whole by `make synth` only.
