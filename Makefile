@@ -87,25 +87,29 @@ coverage:
 long: $(LONG_TESTS:%=top-%)
 
 # Stratified logical failure rate of use case 3, also kept out of CI. An entry is
-# d:first k:last k:experiments, and every stratum k runs as its own simulation. The d = 7 strata
-# below 11 faults have seen no failure, so they set the upper bound and get experiments in
-# proportion to the square root of their weight. At d = 5 the failures come from 3 to 5 faults.
-THRESHOLD_STRATA ?= 7:1:1:3660 7:2:2:4496 7:3:3:4512 7:4:4:3920 7:5:5:3044 7:6:6:2160 \
-                    7:7:7:1416 7:8:8:868 7:9:9:504 7:10:16:280 \
-                    5:1:1:400 5:2:2:800 5:3:5:3000 5:6:6:1000 5:7:7:600 5:8:10:400 \
-                    9:1:12:200 9:13:22:100
+# d:first k:last k:experiments[:seed], and every stratum k runs as its own simulation, longest first.
+# The strata up to (d - 1)/2 faults count as never failing on the decoder's guarantee and run only to
+# back it. The rest go where the weight is, at and just above (d + 1)/2 faults, because there the
+# d = 7 strata set the upper bound and the d = 5 strata the lower one. The seed 2 entries were planned
+# after the seed 1 runs. A stratum that runs again must take another seed, or it repeats the same
+# experiments.
+THRESHOLD_STRATA ?= 7:4:4:50000 7:5:5:40000 5:3:3:40000 7:4:4:50000:2 7:6:6:27000 5:4:4:25000 \
+                    7:7:7:18000 7:8:8:11000 5:5:5:10000 9:5:9:8000:2 7:9:9:5000 5:6:6:5000 \
+                    9:4:4:5000:2 7:3:3:5000:2 5:2:2:5000:2 7:10:10:3000 5:7:7:3000 \
+                    7:11:16:2000 5:8:8:2000 9:5:12:1000 5:9:10:1000 9:13:22:500 \
+                    5:1:2:500 7:1:3:500 9:1:4:500
 THRESHOLD_P ?= 0.001
 
 threshold: build-tb_top
 	@rm -f $(BUILD)/tb_top/threshold_d*_k*.log
 	@for entry in $(THRESHOLD_STRATA); do \
-	  IFS=: read d first last runs <<< "$$entry"; \
-	  for k in $$(seq $$first $$last); do echo "$$d $$k $$runs"; done; \
-	done | xargs -P $(JOBS) -L 1 sh -c 'cd $(BUILD)/tb_top && \
-	  ./sim $(RUNFLAGS) +TEST=threshold +SEED=1 +D=$$0 +K=$$1 +EXPERIMENTS=$$2 \
-	  > threshold_d$$0_k$$1.log 2>&1; grep -q "^TEST PASSED" threshold_d$$0_k$$1.log && r=passed || r=FAILED; \
-	  echo "threshold d $$0 k $$1 $$r"'
-	@python3 dv/scripts/threshold.py --p $(THRESHOLD_P) $(BUILD)/tb_top/threshold_d*_k*.log
+	  IFS=: read d first last runs seed <<< "$$entry"; \
+	  for k in $$(seq $$first $$last); do echo "$$d $$k $$runs $${seed:-1}"; done; \
+	done | xargs -P $(JOBS) -L 1 sh -c 'cd $(BUILD)/tb_top && log=threshold_d$$0_k$$1_s$$3.log && \
+	  ./sim $(RUNFLAGS) +TEST=threshold +SEED=$$3 +D=$$0 +K=$$1 +EXPERIMENTS=$$2 +SHOW_FAILURES \
+	  > $$log 2>&1; grep -q "^TEST PASSED" $$log && r=passed || r=FAILED; \
+	  echo "threshold d $$0 k $$1 seed $$3 $$r"'
+	@python3 dv/scripts/threshold.py --guarantee --p $(THRESHOLD_P) $(BUILD)/tb_top/threshold_d*_k*.log
 
 # Predecoder on and off over the same streams, kept out of CI. An entry is distance:noise. The top
 # testbench runs each seed twice on one patch, with the predecoder and without, and the stream ends

@@ -121,6 +121,7 @@ The stratified threshold run (``make threshold``, ``dv/top/tb_top_threshold.svh`
 ``dv/scripts/threshold.py``) runs experiments with exactly k faults per stratum on fixed seeds,
 compares the RTL's failure count with the model's per stratum, and weights the strata by their
 binomial probability at p = 0.1%. A short d = 5 set (``threshold_d5``) runs in ``make test``.
+The figures of the full run are given under Threshold run below.
 
 .. list-table::
    :header-rows: 1
@@ -684,6 +685,138 @@ The comparison has no erasures. An erasure two or more rounds from a resolved de
 another defect a path of weight 0 towards it, which neither the reach rule nor the erasure rule
 covers. We have not measured how often this changes a decision.
 
+Threshold run
+-------------
+
+``make threshold`` estimates the logical failure rate per round of use case 3 at p = 0.1% for
+d = 5, 7 and 9, with the predecoder off. An experiment is one stream of 3d rounds on a patch after a
+quiet reference round, closed by a final round that the plant measures perfectly. Its fault
+locations are an X and a Z flip of every data qubit in every round and a flip of every plaquette
+outcome in every round but the final one, 1,086 at d = 5, 3,018 at d = 7 and 6,454 at d = 9.
+Stratum k places exactly k faults on locations drawn at random. An experiment fails when either
+logical parity has changed after a perfect single-round decode of the syndrome left at the end, and
+the failures are counted in the frame the testbench builds from the update packets and in the
+model's frame. The rate is the sum over the strata of the binomial weight of k faults times the
+stratum's failure fraction, divided by 3d. The 95% interval comes from Jeffreys draws per stratum
+(``dv/scripts/threshold.py``), and a stratum that was not run counts as always failing in the upper
+bound.
+
+The strata of 1 to (d - 1)/2 faults hold 57% of the weight at d = 5, 59% at d = 7 and 23% at d = 9.
+No simulation can bound their failure fraction low enough, so the rates rest on the decoder's
+guarantee that every fault set of weight up to (d - 1)/2 in a window is corrected. With
+``--guarantee``, which ``make threshold`` passes, the script takes those strata as never failing in
+the rate and in both bounds. It still reports them, and a failure in one of them is an error, as is
+a failing experiment with at most (d - 1)/2 faults on each of the two graphs. The guarantee is
+tested, not proved, and is backed by:
+
+- ``single_round_d5_exhaustive``, every X and Z error of weight 1 and 2 at d = 5 in single-round
+  mode,
+- ``weight7_d15``, random weight-7 errors at d = 15,
+- the strata of this run below (d + 1)/2 faults, with data and measurement faults anywhere in the
+  stream, 6,000 experiments at d = 5, 6,500 at d = 7 and 7,000 at d = 9, none of which failed in the
+  RTL or the model.
+
+The run contradicts the guarantee at the start of a stream. One of the two d = 7 experiments that
+failed with 4 faults had X flips on data qubits (2,1), (4,3) and (6,3) in the first round of the
+stream and a Z flip on (0,3) in round 17. The Z flip is a single error, so three faults on one graph
+gave the logical failure, in the RTL and in the model alike. The other failure had three Z flips in
+the first round and one in round 9. In both, the faults on the failing graph that matter sit in the
+first round, at the open bottom of the stream's first window, which can take first-round defects as
+errors of the reference. We have not found which rule gives the
+logical error. The threshold strata at 3 faults and d = 7 (5,500 experiments) saw no failure, but a
+fault set like the one above is rare among random ones. The rates below therefore rest on a
+guarantee that does not hold in the first window of a stream. ``make threshold`` prints the faults
+of every failing experiment, so it now fails on that one.
+
+The figures come from the top testbench built with ``COVERAGE=0`` from commit 834df6e, whose RTL is
+that of the release. Every entry of ``THRESHOLD_STRATA`` was run with the command line of ``make
+threshold``, three at a time, in 2.5 hours of wall time and 6.8 hours of simulation. The seed 1
+entries were planned from timing runs (0.05 s, 0.07 s and 0.08 s per experiment at d = 5, 7 and 9)
+and ran first. The seed 2 entries were the second allocation, made after them. The six longest seed
+1 strata ran before ``+SHOW_FAILURES`` was added to the command line, which only prints the faults
+of a failing experiment, and the d = 7 stratum with 4 faults was run again with it to give the fault
+sets above. Every stratum has the same failure count in the RTL and in the model.
+
+=  ==  =======  ===========  ============  ==============
+d  k   Weight   Experiments  RTL failures  Model failures
+=  ==  =======  ===========  ============  ==============
+5  1   3.67e-1  500          0             0
+5  2   1.99e-1  5,500        0             0
+5  3   7.20e-2  40,000       4             4
+5  4   1.95e-2  25,000       26            26
+5  5   4.23e-3  10,000       24            24
+5  6   7.63e-4  5,000        31            31
+5  7   1.18e-4  3,000        26            26
+5  8   1.59e-5  2,000        28            28
+5  9   1.91e-6  1,000        20            20
+5  10  2.06e-7  1,000        23            23
+7  1   1.48e-1  500          0             0
+7  2   2.23e-1  500          0             0
+7  3   2.24e-1  5,500        0             0
+7  4   1.69e-1  100,000      2             2
+7  5   1.02e-1  40,000       1             1
+7  6   5.13e-2  27,000       0             0
+7  7   2.21e-2  18,000       1             1
+7  8   8.32e-3  11,000       0             0
+7  9   2.79e-3  5,000        1             1
+7  10  8.39e-4  3,000        0             0
+7  11  2.30e-4  2,000        1             1
+7  12  5.76e-5  2,000        1             1
+7  13  1.33e-5  2,000        3             3
+7  14  2.87e-6  2,000        0             0
+7  15  5.75e-7  2,000        3             3
+7  16  1.08e-7  2,000        3             3
+9  1   1.01e-2  500          0             0
+9  2   3.27e-2  500          0             0
+9  3   7.05e-2  500          0             0
+9  4   1.14e-1  5,500        0             0
+9  5   1.47e-1  9,000        0             0
+9  6   1.58e-1  9,000        0             0
+9  7   1.46e-1  9,000        0             0
+9  8   1.18e-1  9,000        0             0
+9  9   8.43e-2  9,000        0             0
+9  10  5.44e-2  1,000        0             0
+9  11  3.19e-2  1,000        0             0
+9  12  1.71e-2  1,000        0             0
+9  13  8.50e-3  500          0             0
+9  14  3.92e-3  500          0             0
+9  15  1.68e-3  500          0             0
+9  16  6.78e-4  500          0             0
+9  17  2.57e-4  500          0             0
+9  18  9.20e-5  500          0             0
+9  19  3.12e-5  500          0             0
+9  20  1.00e-5  500          0             0
+9  21  3.08e-6  500          0             0
+9  22  9.02e-7  500          0             0
+=  ==  =======  ===========  ============  ==============
+
+.. list-table::
+   :header-rows: 1
+
+   * - d
+     - Failures per round
+     - 95% interval
+     - Without the guarantee
+   * - 5
+     - 2.9e-6
+     - 2.3e-6 to 3.9e-6
+     - 2.3e-6 to 1.3e-4
+   * - 7
+     - 3.8e-7
+     - 2.0e-7 to 1.1e-6
+     - 2.0e-7 to 6.8e-5
+   * - 9
+     - 0
+     - 0 to 8.8e-6
+     - 0 to 2.0e-5
+
+The rates fall with d. With the guarantee the intervals of d = 5 and 7 separate and those of d = 7
+and 9 do not. No d = 9 experiment failed, and its upper bound comes from the strata of 5 to 9
+faults, which hold 65% of the weight and saw no failure in 9,000 experiments each. The script puts
+the separation of d = 7 and 9 at about 32 times the experiments, 6.9 million at d = 7 and 1.7 million
+at d = 9, if the failure fractions hold, which is about 170 hours of simulation. Without the
+guarantee no two distances separate.
+
 Gate-level runs
 ---------------
 
@@ -1146,4 +1279,4 @@ Not run yet
 
 - ``make pnr`` to the end on the predecoder, the three lane units, the Pauli frame, the power
   controller, the window manager and the weight table. The README gives the state of each.
-- A full ``make threshold`` with the strata of the Makefile.
+- The separation of d = 7 and 9 in ``make threshold``, which needs about 170 hours of simulation.

@@ -10,6 +10,7 @@ import numpy as np
 STRATUM = re.compile(
     r"^STRATUM d (\d+) k (\d+) locations (\d+) rounds (\d+) experiments (\d+) rtl (\d+) model (\d+)"
 )
+FAILED = re.compile(r"^FAILED d (\d+) k \d+ patch \d+ first round \d+:(.*)")
 
 
 def binomial(n, k, p):
@@ -22,12 +23,15 @@ def binomial(n, k, p):
 def read_logs(paths):
     strata = {}
     problems = []
+    failed = []
     for path in paths:
         with open(path) as log:
             text = log.read()
         if not re.search(r"^TEST PASSED", text, re.M):
             problems.append(f"{path}: the run did not pass")
         for line in text.splitlines():
+            if FAILED.match(line):
+                failed.append(line)
             match = STRATUM.match(line)
             if not match:
                 continue
@@ -35,7 +39,20 @@ def read_logs(paths):
             entry = strata.setdefault(d, {"locations": n, "rounds": rounds, "k": {}})
             old_runs, old_rtl, old_model = entry["k"].get(k, (0, 0, 0))
             entry["k"][k] = (old_runs + runs, old_rtl + rtl, old_model + model)
-    return strata, problems
+    return strata, problems, failed
+
+
+# A Z flip and an outcome flip of an X plaquette (type 0) lie on one graph, an X flip and a type 1
+# outcome flip on the other. A failure with at most (d - 1)/2 faults on each graph breaks the guarantee.
+def small_failures(failed):
+    small = []
+    for line in failed:
+        match = FAILED.match(line)
+        d, faults = int(match.group(1)), match.group(2).split()
+        z = sum(":Z(" in f or ":M(0," in f for f in faults)
+        if max(z, len(faults) - z) <= (d - 1) // 2:
+            small.append(line)
+    return small
 
 
 # Stratum 0 has no fault and never fails. Every stratum's failure fraction is drawn from its Jeffreys
@@ -44,17 +61,20 @@ def read_logs(paths):
 # Clopper-Pearson laws used before (Beta(1, N) for the upper bound of a stratum with no failure)
 # because the rate's upper bound is set by those strata, and their worst-case draws put it about 1.5
 # times higher than needed for 95% coverage. Strata not run count as always failing in the upper bound.
+# Strata up to entry["zero"] are taken as never failing, on the decoder's guarantee.
 def draws(entry, p, samples, rng, scale=1.0):
     n = entry["locations"]
-    ks = sorted(k for k in entry["k"] if k > 0)
+    zero = entry.get("zero", 0)
+    ks = sorted(k for k in entry["k"] if k > zero)
     weights = np.array([binomial(n, k, p) for k in ks])
     runs = np.array([entry["k"][k][0] for k in ks], dtype=float) * scale
     fails = np.array([entry["k"][k][1] for k in ks], dtype=float) * scale
     point = float(np.sum(weights * fails / runs))
     fraction = rng.beta((fails + 0.5)[:, None], (runs - fails + 0.5)[:, None], (len(ks), samples))
     lower = np.where(fails[:, None] > 0, fraction, 0.0)
-    missing = [k for k in range(1, ks[-1]) if k not in entry["k"]]
-    tail = 1.0 - sum(binomial(n, k, p) for k in range(ks[-1] + 1))
+    last = ks[-1] if ks else zero
+    missing = [k for k in range(zero + 1, last) if k not in entry["k"]]
+    tail = 1.0 - sum(binomial(n, k, p) for k in range(last + 1))
     tail += sum(binomial(n, k, p) for k in missing)
     return point, weights @ lower, weights @ fraction + max(tail, 0.0), missing
 
@@ -81,14 +101,21 @@ def main():
     parser.add_argument("logs", nargs="+")
     parser.add_argument("--p", type=float, default=0.001, help="physical error rate per location")
     parser.add_argument("--samples", type=int, default=200_000)
+    parser.add_argument("--guarantee", action="store_true",
+                        help="take strata 1 to (d - 1)/2 as never failing")
     args = parser.parse_args()
 
-    strata, problems = read_logs(args.logs)
+    strata, problems, failed = read_logs(args.logs)
+    if args.guarantee:
+        for d in strata:
+            strata[d]["zero"] = (d - 1) // 2
+        for line in small_failures(failed):
+            problems.append("at most (d - 1)/2 faults of each type: " + line)
     rng = np.random.default_rng(1)
     results = {}
     for d in sorted(strata):
         entry = strata[d]
-        n, rounds = entry["locations"], entry["rounds"]
+        n, rounds, zero = entry["locations"], entry["rounds"], entry.get("zero", 0)
         print(f"d = {d}: {rounds} rounds, {n} fault locations, {n * args.p:.2f} faults expected")
         print("  k  weight      experiments  rtl  model  failure fraction")
         for k in sorted(entry["k"]):
@@ -96,6 +123,10 @@ def main():
             print(f"  {k:<2} {binomial(n, k, args.p):.4e}  {runs:>11}  {rtl:>3}  {model:>5}  {rtl / runs:.4f}")
             if rtl != model:
                 problems.append(f"d = {d} k = {k}: {rtl} failures in the design, {model} in the model")
+            if k <= zero and (rtl or model):
+                problems.append(f"d = {d} k = {k}: a failure at or below (d - 1)/2 faults")
+        if zero:
+            print(f"  strata 1 to {zero} taken as 0 on the decoder's guarantee")
         point, low, high, missing = combine(entry, args.p, args.samples, rng)
         if missing:
             print(f"  strata {missing} not run, counted as always failing")
@@ -115,13 +146,17 @@ def main():
         if results[a][1] > results[b][2]:
             continue
         scale = separating_scale(strata[a], strata[b], args.p, args.samples // 10, rng)
-        runs = {d: sum(r for r, _, _ in strata[d]["k"].values()) for d in (a, b)}
+        runs = {d: sum(r for k, (r, _, _) in strata[d]["k"].items() if k > strata[d].get("zero", 0))
+                for d in (a, b)}
         if scale is None:
             print(f"d = {a} and {b}: not separated by 10^6 times the experiments, or no failure seen")
         else:
             print(f"d = {a} and {b}: separated at about {scale:.1f} times the experiments, "
                   f"{scale * runs[a]:.0f} at d = {a} and {scale * runs[b]:.0f} at d = {b}, "
                   "if the failure fractions hold")
+    if args.guarantee:
+        print("the rates rest on the guarantee that every fault set of weight up to (d - 1)/2 in a "
+              "window is corrected")
     for problem in problems:
         print("ERROR " + problem)
     if not falling:
