@@ -82,7 +82,7 @@ without coverage.
 | Predecoder adds no logical failure, same errors on and off | none added | none added: 320 of 320 runs pass (d = 7 and 9 at p = 0.5% and 0.1%, 40 seeds each, one patch per run with and without the predecoder). Over 1,920 paired stream ends 0 added, 0 removed, failures with and without 39 and 39, 10 and 10, 13 and 13, 1 and 1. Left out are 96 stream ends with a residual syndrome, 1 with a failed window and 2 with a discard. Seed 26 at d = 9, p = 0.5% with the predecoder failed two X windows in a row past the bound (counts 1,272 and 1,268 against 1,265 and 1,258) and resynchronised, and the new stream matched the model. Same figures as on the lane before the budget change | `make predecoder-compare` |
 | Same, on the reference model alone, also counting windows that decode differently | none added | 1,920 stream ends, 0 added, 0 removed, the same failure counts, no window decoded differently | `make predecoder-compare COMPARE_MODEL=1` |
 | Predecoder throughput, heavy d = 15 windows (p = 0.3%) | <= 2 cycles per defect | 1.68 (X), 1.62 (Z) | `make run-tb_predecoder` |
-| Logical failures per round at p = 0.1%, d = 5, 7, 9 | falling with d, RTL equal to the model | 1.6e-6, 1.2e-8, 0 (95% intervals 7.2e-7 to 1.7e-4, 3.1e-9 to 1.5e-5, 0 to 3.9e-4, which overlap), RTL equal to the model in every stratum, predecoder off | `make threshold` |
+| Logical failures per round at p = 0.1%, d = 5, 7, 9 | falling with d, RTL equal to the model | 2.9e-6, 3.8e-7 and 0 (95% intervals 2.3e-6 to 3.9e-6, 2.0e-7 to 1.1e-6 and 0 to 8.8e-6), RTL equal to the model in every stratum, predecoder off, 2.5 hours on commit 834df6e. The rates rest on the decoder's guarantee that every fault set of weight up to (d - 1)/2 in a window is corrected (verification document, Threshold run), which this run contradicts in the first window of a stream (known issues). d = 5 and 7 separate, d = 7 and 9 do not. Without the guarantee no two distances separate | `make threshold` |
 | Lane window time at d = 15, p = 0.1%, mean | <= 150 cycles | 181 (X), 182 (Z), in the CI run of the paragraph below | `make run-tb_lane_targets` |
 | Lane window time, 99.9th percentile | <= 340 cycles | 429 (X), 460 (Z), same run | `make run-tb_lane_targets` |
 | Line and branch coverage of the shipped RTL | >= 90% each | 99.0% of lines (3,150 of 3,183), 97.2% of branches (5,049 of 5,196), every file above 90% but `rk_engine_ports` (see known issues) | `make coverage` |
@@ -289,12 +289,12 @@ The rest of the list is here.
   resynchronisation it checks would not happen.
 - With the reach rule every defect of `predecoder_entries_d15` escalates, so that test no longer
   reaches the predecoder's 32-entry limit at the top level. The limit is checked in `tb_predecoder`.
-- The threshold run cannot separate d = 5, 7 and 9 at p = 0.1%. RTL and model counts are equal in
-  every stratum and the point estimates fall with d, but d = 9 saw no failure at all and the upper
-  bounds come from the strata with none. The run behind the figures has 26,540 experiments at d = 7
-  (all strata), 10,000 at d = 5 and 1,720 at d = 9, fewer than the strata in the Makefile at d = 5 and
-  9, with the predecoder off. Separating d = 5 from d = 7 needs about 160,000 experiments at d = 5 and
-  425,000 at d = 7, if the failure fractions hold.
+- The threshold run contradicts the guarantee that its rates rest on. At d = 7 two experiments with
+  4 faults failed because of three X (or three Z) flips in the first round of a stream, in the RTL
+  and the model alike, at the open bottom of the stream's first window, which can take first-round
+  defects as errors of the reference. The rule that gives the logical error has not been found, and
+  `make threshold` now fails on it. The d = 7 and d = 9 rates do not separate either, because no
+  d = 9 experiment failed. That needs about 32 times the experiments, some 170 hours of simulation.
 - `rk_engine_ports` stays at 89.2% of its branches over the unit and top tests that reach it. The
   points it misses belong to the engine's own clear, which the lane never runs because it sets
   `CLEAR_BY_LANE` (see Coverage closure in Verification).
