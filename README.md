@@ -254,6 +254,11 @@ The rest of the list is here.
   behind, so the charge was left as it is. Windows behind a worst-shaped window can be delayed by up
   to about 2 cycles per touched entry of it and 11 cycles, less the 80-cycle reserve, which can make
   them late and lowers the own limit of one that needs more than the budget register.
+- The reference model judges a fast close, after which the next round leaves the round buffer a
+  cycle later (interface specification, Streams and round order), only when no packet came in the
+  300 cycles before the closing one and fewer than 8 windows are held. A fast close after a shorter
+  quiet span is judged slow, so a disable written 3 or 4 cycles before that later cycle would be
+  predicted wrongly. No test places one there.
 - The power figures come from the netlist before placement (gate-level paragraph above). A figure
   with the clock trees and wire parasitics needs a routed layout of the whole design, which
   `make pnr` does not make, so the power of the laid-out chip is not known.
