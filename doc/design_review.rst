@@ -204,10 +204,8 @@ R9-1.
      - Three rows in the specification's table of requests that meet, each with the order free. The
        frame unit now wakes when the host decodes the clear, so the two FRAME_CLEAR meetings are
        given exactly under Frame clear, and only the FRAME_ADDR meeting stays free.
-     - Open for the two FRAME_CLEAR meetings, which are now exact and have no test.
-       ``frame_clear_meets_commit`` places FRAME_CLEAR around a commit, but reads the frame and
-       asks for the logical result well after both. The FRAME_ADDR meeting needs no test beyond
-       accepting either outcome
+     - Open until ``frame_clear_meets_read`` and ``frame_clear_meets_logical`` have passed. The
+       FRAME_ADDR meeting needs no test beyond accepting either outcome
    * - R3-8
      - With every table weight at 1, growth has no half step, and union-find alone fails some weight-2
        errors at d = 5 in single-round mode (Z on (1, 1) and (2, 3)).

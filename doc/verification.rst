@@ -279,6 +279,12 @@ binomial probability at p = 0.1%. A short d = 5 set (``threshold_d5``) runs in `
    * - ``logical_req_spacing``
      - a second LOGICAL_REQ at H = V - 2 of a waiting request gets SLVERR and leaves the first
        response, one at V - 1 is taken, with LOGICAL_RESP read at V - 1 and V
+   * - ``frame_clear_meets_read``, ``frame_clear_meets_logical``
+     - FRAME_CLEAR from H = A - 3 to A + 1 around a FRAME_DATA read of a set word, which must
+       return the cleared word exactly when A >= H + 2, and from H = T - 3 to T + 2 around the held
+       TLAST of the window that completes a waiting request and flips its round. The result must
+       keep only that window for H <= T - 2, nothing for H = T - 1, and everything for H >= T. The
+       second sweep runs from a cleared frame and again after a window has flipped an earlier round
    * - ``distance_flush_round_order``
      - a distance-change flush followed by the next round in order, by a gap of three rounds, by
        copies of the closing round and the round before it, and by both. Copies are dropped, a gap

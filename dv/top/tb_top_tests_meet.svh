@@ -847,6 +847,190 @@ task automatic test_logical_meets_commit();
   drain();
 endtask
 
+// FRAME_CLEAR AGAINST A FRAME_DATA READ
+
+// A read with its AR handshake in cycle A returns the cleared word when A >= H + 2 and the word
+// before the clear when A <= H + 1. Each probe starts from a frame loaded by a committed window.
+task automatic frame_clear_read_probe(rk_sweep sweep, int offset);
+  bit [31:0] loaded;
+  bit [31:0] cleared;
+  bit [31:0] data;
+  longint at;
+  longint taken;
+  longint ar_cycle;
+  int f = -1;
+  int w = -1;
+  int stated;
+  int outcome;
+
+  // Load the frame
+  send_and_wait(corner_round(0));
+  drain();
+  for (int k = 0; k < NUM_TYPES * FRAME_WORDS && f < 0; k++) begin
+    int select = (k / FRAME_WORDS + offset + 3) % NUM_TYPES;
+    if (model.frame_word(0, select, k % FRAME_WORDS) != 0) begin
+      f = select;
+      w = k % FRAME_WORDS;
+    end
+  end
+  if (f < 0) begin
+    error($sformatf("offset %0d: the frame of patch 0 holds no set bit to clear", offset));
+    return;
+  end
+  loaded = model.frame_word(0, f, w);
+  write_reg(REG_FRAME_ADDR, frame_addr_word(0, f, w));
+
+  // Clear and read
+  at = cycle + 10;
+  fork
+    axil_write_at(REG_FRAME_CLEAR, 32'b0001, at + offset, taken, 1);
+    read_reg_at(REG_FRAME_DATA, at, data, ar_cycle);
+  join
+  check_read_valid("FRAME_DATA", REG_FRAME_DATA, ar_cycle);
+  wait_cycles(4);
+  cleared = model.frame_word(0, f, w);
+  if (cleared != 0)
+    error($sformatf("the model holds %08h in frame %0d word %0d after the clear", cleared, f, w));
+
+  stated = stated_outcome(taken - ar_cycle, -2, -1);
+  outcome = (data == cleared) ? 1 : (data == loaded) ? 0 : -1;
+  if (outcome < 0 || outcome != stated)
+    error($sformatf(
+          "FRAME_DATA of frame %0d word %0d with AR in H%s%0d reads %08h, expected %08h",
+          f,
+          w,
+          (ar_cycle >= taken) ? "+" : "-",
+          (ar_cycle >= taken) ? ar_cycle - taken : taken - ar_cycle,
+          data,
+          (stated == 1) ? cleared : loaded
+          ));
+  sweep.add(int'(taken - ar_cycle), outcome, stated);
+endtask
+
+task automatic test_frame_clear_meets_read();
+  rk_sweep sweep = new("frame clear against a frame read");
+  configure(0, 1, 1, 3);
+  wait_ready();
+  run_patch(0, 4, 0);
+  drain();
+  for (int pass = 0; pass < 2; pass++)
+    for (int offset = -3; offset <= 1; offset++) frame_clear_read_probe(sweep, offset);
+  judge_sweep(sweep);
+  run_patch(0, 3, 1, 0, 0);
+  drain();
+  check_frames("after the sweep");
+endtask
+
+// FRAME_CLEAR AGAINST A WAITING LOGICAL REQUEST
+
+// A Z-basis request for round r waits for the Z lane window of r, whose X error on data (0, 0)
+// flips the parity of r. FRAME_CLEAR is placed at H - T from -3 to 2, T being the granted TLAST of
+// that window. The response is taken after the clear when H <= T - 1, where the packet survives
+// only for H <= T - 2, and before it when H >= T. Each probe starts from a cleared frame, and with
+// prior set one more window has flipped an earlier round, so that every offset is told apart in
+// one of the two passes.
+int clear_logical_cases;
+
+task automatic frame_clear_logical_probe(rk_sweep sweep, int offset, bit prior);
+  bit found;
+  bit [31:0] resp;
+  bit result;
+  bit invalid;
+  bit expired;
+  bit raw = test_rng.below(2);
+  bit after_clear;
+  bit before_clear;
+  bit stated_result;
+  longint grant;
+  longint request_taken;
+  longint taken;
+  longint tlast;
+  longint valid_from;
+  bit [15:0] round;
+  int stated;
+  int outcome;
+
+  // Known state
+  write_reg(REG_FRAME_CLEAR, 32'b0001);
+  wait_cycles(10);
+  if (prior) begin
+    plants[0].inject_x[plants[0].round] = 256'(1) << qubit(0, 0);
+    send_and_wait(plant_round(0));
+    release_egress();
+    if (model.history[0][1].parities.size() == 0 || !model.history[0][1].parities[$])
+      error($sformatf("offset %0d: the earlier window left no flip in the model", offset));
+  end
+
+  // Hold the completing window
+  round = plants[0].round;
+  plants[0].inject_x[round] = 256'(1) << qubit(0, 0);
+  send_and_wait(plant_round(0));
+  hold_tlast_of(0, 1, found);
+  if (!found) return;
+  grant = cycle + 16;
+  egress_grant_cycle = grant;
+  axil_write_at(REG_LOGICAL_REQ, logical_word(0, 0, raw, round), grant - 12, request_taken, 1);
+  axil_write_at(REG_FRAME_CLEAR, 32'b0001, grant + offset, taken, 1);
+  while (cycle < grant + 4) @(negedge clk);
+  poll_logical(resp);
+  tlast = granted_tlast(0, 1, grant);
+
+  // Expected by the rule
+  after_clear = (taken - tlast <= -2) ? !raw : raw;
+  before_clear = raw ^ prior ^ 1'b1;
+  stated = stated_outcome(taken - tlast, -1, 0);
+  stated_result = (stated == 1) ? after_clear : before_clear;
+  if (!model.logical_response(result, invalid, expired, valid_from)) begin
+    error($sformatf("the model has not answered the request for round %0d", round));
+    release_egress();
+    return;
+  end
+  if (result != stated_result)
+    error($sformatf(
+          "FRAME_CLEAR at H - T = %0d: the model answers %0d, the rule gives %0d",
+          taken - tlast,
+          result,
+          stated_result
+          ));
+  if (resp[LRESP_RESULT_BIT] != stated_result || resp[LRESP_INVALID_BIT] ||
+      resp[LRESP_EXPIRED_BIT] || resp[LRESP_BUSY_BIT] || resp[LRESP_RESULT_BIT] != result)
+    error($sformatf(
+          "FRAME_CLEAR at H - T = %0d, earlier flip %0d, raw %0d: response %h, expected result %0d invalid 0 expired 0",
+          taken - tlast,
+          prior,
+          raw,
+          resp,
+          stated_result
+          ));
+  clear_logical_cases++;
+
+  // Only offsets whose two orders give different results enter the sweep
+  if (after_clear != before_clear) begin
+    outcome = (resp[LRESP_RESULT_BIT] == after_clear) ? 1 : 0;
+    sweep.add(int'(taken - tlast), outcome, stated);
+  end
+  release_egress();
+endtask
+
+task automatic test_frame_clear_meets_logical();
+  rk_sweep sweep = new("frame clear against a waiting logical request");
+  configure(0, 1, 1, 3);
+  wait_ready();
+  run_patch(0, 4, 0);
+  drain();
+  egress_hold = 1;
+  for (int pass = 0; pass < 2; pass++)
+    for (int offset = -3; offset <= 2; offset++) frame_clear_logical_probe(sweep, offset, pass == 1);
+  egress_hold = 0;
+  judge_sweep(sweep);
+  $display("FIGURE frame clears around a waiting logical request %0d, told apart %0d",
+           clear_logical_cases, sweep.offsets.size());
+  if (clear_logical_cases != 12) error("a probe did not finish");
+  run_patch(0, 3, 1, 0, 0);
+  drain();
+  check_frames("after the sweep");
+endtask
+
 // HELD WINDOWS
 
 // The waiting count is the length of the lane's stamp list in the power controller, less the entry
@@ -1819,6 +2003,8 @@ endtask
 `RK_TEST("stats_clear_lane", test_stats_clear_lane())
 `RK_TEST("frame_clear_meets_commit", test_frame_clear_meets_commit())
 `RK_TEST("logical_meets_commit", test_logical_meets_commit())
+`RK_TEST("frame_clear_meets_read", test_frame_clear_meets_read())
+`RK_TEST("frame_clear_meets_logical", test_frame_clear_meets_logical())
 `RK_TEST("held_count", test_held_count())
 `RK_TEST("discard_behind_heavy_d15", test_discard_behind_heavy())
 `RK_TEST("irq_clear_meets_event", test_irq_clear_meets_event())
