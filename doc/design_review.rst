@@ -204,8 +204,10 @@ R9-1.
      - Three rows in the specification's table of requests that meet, each with the order free. The
        frame unit now wakes when the host decodes the clear, so the two FRAME_CLEAR meetings are
        given exactly under Frame clear, and only the FRAME_ADDR meeting stays free.
-     - Open until ``frame_clear_meets_read`` and ``frame_clear_meets_logical`` have passed. The
-       FRAME_ADDR meeting needs no test beyond accepting either outcome
+     - ``frame_clear_meets_read`` (a clear at every H from A - 3 to A + 1 around a FRAME_DATA read
+       at A) and ``frame_clear_meets_logical`` (a clear at every H from T - 3 to T + 2 around the
+       update packet that completes a waiting request). The FRAME_ADDR meeting needs no test beyond
+       accepting either outcome
    * - R3-8
      - With every table weight at 1, growth has no half step, and union-find alone fails some weight-2
        errors at d = 5 in single-round mode (Z on (1, 1) and (2, 3)).
