@@ -103,7 +103,9 @@ clean clone of commit f224633 with an empty HOME and the default job counts, on 
 beside three threshold simulations and one testbench build. It passed in 1,942 s: lint 12 s, elab
 9 s, `make test` 796 s (104 tests passing, `tb_lane_targets` failing as listed), coverage 4 s,
 residual 0 s, formal 210 s at 8 jobs and mutants 909 s. Later commits change documents, the
-threshold script and the threshold strata of the Makefile only.
+threshold script and the threshold strata of the Makefile, and add `frame_clear_meets_read` and
+`frame_clear_meets_logical`, which pass on their own build of the same testbench and were not part of
+that run.
 
 The full design is over 40,000 cells, so `make pnr` lays it out unit by unit from one config and
 SDC (`syn/flow/config.mk`, `syn/constraints.sdc`), and the top is timed whole by `make synth` only.
