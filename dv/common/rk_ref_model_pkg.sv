@@ -1107,7 +1107,7 @@ package rk_ref_model_pkg;
       if (pkt.final_round) begin
         close_window(p, pkt.accept_cycle, CLOSE_FINAL);
         close_stream(p);
-      end else if (cfg.single_round || buffered_tags[p].size() == 2 * cfg.distance) begin
+      end else if (closes) begin
         close_window(p, pkt.accept_cycle, structural ? CLOSE_CHANGE : CLOSE_NORMAL);
       end
     endfunction

@@ -507,7 +507,7 @@ typedef enum {
 
 localparam int MEET_LAST_EARLY = 11;  // H - T up to which a write belongs to the closing window
 localparam int MEET_FIRST_LATE = 14;  // H - T from which it belongs to the next, on a fast close
-localparam int MEET_QUIET_CYCLES = 300;  // no other packet this long before a fast close
+localparam int MEET_QUIET_CYCLES = FAST_CLOSE_QUIET;  // no other packet this long before a fast close
 localparam int OFFSET_AFTER_HEADER = 100_000;
 
 // First words of update packets, for writes placed after a window's packet has started
