@@ -149,6 +149,25 @@ patch's stream is closed opens the stream and is its reference round. Its outcom
 previous outcomes, it produces no detection events and its erasure flags are ignored. Window rounds
 count from the packet after the reference.
 
+Prepared start
+    The host can start a stream on qubits that it has just prepared, whose outcomes of one type are
+    known, by arming a start basis in PATCH_CFG (X or Z). The basis comes into force like any other
+    PATCH_CFG field, at a window close or at once on a patch with no open stream, and stays armed
+    until a stream start that the host causes takes it. These starts are the first packet after an
+    enable, the first packet after a final round and the reference of the stream after a distance
+    change. A start after a resynchronisation takes no basis and leaves an armed basis armed, and a
+    mode change keeps the stream. The start that takes the basis clears it in the configuration in
+    force, so that a later read-modify-write of PATCH_CFG cannot arm it again for qubits that were not
+    prepared again.
+
+    The basis is judged once, with the reference, from the configuration in force when the reference
+    is judged. For the prepared type (Z plaquettes for basis Z, X plaquettes for basis X) the
+    reference is all zero outcomes in place of the first packet's, and the first packet's erasure
+    flags become erasures of window round 0 of that type only. Its first window has a closed bottom.
+    The other type keeps the measured reference, ignores the first packet's erasure flags and keeps
+    the open bottom. The first packet is still the reference round of both types, so round numbers do
+    not change. With basis X the X plaquettes' first outcomes are known in the same way.
+
 While the stream is open the block expects round e = last accepted round + 1 (16-bit, modulo). Let
 diff = (round - e) modulo 2^16.
 
@@ -175,7 +194,7 @@ A dropped packet changes no state besides the counters. A packet longer than 8 b
 its TLAST. When a patch is disabled, rounds of it that still wait in the round buffer are dropped and
 counted, even if the patch is enabled again before they are reached, because their reference is gone.
 
-While a change of enable, distance or mode is pending for a patch, a round of that patch leaves the
+While a change of enable, distance, mode or start basis is pending for a patch, a round of that patch leaves the
 round buffer only after the window manager has taken the patch's previous round. The round is then
 judged under the configuration in force after the close that the previous round makes, and rounds of
 other patches pass it meanwhile. When that close is the flush window of a disable, the held round is
@@ -221,7 +240,8 @@ Windowed mode
     been received. Rounds 0 to d-1 of the window are its commit region, the rest its buffer region. The
     top is open. The first window of a stream has an open bottom, later windows a closed bottom. The
     open bottom lets a measurement error in the reference round be matched downwards instead of across
-    the lattice.
+    the lattice. The first window of a prepared type has a closed bottom (see Prepared start), also
+    when it is a flush window.
 
 Commit
     After decoding, every correction on a space edge in rounds 0 to C-1 is committed to the frame, and
@@ -272,7 +292,8 @@ Weights
 Load
     Each defect becomes a cluster of one node with odd parity and is appended to the frontier F(0) in
     ascending (t, i, jj) order. Erased edges are then fused in ascending (t, r, c) order as described
-    under Fuse. The two ends of the edge of data qubit (r, c) are taken as the plaquette on row i = r
+    under Fuse. In round 0 of the first window of a prepared type the erased edges are those of the
+    reference's erasure flags and of round 0's own, each edge once. The two ends of the edge of data qubit (r, c) are taken as the plaquette on row i = r
     first and the one on row i = r + 1 second. Nodes that they reach for the first time are appended
     to F(0) in that order.
 
@@ -318,7 +339,8 @@ Predecoder
     The predecoder's horizon is max(R, (d-1)/2) rounds, because b(c) + 1 is at most (d-1)/2 + 1. An
     erasure is near a defect of round t when it falls in rounds t - horizon - 1 to t + horizon + 1.
     An erased edge is fused at load, so a cluster crosses it at no cost and the reach argument above
-    does not hold near it. A cluster that starts on an erasure more than horizon + 1 rounds away
+    does not hold near it. Only the erasures of the lane's own type count, so the reference's erasures
+    of a prepared start are near for the prepared type only. A cluster that starts on an erasure more than horizon + 1 rounds away
     touches its own boundary before it can reach the defect.
 
     The defects are taken in load order. A defect a and a defect b joined by one edge are resolved as
@@ -559,8 +581,10 @@ other than all ones gets OKAY and changes nothing.
      - PATCH_CFG
      - RW
      - [0] enable, [1] single-round mode, [2] predecoder enable, [7:4] distance (odd, 3 to 15), [11:8]
-       isolation radius (0 for (d-1)/2). Reads return the last value written. Reset: disabled, d = 3.
-       SLVERR for an even distance or one outside 3 to 15.
+       isolation radius (0 for (d-1)/2), [13:12] start basis (0 none, 1 X, 2 Z). Reads return the
+       last value written, with the basis cleared once a stream start has taken it (see
+       Configuration and weights). Reset: disabled, d = 3, basis none. SLVERR for an even distance,
+       one outside 3 to 15, or a basis of 3.
    * - 0x050 + 4p
      - PATCH_ACTIVE
      - RO
@@ -852,6 +876,22 @@ Writes near a close
     - A write with H after the handshake of the first word of either update packet of that window
       belongs to the next window in every case.
 
+Start basis
+    While a PATCH_CFG write whose basis differs from the basis in force is pending, the rounds of the
+    patch are held as for a pending change of enable, distance or mode (Streams and round order), so
+    a reference is never judged between the write and its close. A pending basis alone does not make
+    the next window a flush window. The basis comes
+    into force at the window close that takes the write, or at once on a patch with no open stream,
+    and a reference judged after that takes it.
+
+    The stream start that takes the basis clears the basis in force in the cycle in which it judges
+    the reference, and the basis of PATCH_CFG with it, unless a later PATCH_CFG write is still pending.
+    Such a write keeps its own basis, which comes into force as usual and is taken by the next start
+    that the host causes. A read of PATCH_CFG or PATCH_ACTIVE returns the basis when its AR handshake
+    is in or before cycle T2, the TLAST handshake of the reference packet, and none from T2 + 6 on
+    when the reference found the round buffer empty and the compressor done with every earlier round.
+    Between the two, and later while the reference waits behind other rounds, the order is free.
+
 When a patch has no open stream anywhere in the block (after reset, after its final round's window has
 closed, or while disabled) and none of its rounds waits in the round buffer or is on its way from there
 to the window manager, a pending configuration takes effect at once, before the next stream's first
@@ -899,10 +939,21 @@ Requests that meet
        cycles and the free ones are given under Writes near a close
    * - PATCH_CFG write to a patch with no open stream near the first beat of the patch's next packet
      - as given under Writes before a first packet
+   * - PATCH_CFG write that arms a start basis and meets a window close
+     - as any PATCH_CFG write (Writes near a close). The basis is in force for every reference judged
+       after that close. When the close is a final round's and the next stream's reference follows
+       back to back, the hold under Streams and round order keeps that reference until the close, so
+       a write pending in time is taken by that stream and a later one by the start after it
+   * - PATCH_CFG write of a basis pending at a final round, next stream back to back
+     - the next stream's reference is held as for a pending enable and takes the basis
+   * - prepared first window that is also a flush window (a final round or a pending change closes
+       it)
+     - the prepared type's bottom is closed and the other type's open, whatever closes the window
    * - two WEIGHT_CMD writes for the same edge before one close
      - both are sealed to that window and applied in write order, so the later one holds
    * - two PATCH_CFG writes to one patch before one close, or a write of the configuration in force
-     - only the last value taken before the close counts, compared with the configuration in force.
+     - only the last value taken before the close counts, compared with the configuration in force,
+       basis included.
        The close is a flush window only when the two differ in enable, distance or mode, so a write
        that restores the configuration in force cancels the flush. When the distance or the enable
        differs as well as the mode, the rules for a distance change or a disable apply

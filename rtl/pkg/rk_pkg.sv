@@ -73,7 +73,15 @@ package rk_pkg;
   typedef logic [NUM_DIRS-1:0] dir_mask_t;  // bit n is dir_e n
 
   // PATCH CONFIGURATION
+  // Start basis of the next stream that the host starts on freshly prepared qubits
+  typedef enum logic [1:0] {
+    BASIS_NONE = 2'd0,  // measured reference for both types
+    BASIS_X    = 2'd1,  // X plaquettes start from zero outcomes
+    BASIS_Z    = 2'd2   // Z plaquettes start from zero outcomes
+  } basis_e;
+
   typedef struct packed {
+    basis_e basis;  // one-shot, cleared by the stream start that takes it
     logic enable;
     logic single_round;
     logic predecoder_en;
@@ -157,12 +165,14 @@ package rk_pkg;
     patch_t patch;
     round_t round;
     logic first;  // first packet of a stream, its reference
+    logic [NUM_TYPES-1:0] prepared;  // with first: types whose reference is zero
     logic final_round;
     logic gap;  // the stream restarted after missing rounds
     round_t gap_size;
     stamp_t stamp;  // TLAST handshake time of this packet
     logic [BEAT_W-1:0] beat;
     logic [SYN_DATA_W-1:0] data;  // detection events or erasure flags, masked
+    logic [SYN_DATA_W-1:0] ref_data;  // round 0 erasure beats: flags of a prepared reference
   } det_beat_t;
 
   // SPARSE EVENTS (compressor to window manager)
@@ -178,7 +188,9 @@ package rk_pkg;
     patch_t patch;
     round_t round;
     logic [QUBIT_W-1:0] index;  // stab_t for defects, qubit_t for erasures
+    logic [NUM_TYPES-1:0] types;  // erasures: the types that take it
     logic first;
+    logic [NUM_TYPES-1:0] prepared;  // with first: types whose reference is zero
     logic final_round;
     logic gap;
     round_t gap_size;
