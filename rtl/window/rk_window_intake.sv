@@ -59,9 +59,11 @@ module rk_window_intake
   logic [T_W-1:0] win_count_r[NUM_PATCHES];  // rounds received in the open window
   round_t win_first_r[NUM_PATCHES];
   logic [NUM_PATCHES-1:0] win_bottom_r;  // open window is the first of its stream
+  logic [NUM_TYPES-1:0] win_prepared_r[NUM_PATCHES];  // types with a zero reference, first window
   logic [NUM_PATCHES-1:0] win_overlap_r;  // its first d rounds sit in the last closed window
-  logic [WIN_MAX-1:0] win_erasure_r[NUM_PATCHES];
-  logic round_erasure_r;
+  logic [WIN_MAX-1:0] win_erasure_r[NUM_PATCHES];  // rounds with erasures of either type
+  logic [NUM_TYPES-1:0] win_erasure_first_r[NUM_PATCHES];  // types erased in round 0
+  logic [NUM_TYPES-1:0] round_erasure_r;  // types erased in the round in flight
   logic mid_round_r;
   patch_t mid_patch_r;
   seq_t seq_r[NUM_PATCHES];
@@ -103,6 +105,7 @@ module rk_window_intake
   logic evt_type;
   logic [T_W-1:0] count_new;
   logic [WIN_MAX-1:0] erasure_all;
+  logic [NUM_TYPES-1:0] erasure_first;
   logic ring_full;
 
   assign evt_patch = i_evt.patch;
@@ -115,7 +118,9 @@ module rk_window_intake
   assign evt_type = (i_evt.kind == EVT_DEFECT_Z) ? TYPE_Z : TYPE_X;
   assign count_new = win_count_r[evt_patch] + 1'b1;
   assign erasure_all = win_erasure_r[evt_patch] |
-      (WIN_MAX'(round_erasure_r) << win_count_r[evt_patch]);
+      (WIN_MAX'(|round_erasure_r) << win_count_r[evt_patch]);
+  assign erasure_first = (win_count_r[evt_patch] == '0) ? round_erasure_r :
+      win_erasure_first_r[evt_patch];
 
   always_comb begin
     if (evt_is_erasure) begin
@@ -271,6 +276,8 @@ module rk_window_intake
     close_entry.job.close_time = i_evt.stamp;
     close_entry.epoch = i_epoch[evt_patch];
     close_entry.end_stream = close_end_stream;
+    close_entry.prepared = win_prepared_r[evt_patch];
+    close_entry.erasure_first = erasure_first;
     for (int t = 0; t < NUM_TYPES; t++) begin
       close_entry.dstart[t] = dwin_r[evt_patch][t];
       close_entry.dcommit[t] = close_windowed ? dnext_r[evt_patch][t] : dwr_r[evt_patch][t];
@@ -314,7 +321,7 @@ module rk_window_intake
       open_r <= '0;
       win_bottom_r <= '0;
       win_overlap_r <= '0;
-      round_erasure_r <= 1'b0;
+      round_erasure_r <= '0;
       mid_round_r <= 1'b0;
       mid_patch_r <= '0;
       disc_valid_r <= '0;
@@ -325,6 +332,8 @@ module rk_window_intake
         win_count_r[p] <= '0;
         win_first_r[p] <= '0;
         win_erasure_r[p] <= '0;
+        win_prepared_r[p] <= '0;
+        win_erasure_first_r[p] <= '0;
         seq_r[p] <= '0;
         last_close_seq_r[p] <= '0;
         ewr_r[p] <= '0;
@@ -359,7 +368,7 @@ module rk_window_intake
         mid_round_r <= !evt_is_end;
         mid_patch_r <= evt_patch;
         if (evt_is_end) begin
-          round_erasure_r <= 1'b0;
+          round_erasure_r <= '0;
           last_stamp_r <= i_evt.stamp;
         end
       end
@@ -368,7 +377,7 @@ module rk_window_intake
       if (evt_write) begin
         if (evt_is_erasure) begin
           ewr_r[evt_patch] <= ewr_r[evt_patch] + 1'b1;
-          round_erasure_r  <= 1'b1;
+          round_erasure_r  <= round_erasure_r | i_evt.types;
         end else begin
           dwr_r[evt_patch][evt_type] <= dwr_r[evt_patch][evt_type] + 1'b1;
         end
@@ -406,6 +415,7 @@ module rk_window_intake
         win_count_r[evt_patch] <= '0;
         win_first_r[evt_patch] <= i_evt.round + 1'b1;
         win_bottom_r[evt_patch] <= 1'b1;
+        win_prepared_r[evt_patch] <= i_evt.first ? i_evt.prepared : '0;
         win_overlap_r[evt_patch] <= 1'b0;
         win_erasure_r[evt_patch] <= '0;
         ewin_r[evt_patch] <= eclosed_r[evt_patch];
@@ -416,8 +426,9 @@ module rk_window_intake
 
       // Round inside an open window
       if (advance) begin
-        win_count_r[evt_patch]   <= count_new;
+        win_count_r[evt_patch] <= count_new;
         win_erasure_r[evt_patch] <= erasure_all;
+        win_erasure_first_r[evt_patch] <= erasure_first;
         if (count_new == evt_dist) begin
           enext_r[evt_patch] <= ewr_r[evt_patch];
           for (int t = 0; t < NUM_TYPES; t++) begin
@@ -443,8 +454,10 @@ module rk_window_intake
           win_count_r[evt_patch] <= evt_dist;
           win_first_r[evt_patch] <= win_first_r[evt_patch] + ROUND_W'(evt_active.distance);
           win_bottom_r[evt_patch] <= 1'b0;
+          win_prepared_r[evt_patch] <= '0;
           win_overlap_r[evt_patch] <= 1'b1;
           win_erasure_r[evt_patch] <= erasure_all >> evt_dist;
+          win_erasure_first_r[evt_patch] <= {NUM_TYPES{erasure_all[evt_dist]}};
           ewin_r[evt_patch] <= enext_r[evt_patch];
           enext_r[evt_patch] <= ewr_r[evt_patch];
           for (int t = 0; t < NUM_TYPES; t++) begin
@@ -456,6 +469,7 @@ module rk_window_intake
           win_count_r[evt_patch] <= '0;
           win_first_r[evt_patch] <= i_evt.round + 1'b1;
           win_bottom_r[evt_patch] <= 1'b0;
+          win_prepared_r[evt_patch] <= '0;
           win_overlap_r[evt_patch] <= 1'b0;
           win_erasure_r[evt_patch] <= '0;
           ewin_r[evt_patch] <= ewr_r[evt_patch];
@@ -478,8 +492,12 @@ module rk_window_intake
     logic [ SLOT_W-1:0] slot;
     logic [ENTRY_W-1:0] entry;
     if (evt_is_erasure) begin
-      slot  = evt_eptr[SLOT_W-1:0];
-      entry = {i_evt.round[ENTRY_W-QUBIT_W-1:0], i_evt.index};
+      slot = evt_eptr[SLOT_W-1:0];
+      entry = erasure_entry_t'{
+          types: i_evt.types,
+          round: i_evt.round[EROUND_W-1:0],
+          qubit: i_evt.index
+      };
     end else begin
       slot  = evt_dptr[SLOT_W-1:0];
       entry = {i_evt.round[ENTRY_W-STAB_W-1:0], i_evt.index[STAB_W-1:0]};
@@ -531,6 +549,23 @@ module rk_window_intake
   a_list_room_at_seal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_seal_valid |-> i_list_has_room);
 
+  // Prepared start
+  a_prepared_one_type :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      open_reference && i_evt.first |-> i_evt.prepared != '1);
+  a_erasure_has_type :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      evt_write && evt_is_erasure |-> i_evt.types != '0);
+  a_one_type_in_round0 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      evt_write && evt_is_erasure && (i_evt.types != '1) |->
+      win_bottom_r[evt_patch] && (win_count_r[evt_patch] == '0) &&
+      (i_evt.types == win_prepared_r[evt_patch]));
+  a_close_round0_types :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      seal_done |-> (erasure_all[0] == (|erasure_first)) &&
+      ((erasure_first == '0) || (erasure_first == '1) || (win_prepared_r[evt_patch] != '0)));
+
   for (genvar p = 0; p < NUM_PATCHES; p++) begin : g_assert_patch
     for (genvar t = 0; t < NUM_TYPES; t++) begin : g_type
       a_defect_ring_bound :
@@ -544,6 +579,9 @@ module rk_window_intake
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         !open_r[p] |-> (dwr_r[p][TYPE_X] == dclosed_r[p][TYPE_X]) &&
                        (dwr_r[p][TYPE_Z] == dclosed_r[p][TYPE_Z]) && (ewr_r[p] == eclosed_r[p]));
+    a_prepared_first_window :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (win_prepared_r[p] != '0) |-> win_bottom_r[p]);
     a_open_enabled :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
         open_r[p]

@@ -2,9 +2,10 @@
 module rk_window_loader
   import rk_pkg::*;
 #(
-    parameter  int DPTR_W  = 10,
-    parameter  int EPTR_W  = 9,
-    localparam int CUT_W   = 1 << STAB_W,
+    parameter stype_e LANE_TYPE = TYPE_X,
+    parameter int DPTR_W = 10,
+    parameter int EPTR_W = 9,
+    localparam int CUT_W = 1 << STAB_W,
     localparam int DADDR_W = PATCH_W + DPTR_W - 3,
     localparam int EADDR_W = PATCH_W + EPTR_W - 3
 ) (
@@ -46,7 +47,8 @@ module rk_window_loader
   localparam int FIFO_DEPTH = 4;
   localparam int FIFO_COUNT_W = $clog2(FIFO_DEPTH + 1);
   localparam int DROUND_W = ENTRY_W - STAB_W;  // low bits of the stream round
-  localparam int EROUND_W = ENTRY_W - QUBIT_W;
+  localparam int EROUND_W = ENTRY_W - NUM_TYPES - QUBIT_W;
+  localparam int ETYPES_LSB = ENTRY_W - NUM_TYPES;  // types that take an erasure
   localparam int ITEM_W = ENTRY_W + 1;  // erasure flag and ring entry
 
   typedef logic [DPTR_W-1:0] dptr_t;
@@ -166,6 +168,7 @@ module rk_window_loader
 
   // MERGE OF RING ENTRIES AND CUT BITS
   logic head_erasure;
+  logic head_foreign;
   stab_t head_stab;
   logic [DROUND_W-1:0] head_dt;
   logic [EROUND_W-1:0] head_et;
@@ -177,11 +180,13 @@ module rk_window_loader
   logic emit_head;
   logic emit_end;
   logic cancel;
+  logic skip;
 
   assign head_erasure = fifo_head[ENTRY_W];
+  assign head_foreign = head_erasure && !fifo_head[ETYPES_LSB+LANE_TYPE];
   assign head_stab = fifo_head[STAB_W-1:0];
   assign head_dt = fifo_head[ENTRY_W-1:STAB_W] - ld_first_r[DROUND_W-1:0];
-  assign head_et = fifo_head[ENTRY_W-1:QUBIT_W] - ld_first_r[EROUND_W-1:0];
+  assign head_et = fifo_head[ETYPES_LSB-1:QUBIT_W] - ld_first_r[EROUND_W-1:0];
   assign head_round0 = !head_erasure && (head_dt == '0);
   assign cut_any = |cut_work_r;
   assign cut_head = lowest_set(cut_work_r);
@@ -192,12 +197,15 @@ module rk_window_loader
     emit_head = 1'b0;
     emit_end  = 1'b0;
     cancel    = 1'b0;
+    skip      = 1'b0;
     if (ld_active_r && out_free) begin
       if (fifo_pop_valid) begin
         if (head_round0 && cut_any && (cut_head == head_stab)) begin
           cancel = 1'b1;
         end else if (cut_any && !(head_round0 && (head_stab < cut_head))) begin
           emit_cut = 1'b1;
+        end else if (head_foreign) begin
+          skip = 1'b1;
         end else begin
           emit_head = 1'b1;
         end
@@ -211,7 +219,7 @@ module rk_window_loader
     end
   end
 
-  assign fifo_pop = emit_head || cancel;
+  assign fifo_pop = emit_head || cancel || skip;
 
   load_t head_load;
   always_comb begin
@@ -344,6 +352,14 @@ module rk_window_loader
   a_window_round_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       emit_head |-> (head_erasure ? (32'(head_et) < WIN_MAX) : (32'(head_dt) < WIN_MAX)));
+
+  // Erasures of one type
+  a_erasure_own_type :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      emit_head && head_erasure |-> fifo_head[ETYPES_LSB+LANE_TYPE]);
+  a_skip_round0_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      skip |-> (head_et == '0) && (fifo_head[ENTRY_W-1:ETYPES_LSB] != '0));
 `endif
 
 endmodule

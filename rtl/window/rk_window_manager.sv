@@ -243,6 +243,7 @@ module rk_window_manager
     end
 
     rk_window_loader #(
+        .LANE_TYPE(stype_e'(t)),
         .DPTR_W(DPTR_W),
         .EPTR_W(EPTR_W)
     ) u_loader (
@@ -396,7 +397,27 @@ module rk_window_manager
     a_pick_unblocked :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         list_pick[t] |-> !blocked[t][pick_entry[t].job.patch]);
+    a_prepared_bottom_closed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        list_pick[t] && pick_entry[t].prepared[t] |=> !offer_r[t].job.bottom_open);
   end
+
+  // The lanes' views of one window differ in round 0 of a prepared first window only
+  job_t [NUM_TYPES-1:0] shared_job;
+
+  always_comb begin
+    for (int t = 0; t < NUM_TYPES; t++) begin
+      shared_job[t] = o_job[t];
+      shared_job[t].bottom_open = 1'b0;
+      shared_job[t].erasure_rounds[0] = 1'b0;
+    end
+  end
+
+  a_lanes_agree :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (&o_job_valid) && (o_job[TYPE_X].patch == o_job[TYPE_Z].patch) &&
+      (o_job[TYPE_X].seq == o_job[TYPE_Z].seq) |->
+      shared_job[TYPE_X] == shared_job[TYPE_Z]);
 
   // Commit order as the lanes see it
   localparam int HELD_DEPTH = NUM_PATCHES + 1;  // one window per patch, plus one to catch a second

@@ -88,6 +88,13 @@ module tb_window_manager;
   int resyncs = 0;
   int overflows = 0;
   int merges_cancelled = 0;
+  int prepared_bottoms = 0;  // lane jobs whose bottom a prepared reference closed
+  int prepared_flushes = 0;
+  int prepared_open_flushes = 0;  // flush windows of a pending change, top open
+  int split_erasure_rounds = 0;  // windows whose lanes see different erasure rounds
+  int one_type_loads = 0;  // erasures that only the prepared lane loads
+  int one_type_skips = 0;
+  int one_type_overflows = 0;
 
   function automatic void fail(input string msg);
     errors++;
@@ -103,10 +110,12 @@ module tb_window_manager;
     int round;
     int defects[NUM_TYPES][$];
     int erasures[$];
+    bit [NUM_TYPES-1:0] erasure_types[$];
   endclass
 
   class window_rec;
     job_t job;
+    job_t lane_job[NUM_TYPES];  // the job as each lane sees it
     int epoch;
     bit end_stream;
     bit taken[NUM_TYPES];
@@ -116,6 +125,7 @@ module tb_window_manager;
     bit buffer_released[NUM_TYPES];
     int defects[NUM_TYPES][$];  // t * 128 + stab, ring order
     int erasures[$];  // t * 256 + qubit
+    bit [NUM_TYPES-1:0] erasure_types[$];
     int commit_defects[NUM_TYPES][$];  // stabs of rounds 0 .. C-1
     int commit_count[NUM_TYPES];
     int buffer_count[NUM_TYPES];
@@ -128,6 +138,7 @@ module tb_window_manager;
   int m_count[NUM_PATCHES];
   int m_first[NUM_PATCHES];
   bit m_bottom[NUM_PATCHES];
+  bit [NUM_TYPES-1:0] m_prepared[NUM_PATCHES];
   bit m_overlap[NUM_PATCHES];
   int m_seq[NUM_PATCHES];
   int m_epoch[NUM_PATCHES];
@@ -157,6 +168,7 @@ module tb_window_manager;
       m_count[p] = 0;
       m_first[p] = 0;
       m_bottom[p] = 0;
+      m_prepared[p] = '0;
       m_overlap[p] = 0;
       m_seq[p] = 0;
       m_epoch[p] = 0;
@@ -211,6 +223,7 @@ module tb_window_manager;
         w.job.length = T_W'(count);
       end
       w.job.commit_len = w.job.length;
+      w.lane_job = '{w.job, w.job};
       w.epoch = m_epoch[p] + 1;
       m_jobs[p].push_back(w);
       m_seq[p]++;
@@ -242,11 +255,13 @@ module tb_window_manager;
     m_resync_pending[p] = 0;
   endfunction
 
-  function automatic void model_open(int p, int round);
+  // Spec: only a reference that starts a stream with its first flag can be prepared
+  function automatic void model_open(int p, int round, bit [NUM_TYPES-1:0] prepared);
     m_open[p] = 1;
     m_count[p] = 0;
     m_first[p] = (round + 1) & 16'hffff;
     m_bottom[p] = 1;
+    m_prepared[p] = prepared;
     m_overlap[p] = 0;
     m_rounds[p].delete();
   endfunction
@@ -283,9 +298,20 @@ module tb_window_manager;
     w.end_stream = final_round || (str && restart);
     if (m_rounds[p].size() != len)
       fail($sformatf("model: window of %0d rounds, %0d stored", len, m_rounds[p].size()));
+    // Spec: a prepared type's first window has a closed bottom, flush or not, and its lane takes
+    // the reference's erasures in round 0, which the other lane never sees.
+    for (int t = 0; t < NUM_TYPES; t++) begin
+      w.lane_job[t] = w.job;
+      w.lane_job[t].bottom_open = !single && m_bottom[p] && !m_prepared[p][t];
+    end
     for (int r = 0; r < len; r++) begin
       round_rec rr = m_rounds[p][r];
       if (rr.erasures.size() != 0) w.job.erasure_rounds[r] = 1'b1;
+      foreach (rr.erasure_types[k]) begin
+        for (int t = 0; t < NUM_TYPES; t++) begin
+          if (rr.erasure_types[k][t]) w.lane_job[t].erasure_rounds[r] = 1'b1;
+        end
+      end
       for (int t = 0; t < NUM_TYPES; t++) begin
         foreach (rr.defects[t][k]) begin
           w.defects[t].push_back(r * 128 + rr.defects[t][k]);
@@ -299,6 +325,7 @@ module tb_window_manager;
       end
       foreach (rr.erasures[k]) begin
         w.erasures.push_back(r * 256 + rr.erasures[k]);
+        w.erasure_types.push_back(rr.erasure_types[k]);
         if (r < commit) w.ecommit_count++;
         else w.ebuffer_count++;
       end
@@ -315,15 +342,17 @@ module tb_window_manager;
       m_overlap[p] = 0;
     end else if (windowed) begin
       for (int r = 0; r < d; r++) void'(m_rounds[p].pop_front());
-      m_count[p]   = d;
-      m_first[p]   = (m_first[p] + d) & 16'hffff;
-      m_bottom[p]  = 0;
+      m_count[p] = d;
+      m_first[p] = (m_first[p] + d) & 16'hffff;
+      m_bottom[p] = 0;
+      m_prepared[p] = '0;
       m_overlap[p] = 1;
     end else begin
       m_rounds[p].delete();
-      m_count[p]   = 0;
-      m_first[p]   = (int'(e.round) + 1) & 16'hffff;
-      m_bottom[p]  = 0;
+      m_count[p] = 0;
+      m_first[p] = (int'(e.round) + 1) & 16'hffff;
+      m_bottom[p] = 0;
+      m_prepared[p] = '0;
       m_overlap[p] = 0;
     end
   endfunction
@@ -338,9 +367,11 @@ module tb_window_manager;
         if (m_eused[p][0] >= ERING_CAP || m_eused[p][1] >= ERING_CAP) begin
           model_resync(p, m_count[p], int'(e.stamp));
           m_expect_overflow++;
+          if (e.types != '1) one_type_overflows++;
           return;
         end
         m_cur[p].erasures.push_back(int'(e.index));
+        m_cur[p].erasure_types.push_back(e.types);
         for (int t = 0; t < NUM_TYPES; t++) m_eused[p][t]++;
         m_unclosed_e[p]++;
       end else begin
@@ -363,7 +394,8 @@ module tb_window_manager;
     if (!m_open[p] || e.first) begin
       if (m_open[p] || m_resync_pending[p]) model_resync(p, m_count[p], int'(e.stamp));
       // A round of a disabled patch opens no stream
-      if (!e.final_round && active_cfg[p].enable) model_open(p, int'(e.round));
+      if (!e.final_round && active_cfg[p].enable)
+        model_open(p, int'(e.round), e.first ? e.prepared : '0);
     end else if (m_resync_pending[p] && !sealed) begin
       model_resync(p, m_count[p] + 1, int'(e.stamp));
     end else begin
@@ -417,6 +449,11 @@ module tb_window_manager;
         lane_expect[t].push_back(item);
       end
       foreach (w.erasures[e]) begin
+        if (!w.erasure_types[e][t]) begin
+          one_type_skips++;
+          continue;
+        end
+        if (w.erasure_types[e] != '1) one_type_loads++;
         item = '0;
         item.kind = LOAD_ERASURE;
         item.t = T_W'(w.erasures[e] / 256);
@@ -488,14 +525,21 @@ module tb_window_manager;
              ));
       end
     end
-    if (got !== w.job) begin
-      fail($sformatf("lane %0d job mismatch\n  got %p\n  exp %p", t, got, w.job));
+    if (got !== w.lane_job[t]) begin
+      fail($sformatf("lane %0d job mismatch\n  got %p\n  exp %p", t, got, w.lane_job[t]));
     end
     if (!w.job.discard && !w.stamped)
       fail($sformatf("lane %0d: patch %0d seq %0d offered before its stamp", t, p, got.seq));
     checked_jobs++;
     if (w.job.discard) discard_jobs++;
     if (w.job.flush) flush_jobs++;
+    if (w.lane_job[t].bottom_open != w.job.bottom_open) begin
+      prepared_bottoms++;
+      if (w.job.flush) prepared_flushes++;
+      if (w.job.flush && w.job.top_open) prepared_open_flushes++;
+    end
+    if ((t == TYPE_X) && (w.lane_job[TYPE_X].erasure_rounds != w.lane_job[TYPE_Z].erasure_rounds))
+      split_erasure_rounds++;
     w.taken[t] = 1;
     lane_jobs[t].push_back(w);
     expect_load(w, t);
@@ -514,14 +558,23 @@ module tb_window_manager;
   bit lane_hold[NUM_TYPES] = '{0, 0};
   stamp_t now = '0;
 
-  function automatic void push_event(evt_kind_e kind, int p, int round, int index, bit first,
-                                     bit final_round, bit gap, int gap_size);
+  bit [NUM_TYPES-1:0] src_basis[NUM_PATCHES];  // prepared types of the streams the source starts
+  bit [NUM_TYPES-1:0] src_round0[NUM_PATCHES];  // prepared types of the next round, its round 0
+  bit src_listed = 0;  // the next round sends src_own and src_ref instead of random erasures
+  int src_own[$];
+  int src_ref[$];
+
+  function automatic void push_event(
+      evt_kind_e kind, int p, int round, int index, bit first, bit final_round, bit gap,
+      int gap_size, bit [NUM_TYPES-1:0] types = '0, bit [NUM_TYPES-1:0] prepared = '0);
     evt_t e = '0;
     e.kind = kind;
     e.patch = patch_t'(p);
     e.round = round_t'(round);
     e.index = QUBIT_W'(index);
+    e.types = types;
     e.first = first;
+    e.prepared = prepared;
     e.final_round = final_round;
     e.gap = gap;
     e.gap_size = round_t'(gap_size);
@@ -535,11 +588,31 @@ module tb_window_manager;
     for (int v = 0; v < range; v++) if (set[v]) values.push_back(v);
   endfunction
 
+  // Erasures of one round as the compressor sends them, one event per qubit in ascending order.
+  // A flag of the round itself takes both types, a flag only in a prepared reference the
+  // prepared types.
+  function automatic void push_erasures(int p, bit final_round, const ref int own[$],
+                                        const ref int reference[$],
+                                        input bit [NUM_TYPES-1:0] ref_types);
+    bit [255:0] own_set = '0;
+    bit [255:0] ref_set = '0;
+    foreach (own[k]) own_set[own[k]] = 1'b1;
+    if (ref_types != '0) foreach (reference[k]) ref_set[reference[k]] = 1'b1;
+    for (int q = 0; q < 256; q++) begin
+      if (own_set[q]) push_event(EVT_ERASURE, p, src_next[p], q, 0, final_round, 0, 0, '1);
+      else if (ref_set[q])
+        push_event(EVT_ERASURE, p, src_next[p], q, 0, final_round, 0, 0, ref_types);
+    end
+  endfunction
+
   // One round of patch p as the compressor sends it
   function automatic void send_round(int p, bit final_round = 0, int skip = 0, int dense = -1);
     int values[$];
+    int own[$];
+    int reference[$];
     bit first = !src_open[p];
     bit gap = 0;
+    bit [NUM_TYPES-1:0] prepared = '0;
     int n = (dense >= 0) ? dense : density;
     if (skip > 0 && src_open[p]) begin
       src_next[p] = (src_next[p] + skip) & 16'hffff;
@@ -553,15 +626,29 @@ module tb_window_manager;
         push_event(t ? EVT_DEFECT_Z : EVT_DEFECT_X, p, src_next[p], values[k], 0, final_round, 0,
                    0);
       end
-      if ($urandom_range(99) < erasure_rate) begin
-        sorted_unique(values, 1 + $urandom_range(3), 256);
-        foreach (values[k])
-        push_event(EVT_ERASURE, p, src_next[p], values[k], 0, final_round, 0, 0);
+      if (src_listed) begin
+        own = src_own;
+        reference = src_ref;
+        src_listed = 0;
+      end else if (src_round0[p] != '0) begin
+        // Flags of round 0 and of the reference on the same few qubits, so that they overlap
+        if ($urandom_range(1)) sorted_unique(own, 1 + $urandom_range(3), 16);
+        sorted_unique(reference, 1 + $urandom_range(4), 16);
+      end else if ($urandom_range(99) < erasure_rate) begin
+        sorted_unique(own, 1 + $urandom_range(3), 256);
       end
+      push_erasures(p, final_round, own, reference, src_round0[p]);
+      // The flag means nothing without first, and round 0 may still carry it.
+      prepared = src_round0[p];
+    end else if (!gap) begin
+      // A restart after a gap takes a measured reference
+      prepared = src_basis[p];
     end
-    push_event(EVT_ROUND_END, p, src_next[p], 0, first, final_round, gap, gap ? skip : 0);
-    src_open[p] = !final_round;
-    src_next[p] = (src_next[p] + 1) & 16'hffff;
+    push_event(EVT_ROUND_END, p, src_next[p], 0, first, final_round, gap, gap ? skip : 0, '0,
+               prepared);
+    src_round0[p] = (first && !final_round) ? prepared : '0;
+    src_open[p]   = !final_round;
+    src_next[p]   = (src_next[p] + 1) & 16'hffff;
   endfunction
 
   // EVENT DRIVER
@@ -793,8 +880,10 @@ module tb_window_manager;
     evt_q.delete();
     model_reset();
     for (int p = 0; p < NUM_PATCHES; p++) begin
-      src_open[p] = 0;
+      src_open[p]   = 0;
+      src_round0[p] = '0;
     end
+    src_listed = 0;
     rst_n <= 1'b1;
   endtask
 
@@ -807,6 +896,7 @@ module tb_window_manager;
 
   initial begin
     int seed;
+    int prepared_lengths[] = '{1, 2, 5, 8, 13, 31};
     if (!$value$plusargs("seed=%d", seed)) seed = 7;
     void'($urandom(seed));
     evt_valid  = 1'b0;
@@ -907,11 +997,95 @@ module tb_window_manager;
     finish_streams(NUM_PATCHES);
     drain("after_reset");
 
+    // Prepared starts on every kind of first window: windowed, final flush and single-round
+    erasure_rate = 40;
+    src_basis = '{2'b10, 2'b01, 2'b10, 2'b01};
+    foreach (prepared_lengths[k]) begin
+      for (int r = 0; r < prepared_lengths[k]; r++) begin
+        for (int p = 0; p < NUM_PATCHES; p++) send_round(p);
+      end
+      finish_streams(NUM_PATCHES);
+    end
+    drain("prepared");
+
+    // Folds and second failures in prepared streams
+    fail_rate = 35;
+    for (int k = 0; k < 4; k++) begin
+      for (int r = 0; r < 20; r++) begin
+        for (int p = 0; p < 3; p++) send_round(p);
+      end
+      finish_streams(3);
+    end
+    drain("prepared_failures");
+    fail_rate = 0;
+
+    // Gaps in the first window of a prepared stream, also straight after the reference
+    for (int k = 0; k < 12; k++) begin
+      for (int r = 0; r < 9; r++) send_round(0, 0, (r == 1 + k % 4) ? 2 : 0);
+      finish_streams(1);
+    end
+    drain("prepared_gaps");
+
+    // A mode change and a distance change turn a prepared first window into a flush window. The
+    // reference after the distance change is a start that the host causes, so it is prepared too.
+    src_basis[0] = 2'b01;
+    for (int r = 0; r < 4; r++) send_round(0);
+    wait_events();
+    pending_cfg[0] = make_cfg(1, 3, 1, 0, 0);
+    for (int r = 0; r < 8; r++) send_round(0);
+    wait_events();
+    pending_cfg[0] = make_cfg(1, 3, 0, 0, 0);
+    for (int r = 0; r < 8; r++) send_round(0);
+    finish_streams(1);
+    drain("prepared_mode_change");
+    src_basis[0] = 2'b10;
+    for (int r = 0; r < 3; r++) send_round(0);
+    wait_events();
+    pending_cfg[0] = make_cfg(1, 5, 0, 0, 0);
+    for (int r = 0; r < 4; r++) send_round(0);
+    wait_events();
+    src_open[0] = 0;
+    for (int r = 0; r < 14; r++) send_round(0);
+    finish_streams(1);
+    drain("prepared_distance_change");
+
+    // Erasure ring overflow on an erasure that only the prepared type takes. With lane X held, a
+    // stream leaves ERING_CAP - 4 erasures in the ring, and round 0 of the next, prepared, stream
+    // brings two flags of its own and then reference flags of Z only.
+    erasure_rate = 0;
+    src_basis[3] = '0;
+    lane_hold[TYPE_X] = 1;
+    send_round(3);
+    for (int r = 0; r < (ERING_CAP - 4) / 4; r++) begin
+      src_own = '{4 * (r % 16), 4 * (r % 16) + 1, 4 * (r % 16) + 2, 4 * (r % 16) + 3};
+      src_ref.delete();
+      src_listed = 1;
+      send_round(3, r == (ERING_CAP - 4) / 4 - 1, 0, 0);
+    end
+    src_basis[3] = 2'b10;
+    send_round(3);
+    src_own = '{0, 1};
+    src_ref = '{2, 3, 4, 5, 6, 7};
+    src_listed = 1;
+    send_round(3, 0, 0, 0);
+    for (int r = 0; r < 6; r++) send_round(3, 0, 0, 0);
+    wait_cycles(3000);
+    lane_hold[TYPE_X] = 0;
+    for (int r = 0; r < 10; r++) send_round(3);
+    finish_streams(NUM_PATCHES);
+    drain("prepared_overflow");
+
     $display(
         "jobs %0d loads %0d discards %0d flushes %0d folds %0d resyncs %0d overflows %0d cancels %0d stamps %0d",
         checked_jobs, checked_loads, discard_jobs, flush_jobs, folds, resyncs, overflows,
         merges_cancelled, stamped_windows);
-    if (errors == 0 && discard_jobs > 0 && folds > 0 && flush_jobs > 0 && stamped_windows > 0) begin
+    $display(
+        "prepared: closed bottoms %0d in flushes %0d (%0d with an open top), split erasure rounds %0d, one-type erasures loaded %0d skipped %0d overflowed %0d",
+        prepared_bottoms, prepared_flushes, prepared_open_flushes, split_erasure_rounds,
+        one_type_loads, one_type_skips, one_type_overflows);
+    if (errors == 0 && discard_jobs > 0 && folds > 0 && flush_jobs > 0 && stamped_windows > 0 &&
+        prepared_bottoms > 0 && prepared_open_flushes > 0 && split_erasure_rounds > 0 &&
+        one_type_loads > 0 && one_type_skips > 0 && one_type_overflows > 0) begin
       $display("TEST PASSED");
       $finish;
     end else begin
