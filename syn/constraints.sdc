@@ -1,39 +1,136 @@
 # ASAP7 libraries are in picoseconds and femtofarads.
 
 # CLOCK
+set clock_period 2604
 set clock_ports [get_ports i_clk]
-create_clock -name core_clock -period 2604 $clock_ports
+create_clock -name core_clock -period $clock_period $clock_ports
 
-# PORT GROUPS
+# BUDGET TERMS
+# The top's clock tree (not laid out here) and the integrator's tree balance the clock ports so that
+# the reference flop of every unit, and the integrator's flops at the block's ports, are clocked
+# within half of skew_allowance of one common edge at every corner. route_allowance is the top's
+# wire between two unit pins, buffers included. Shares are counted from the common edge: the
+# sender's share ends at its pin, the receiver's share starts at its pin, and with the route they
+# add up to one cycle. Each unit charges its half of the skew on its own side of the port.
+set skew_allowance 50
+set route_allowance 150
+set half_skew [expr {$skew_allowance / 2}]
+set even_share [expr {($clock_period - $route_allowance) / 2}]
+
+# PORT CLOCK
+# Ports are timed against the propagated clock at one flop of the unit itself, so a neighbour is
+# clocked at this unit's own insertion delay at each corner. The reference is the first flop in name
+# order unless RK_CLOCK_REFERENCE names another instance. Before clock-tree synthesis every clock is
+# ideal and the reference adds nothing.
+if {[info exists ::env(RK_CLOCK_REFERENCE)] && $::env(RK_CLOCK_REFERENCE) != ""} {
+  set reference_cell [get_cells $::env(RK_CLOCK_REFERENCE)]
+} else {
+  set flop_names {}
+  foreach flop [get_cells -quiet -filter "ref_name =~ DFF*" *] {
+    lappend flop_names [get_full_name $flop]
+  }
+  if {$flop_names == {}} {
+    error "constraints.sdc: no flop in [current_design] to take the port clock from"
+  }
+  set reference_cell [get_cells [lindex [lsort $flop_names] 0]]
+}
+set reference_pin [get_pins -of_objects $reference_cell -filter "direction == input && is_clock"]
+if {[llength $reference_pin] != 1} {
+  error "constraints.sdc: [get_full_name $reference_cell] has no single clock pin"
+}
+
+# PORT SHARES
+# Connections whose split is not even, one row each: sending unit and port, receiving unit and port,
+# the sender's share, the receiver's share and the reason. Both units read the same row, and a row
+# whose shares do not fit in one cycle stops the read.
+set uneven_connections {
+  {rk_power_ctrl o_unit_en rk_lane_backend i_engine_en 500 1954
+    "registered in the power controller, feeds the job and load readies in the backend"}
+  {rk_power_ctrl o_unit_en rk_lane_backend i_peel_en 500 1954
+    "registered in the power controller, feeds the commit start in the backend"}
+  {rk_lane_backend o_pre_job_ready rk_predecoder i_eng_job_ready 1100 1354
+    "passes the engine enable through one gate, and the predecoder registers it"}
+  {rk_lane_backend o_pre_load_ready rk_predecoder i_eng_load_ready 1100 1354
+    "passes the engine enable through one gate, and the predecoder registers it"}
+  {rk_predecoder o_corr_valid rk_lane_backend i_corr_valid 700 1754
+    "flop-driven in the predecoder, passes through the commit merge to its ready"}
+  {rk_predecoder o_corr rk_lane_backend i_corr 700 1754
+    "flop-driven in the predecoder, passes through the commit merge to its ready"}
+  {rk_lane_backend o_corr_ready rk_predecoder i_corr_ready 1400 1054
+    "the commit merge decodes the correction to form it, and the predecoder only gates a pop"}
+  {rk_predecoder o_eng_load_valid rk_lane_backend i_pre_load_valid 700 1754
+    "flop-driven in the predecoder, passes through the backend to its wake"}
+  {rk_predecoder o_eng_job_valid rk_lane_backend i_pre_job_valid 700 1754
+    "flop-driven in the predecoder, passes through the backend to its wake"}
+  {rk_lane_backend o_engine_wake rk_power_ctrl i_wake 1100 1354
+    "an OR of two valids in the backend, registered in the power controller"}
+  {rk_lane_backend o_commit_start rk_power_ctrl i_commit_start 1400 1054
+    "decoded from the correction in the commit merge, registered in the power controller"}
+}
+
 set input_ports [delete_from_list [all_inputs] $clock_ports]
 set output_ports [all_outputs]
-
-# NEIGHBOUR CLOCK LATENCY
-# A unit is laid out alone, so its inputs are timed from the ideal clock edge while its own flops see
-# the propagated tree. The neighbouring unit hangs on the same tree, and its earliest flop is clocked
-# no sooner than the smallest insertion delay of any unit's tree. We credit the neighbour on min
-# paths only with the least, over the routed units, of a tree's earliest flop less its skew (make
-# pnr, clock latency report). The weight table and configuration unit gives it: 144.2 ps earliest
-# and 104.1 ps skew at the fast corner, 40.1 ps (the defect compressor gives 59.8 less 7.3 ps). The
-# slow corner's figures are larger, and an SDC has no input delay per corner, so the fast corner's
-# figure, rounded down, serves both. sta.tcl fails a routed unit whose earliest flop less its skew
-# falls below the credit. Max paths keep the ideal edge, which is pessimistic for setup.
-set neighbour_min_latency 40
+set design [current_design]
+set input_share [dict create]
+set output_share [dict create]
+foreach row $uneven_connections {
+  lassign $row sender sender_port receiver receiver_port sender_share receiver_share reason
+  if {$sender_share + $route_allowance + $receiver_share > $clock_period} {
+    error "constraints.sdc: $sender $sender_port to $receiver $receiver_port does not fit in a cycle"
+  }
+  if {$reason == ""} {
+    error "constraints.sdc: $sender $sender_port to $receiver $receiver_port gives no reason"
+  }
+  if {$design == $sender} {
+    if {[get_ports -quiet $sender_port] == {}} {
+      error "constraints.sdc: $design has no port $sender_port"
+    }
+    dict set output_share $sender_port $receiver_share
+  }
+  if {$design == $receiver} {
+    if {[get_ports -quiet $receiver_port] == {}} {
+      error "constraints.sdc: $design has no port $receiver_port"
+    }
+    dict set input_share $receiver_port $sender_share
+  }
+}
 
 # INPUT DELAYS
-# Every input is launched by a flop of a neighbouring block in the same clock domain. The max delay
-# leaves that block 1,000 ps (about 40% of the cycle) for its clock-to-output and the route to our
-# pin. The min delay is the clock-to-output of its fastest flop over a short route, 50 ps, after the
-# neighbour's latency above.
-set_input_delay -max 1000 -clock core_clock $input_ports
-set_input_delay -min [expr {50 + $neighbour_min_latency}] -clock core_clock $input_ports
+# The sender drives our pin by its share and the route after the common edge, and our reference edge
+# may come half the skew before it. On hold the earliest change is at the common edge.
+foreach port_object $input_ports {
+  set port [get_full_name $port_object]
+  set share $even_share
+  regsub {\[[0-9]+\]$} $port {} base
+  if {[dict exists $input_share $base]} {
+    set share [dict get $input_share $base]
+  }
+  set_input_delay -max [expr {$share + $route_allowance + $half_skew}] -clock core_clock \
+    -reference_pin $reference_pin [get_ports $port]
+  set_input_delay -min [expr {-$half_skew}] -clock core_clock -reference_pin $reference_pin \
+    [get_ports $port]
+}
 
 # OUTPUT DELAYS
-# The receiving block needs 1,000 ps for the route, its own logic and setup. The negative min delay
-# keeps our outputs stable for 30 ps after the edge to cover the hold time of a receiving flop on a
-# short route.
-set_output_delay -max 1000 -clock core_clock $output_ports
-set_output_delay -min -30 -clock core_clock $output_ports
+# The receiver takes the route and its own share before the next common edge, which may come half
+# the skew before our reference edge. On hold we keep the pin until the common edge, which may come
+# half the skew after ours.
+foreach port_object $output_ports {
+  set port [get_full_name $port_object]
+  set share $even_share
+  regsub {\[[0-9]+\]$} $port {} base
+  if {[dict exists $output_share $base]} {
+    set share [dict get $output_share $base]
+  }
+  set_output_delay -max [expr {$share + $route_allowance + $half_skew}] -clock core_clock \
+    -reference_pin $reference_pin [get_ports $port]
+  set_output_delay -min [expr {-$half_skew}] -clock core_clock -reference_pin $reference_pin \
+    [get_ports $port]
+}
+
+# A path from an input straight to an output of this unit gets the cycle less both neighbours'
+# shares, both routes and the skew, which is charged once because each side took half. Under an even
+# split nothing is left for it, so such a connection needs a row above or a skid buffer.
 
 # DRIVE AND LOAD
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $input_ports

@@ -36,6 +36,7 @@ module window_order_harness
   localparam dist_t DIST_SMALL = dist_t'(3);
   localparam dist_t DIST_LARGE = dist_t'(5);
   localparam patch_cfg_t CFG_START = '{
+      basis: BASIS_NONE,
       enable: 1'b1,
       single_round: 1'b0,
       predecoder_en: 1'b0,
@@ -165,6 +166,7 @@ module window_order_harness
     next_evt.patch = patch_t'(next_patch);
     next_evt.round = source_next_now[next_patch];
     next_evt.index = i_evt_index;
+    next_evt.types = '1;
     next_evt.final_round = mid_round_now ? mid_final_now : i_evt_final;
     if (!source_open_now[next_patch]) begin
       next_evt.kind  = EVT_ROUND_END;

@@ -10,9 +10,14 @@
 # The macro-heavy units need room around their macros for the clock leaves and the hold buffers at
 # the macro pins. These are the settings of their last layouts, and a command line still overrides
 # them.
+# The lane backend's macros sit in a grid. Its rows stop 2 um from a macro while the macros keep
+# 14 um apart, so that each macro's clock leaf and hold buffers can sit in the channel beside its
+# pins. With rows cut at the placement halo the channels held no rows, and the leaves drove long
+# wires into the grid from outside.
 ifeq ($(DESIGN_NAME),rk_lane_backend)
-export CORE_UTILIZATION ?= 30
-export MACRO_PLACE_HALO ?= 5 5
+export CORE_UTILIZATION ?= 25
+export MACRO_PLACE_HALO ?= 7 7
+export MACRO_ROWS_HALO ?= 2 2
 export CTS_MACRO_CLUSTER_SIZE ?= 2
 export CTS_MACRO_DIAMETER ?= 20
 export REPAIR_BUFFER_PERCENT ?= 40
@@ -53,8 +58,9 @@ export MACRO_PLACE_HALO ?= 2 2
 # Rows start where the placement halo ends. With the platform's 2 um, a macro placed against the core
 # edge leaves a sliver of rows beyond its halo that no power strap crosses, and the final power-grid
 # check fails on it.
-export MACRO_ROWS_HALO_X = $(word 1,$(MACRO_PLACE_HALO))
-export MACRO_ROWS_HALO_Y = $(word 2,$(MACRO_PLACE_HALO))
+export MACRO_ROWS_HALO ?= $(MACRO_PLACE_HALO)
+export MACRO_ROWS_HALO_X = $(word 1,$(MACRO_ROWS_HALO))
+export MACRO_ROWS_HALO_Y = $(word 2,$(MACRO_ROWS_HALO))
 
 # The fake macros have no layout and their GDS cells stay empty.
 export GDS_ALLOW_EMPTY = fake.*

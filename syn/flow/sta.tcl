@@ -111,21 +111,33 @@ if {!$power_only} {
   }
 
   # CLOCK TREE
-  # The SDC credits the flops of a neighbouring unit with a clock latency on min paths. That holds
-  # only while the earliest flop of every routed unit, less its tree's skew, sees at least as much.
+  # Ports are timed against the clock at a reference flop of the unit, and the top balances the
+  # reference flops of all units. The unit's own flops must lie within the SDC's skew allowance of its
+  # reference at both corners, as the SDC and the README state to the integrator.
   if {$stage != "synth"} {
+    set sdc_copy [file join [file dirname $::env(RESULTS_DIR)] sta_written.sdc]
+    write_sdc $sdc_copy
+    set sdc_file [open $sdc_copy]
+    set sdc_text [read $sdc_file]
+    close $sdc_file
     set sdc_path $::env(SDC_FILE)
     if {[info exists ::env(RK_SDC)] && $::env(RK_SDC) != ""} {
       set sdc_path $::env(RK_SDC)
     }
     set sdc_file [open $sdc_path]
-    set sdc_text [read $sdc_file]
+    set sdc_source [read $sdc_file]
     close $sdc_file
-    if {![regexp {\nset neighbour_min_latency ([0-9.]+)} $sdc_text -> credit]} {
-      puts "clock tree: no neighbour_min_latency in $sdc_path"
+    set allowance none
+    if {![regexp {\nset skew_allowance ([0-9.]+)} $sdc_source -> allowance]} {
+      puts "clock tree: no skew_allowance in $sdc_path"
       set met 0
-      set credit none
     }
+    set reference none
+    if {![regexp -- {-reference_pin \[get_pins \{?([^\]\}]+)\}?\]} $sdc_text -> reference]} {
+      puts "clock tree: no reference pin in the SDC"
+      set met 0
+    }
+    set launch_ports [delete_from_list [all_inputs] [get_ports i_clk]]
     foreach corner {slow fast} {
       sta::redirect_string_begin
       report_clock_latency -scenes $corner -digits 1
@@ -137,10 +149,29 @@ if {!$power_only} {
         set met 0
         continue
       }
-      puts [format "clock tree %s: earliest %s ps, latest %s ps, skew %s ps, SDC credit %s ps" \
-        $corner $earliest $latest $skew $credit]
-      if {$credit != "none" && $earliest - $skew < $credit} {
-        puts "clock tree $corner: earliest flop less the skew is below the SDC credit"
+
+      # The reference's clock arrival is read from the launch of an input path, early and late.
+      set reference_latency {}
+      foreach check {min max} {
+        sta::redirect_string_begin
+        report_checks -scenes $corner -path_delay $check -from $launch_ports -format full_clock -digits 1
+        set path [sta::redirect_string_end]
+        if {$reference != "none" &&
+            [regexp "\n\\s*\[-0-9.\]+\\s+(\[-0-9.\]+) \\S+ [string map {[ \[ ] \]} $reference]" \
+              $path -> arrival]} {
+          lappend reference_latency $arrival
+        }
+      }
+      if {[llength $reference_latency] != 2 || $allowance == "none"} {
+        puts "clock tree $corner: no clock arrival at the reference $reference"
+        set met 0
+        continue
+      }
+      lassign $reference_latency reference_early reference_late
+      puts [format "clock tree %s: earliest %s ps, latest %s ps, skew %s ps, reference %s at %s to %s ps, allowance %s ps" \
+        $corner $earliest $latest $skew $reference $reference_early $reference_late $allowance]
+      if {$earliest < $reference_early - $allowance || $latest > $reference_late + $allowance} {
+        puts "clock tree $corner: a flop lies outside the skew allowance of the reference"
         set met 0
       }
     }
@@ -151,7 +182,7 @@ if {!$power_only} {
   report_tns -max
   report_tns -min
 
-  # Port budgets assume an ideal clock outside the unit. Register paths are reported alone.
+  # Register paths are reported alone, apart from the port budgets.
   foreach corner {slow fast} {
     foreach check {max min} {
       set slack [worst_slack $corner $check -from [all_registers] -to [all_registers]]
