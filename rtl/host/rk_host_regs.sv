@@ -87,6 +87,7 @@ module rk_host_regs
     word[CFG_PREDECODER_BIT] = cfg.predecoder_en;
     word[CFG_DISTANCE_LSB+:DIST_W] = cfg.distance;
     word[CFG_RADIUS_LSB+:RADIUS_W] = cfg.radius;
+    word[CFG_BASIS_LSB+:CFG_BASIS_W] = cfg.basis;
     return word;
   endfunction
 
@@ -159,6 +160,8 @@ module rk_host_regs
   patch_t              wr_patch;
   dist_t               wr_distance;
   logic                distance_ok;
+  basis_e              wr_basis;
+  logic                basis_ok;
   logic                weight_zero;
 
   assign wr_word = word_of(aw_addr_r);
@@ -168,6 +171,8 @@ module rk_host_regs
   assign wr_cfg = (wr_word[WORD_W-1:PATCH_W] == PATCH_CFG_WORD[WORD_W-1:PATCH_W]);
   assign wr_distance = w_data_r[CFG_DISTANCE_LSB+:DIST_W];
   assign distance_ok = wr_distance[0] && (wr_distance >= dist_t'(DIST_MIN));
+  assign wr_basis = basis_e'(w_data_r[CFG_BASIS_LSB+:CFG_BASIS_W]);
+  assign basis_ok = (wr_basis inside {BASIS_NONE, BASIS_X, BASIS_Z});
   assign weight_zero = (w_data_r[WCMD_WEIGHT_LSB+:WEIGHT_W] == '0);
 
   // Read-only registers take writes with OKAY and ignore them.
@@ -251,8 +256,8 @@ module rk_host_regs
     do_frame_clear = act && (wr_word == word_of(REG_FRAME_CLEAR));
     do_weight = act && (wr_word == word_of(REG_WEIGHT_CMD)) && !weight_zero;
     do_weight_reject = act && (wr_word == word_of(REG_WEIGHT_CMD)) && weight_zero;
-    do_config = act && wr_cfg && distance_ok;
-    do_config_reject = act && wr_cfg && !distance_ok;
+    do_config = act && wr_cfg && distance_ok && basis_ok;
+    do_config_reject = act && wr_cfg && !(distance_ok && basis_ok);
     do_lreq = act && (wr_word == word_of(REG_LOGICAL_REQ)) && !lreq_outstanding_r;
     do_lreq_reject = act && (wr_word == word_of(REG_LOGICAL_REQ)) && lreq_outstanding_r;
   end
@@ -336,6 +341,7 @@ module rk_host_regs
       wcmd_r.cfg.predecoder_en <= w_data_r[CFG_PREDECODER_BIT];
       wcmd_r.cfg.distance <= wr_distance;
       wcmd_r.cfg.radius <= w_data_r[CFG_RADIUS_LSB+:RADIUS_W];
+      wcmd_r.cfg.basis <= wr_basis;
       wcmd_is_weight_r <= 1'b0;
     end
     if (do_frame_clear) begin
@@ -664,6 +670,10 @@ module rk_host_regs
   ) & $past(
       irq_enable_nxt
   )));
+  a_config_basis_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_wcmd_valid && (o_wcmd.kind == WCMD_CONFIG) |->
+      (o_wcmd.cfg.basis inside {BASIS_NONE, BASIS_X, BASIS_Z}));
   a_no_ready_in_reset :
   assert property (@(posedge i_clk)
       !i_rst_n |-> !o_axil_awready && !o_axil_wready && !o_axil_arready);

@@ -20,6 +20,9 @@ module rk_weight_config
     output patch_cfg_t [NUM_PATCHES-1:0]                 o_active_cfg,
     output patch_cfg_t [NUM_PATCHES-1:0]                 o_pending_cfg,
     output logic       [NUM_PATCHES-1:0]                 o_cfg_structural,
+    output logic       [NUM_PATCHES-1:0]                 o_cfg_hold,
+    // Reference judged with the start basis in force
+    input  logic       [NUM_PATCHES-1:0]                 i_basis_taken,
     // Lane weight reads, index TYPE_X and TYPE_Z
     input  logic       [  NUM_TYPES-1:0]                 i_wt_rd_en,
     input  logic       [  NUM_TYPES-1:0][ WT_ADDR_W-1:0] i_wt_rd_addr,
@@ -37,6 +40,7 @@ module rk_weight_config
   localparam int ENTRY_W = $clog2(ENTRIES);
 
   localparam patch_cfg_t CFG_RESET = '{
+      basis: BASIS_NONE,
       enable: 1'b0,
       single_round: 1'b0,
       predecoder_en: 1'b0,
@@ -63,6 +67,7 @@ module rk_weight_config
   // CONFIGURATION
   patch_cfg_t [NUM_PATCHES-1:0] active_r;
   patch_cfg_t [NUM_PATCHES-1:0] pending_r;
+  logic [NUM_PATCHES-1:0] write_pending_r;  // written and not yet in force
 
   // COMMANDS
   logic cmd_fire;
@@ -262,17 +267,44 @@ module rk_weight_config
   end
 
   // PATCH CONFIGURATION
-  logic [NUM_PATCHES-1:0] cfg_differs;
-  logic [NUM_PATCHES-1:0] cfg_promote;
+  logic       [NUM_PATCHES-1:0] cfg_differs;
+  logic       [NUM_PATCHES-1:0] cfg_write;
+  logic       [NUM_PATCHES-1:0] cfg_promote;
+  patch_cfg_t [NUM_PATCHES-1:0] pending_kept;
+  patch_cfg_t [NUM_PATCHES-1:0] active_nxt;
+  patch_cfg_t [NUM_PATCHES-1:0] pending_nxt;
+  logic       [NUM_PATCHES-1:0] write_pending_nxt;
 
+  // A write on an idle patch comes into force even when it equals the configuration in force, so
+  // that it no longer counts as a later write when a start takes the basis.
   always_comb begin
     for (int p = 0; p < NUM_PATCHES; p++) begin
       cfg_differs[p] = (pending_r[p] != active_r[p]);
+      cfg_write[p] = cmd_fire && cmd_config && (i_wcmd.patch == patch_t'(p));
       cfg_promote[p] = (seal_fire && (i_seal_patch == patch_t'(p))) ||
-          (i_patch_idle[p] && cfg_differs[p]);
+          (i_patch_idle[p] && write_pending_r[p]);
       o_cfg_structural[p] = (pending_r[p].enable != active_r[p].enable) ||
           (pending_r[p].distance != active_r[p].distance) ||
           (pending_r[p].single_round != active_r[p].single_round);
+      o_cfg_hold[p] = o_cfg_structural[p] || (pending_r[p].basis != active_r[p].basis);
+
+      // A start that takes the basis clears it in the pending value too when nothing was written
+      // since. A later write keeps its own basis.
+      pending_kept[p] = pending_r[p];
+      if (i_basis_taken[p] && !write_pending_r[p]) begin
+        pending_kept[p].basis = BASIS_NONE;
+      end
+
+      active_nxt[p] = active_r[p];
+      if (i_basis_taken[p]) begin
+        active_nxt[p].basis = BASIS_NONE;
+      end
+      if (cfg_promote[p]) begin
+        active_nxt[p] = pending_kept[p];
+      end
+
+      pending_nxt[p] = cfg_write[p] ? i_wcmd.cfg : pending_kept[p];
+      write_pending_nxt[p] = cfg_write[p] || (write_pending_r[p] && !cfg_promote[p]);
     end
   end
 
@@ -280,15 +312,13 @@ module rk_weight_config
   always_ff @(posedge i_clk) begin
     for (int p = 0; p < NUM_PATCHES; p++) begin
       if (!i_rst_n) begin
-        active_r[p]  <= CFG_RESET;
+        active_r[p] <= CFG_RESET;
         pending_r[p] <= CFG_RESET;
+        write_pending_r[p] <= 1'b0;
       end else begin
-        if (cfg_promote[p]) begin
-          active_r[p] <= pending_r[p];
-        end
-        if (cmd_fire && cmd_config && (i_wcmd.patch == patch_t'(p))) begin
-          pending_r[p] <= i_wcmd.cfg;
-        end
+        active_r[p] <= active_nxt[p];
+        pending_r[p] <= pending_nxt[p];
+        write_pending_r[p] <= write_pending_nxt[p];
       end
     end
   end
@@ -328,7 +358,19 @@ module rk_weight_config
     end
   end
 
-  assign o_busy = (|scrubbing) || apply_busy || done_r || (|(i_patch_idle & cfg_differs));
+  // The unit stays clocked while a basis is in force, so that the one-cycle i_basis_taken is
+  // never lost behind the clock gate.
+  logic basis_armed;
+
+  always_comb begin
+    basis_armed = 1'b0;
+    for (int p = 0; p < NUM_PATCHES; p++) begin
+      basis_armed |= (active_r[p].basis != BASIS_NONE);
+    end
+  end
+
+  assign o_busy = (|scrubbing) || apply_busy || done_r || (|(i_patch_idle & write_pending_r)) ||
+      basis_armed;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -354,6 +396,46 @@ module rk_weight_config
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (|scrubbing) |-> !(|apply_take));
   a_structural_implies_differs :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_cfg_structural & ~cfg_differs) == '0);
+  a_hold_covers_structural :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_cfg_structural & ~o_cfg_hold) == '0);
+  a_basis_taken_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_basis_taken));
+
+  for (genvar p = 0; p < NUM_PATCHES; p++) begin : g_cfg_checks
+    a_settled_without_write :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !write_pending_r[p] |-> (pending_r[p] == active_r[p]));
+    a_basis_valid :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (active_r[p].basis inside {BASIS_NONE, BASIS_X, BASIS_Z}) &&
+        (pending_r[p].basis inside {BASIS_NONE, BASIS_X, BASIS_Z}));
+    a_basis_only_not_structural :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (pending_r[p].enable == active_r[p].enable) &&
+        (pending_r[p].distance == active_r[p].distance) &&
+        (pending_r[p].single_round == active_r[p].single_round) |-> !o_cfg_structural[p]);
+    a_basis_taken_clears_active :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_basis_taken[p] && !(cfg_promote[p] && write_pending_r[p]) |=>
+        (active_r[p].basis == BASIS_NONE));
+    a_basis_taken_clears_pending :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_basis_taken[p] && !write_pending_r[p] && !cfg_write[p] |=>
+        (pending_r[p].basis == BASIS_NONE));
+    a_later_write_kept :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_basis_taken[p] && write_pending_r[p] && !cfg_write[p] |=> $stable(
+        pending_r[p]
+    ));
+    a_write_wins_over_taken :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        cfg_write[p] |=> (pending_r[p] == $past(
+        i_wcmd.cfg
+    )) && write_pending_r[p]);
+    a_awake_while_armed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (active_r[p].basis != BASIS_NONE) |-> o_busy);
+  end
 
   for (genvar lane = 0; lane < NUM_TYPES; lane++) begin : g_apply_checks
     a_apply_req_held :

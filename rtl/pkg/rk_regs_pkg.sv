@@ -81,7 +81,11 @@ package rk_regs_pkg;
   localparam int CFG_PREDECODER_BIT = 2;
   localparam int CFG_DISTANCE_LSB = 4;  // [7:4]
   localparam int CFG_RADIUS_LSB = 8;  // [11:8]
-  localparam int CFG_BASIS_LSB = 12;  // [13:12] 0 none, 1 X, 2 Z
+  localparam int CFG_BASIS_LSB = 12;  // [13:12], 3 gets SLVERR
+  localparam int CFG_BASIS_W = $bits(basis_e);
+  localparam int CFG_BASIS_NONE = int'(BASIS_NONE);
+  localparam int CFG_BASIS_X = int'(BASIS_X);
+  localparam int CFG_BASIS_Z = int'(BASIS_Z);
 
   // LOGICAL_REQ AND LOGICAL_RESP FIELDS
   localparam int LREQ_PATCH_LSB = 0;  // [1:0]

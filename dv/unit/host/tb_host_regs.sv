@@ -185,7 +185,10 @@ module tb_host_regs;
   endfunction
 
   function automatic logic [31:0] cfg_word(input patch_cfg_t cfg);
-    return {20'd0, cfg.radius, cfg.distance, 1'b0, cfg.predecoder_en, cfg.single_round, cfg.enable};
+    logic [31:0] word;
+    word = {24'd0, cfg.distance, 1'b0, cfg.predecoder_en, cfg.single_round, cfg.enable};
+    word[13:8] = {cfg.basis, cfg.radius};
+    return word;
   endfunction
 
   // NEIGHBOUR MODELS
@@ -719,46 +722,120 @@ module tb_host_regs;
     check_all_registers("weight commands");
   endtask
 
-  task automatic test_patch_config();
+  // One PATCH_CFG write, answered OKAY and forwarded exactly when the distance is odd from 3 to 15
+  // and the start basis is not 3
+  task automatic patch_config_write(input int p, input logic [31:0] word);
     int earlier;
-    for (int n = 0; n < 24; n++) begin
-      int p;
-      logic [3:0] distance;
+    logic [3:0] distance;
+    logic [1:0] basis;
+    logic [31:0] earlier_word;
+    patch_cfg_t cfg;
+    distance = word[7:4];
+    basis = word[13:12];
+    earlier_word = cfg_word(pending_cfg[p]);
+    earlier = wcmd_seen.size();
+    if (distance[0] && distance >= 3 && basis != 2'd3) begin
+      write_expect(12'h040 + 12'(4 * p), word, OKAY, "patch cfg");
+      check(wcmd_seen.size() == earlier + 1, "patch cfg forwarded");
+      cfg = '{
+          basis: basis_e'(basis),
+          enable: word[0],
+          single_round: word[1],
+          predecoder_en: word[2],
+          distance: distance,
+          radius: word[11:8]
+      };
+      check(
+          wcmd_seen[$].kind == WCMD_CONFIG && wcmd_seen[$].patch == patch_t'(p) &&
+            wcmd_seen[$].cfg == cfg,
+          $sformatf("patch cfg fields of 0x%08h", word));
+      read_expect(12'h040 + 12'(4 * p), word & 32'h0000_3FF7, OKAY, "patch cfg read back");
+    end else begin
+      write_expect(12'h040 + 12'(4 * p), word, SLVERR, $sformatf(
+                   "patch cfg distance %0d basis %0d", distance, basis));
+      check(wcmd_seen.size() == earlier, "rejected patch cfg not forwarded");
+      read_expect(12'h040 + 12'(4 * p), earlier_word, OKAY, "rejected patch cfg changes nothing");
+    end
+  endtask
+
+  task automatic test_patch_config();
+    for (int n = 0; n < 40; n++) begin
       logic [31:0] word;
-      patch_cfg_t cfg;
-      p = $urandom_range(0, 3);
-      distance = 4'($urandom);
       word = {$urandom} & 32'hFFFF_FFF7;
-      word[7:4] = distance;
-      earlier = wcmd_seen.size();
-      if (distance[0] && distance >= 3) begin
-        write_expect(12'h040 + 12'(4 * p), word, OKAY, "patch cfg");
-        check(wcmd_seen.size() == earlier + 1, "patch cfg forwarded");
-        cfg = '{
-            enable: word[0],
-            single_round: word[1],
-            predecoder_en: word[2],
-            distance: distance,
-            radius: word[11:8]
-        };
-        check(
-            wcmd_seen[$].kind == WCMD_CONFIG && wcmd_seen[$].patch == patch_t'(p) &&
-              wcmd_seen[$].cfg == cfg,
-            "patch cfg fields");
-      end else begin
-        write_expect(12'h040 + 12'(4 * p), word, SLVERR, "patch cfg bad distance");
-        check(wcmd_seen.size() == earlier, "bad distance not forwarded");
-      end
-      read_expect(12'h040 + 12'(4 * p), cfg_word(pending_cfg[p]), OKAY, "patch cfg read back");
+      word[7:4] = 4'($urandom);
+      patch_config_write($urandom_range(0, 3), word);
+    end
+
+    // Every start basis with a valid distance, and 3 with valid and invalid distances
+    for (int b = 0; b < 4; b++) begin
+      patch_config_write(b, 32'h0000_0095 | (b << 12));
+      patch_config_write(3 - b, 32'hFFFF_CF75 | (b << 12));
+      patch_config_write(b, 32'h0000_0041 | (b << 12));
     end
 
     // Active configuration follows the input
     for (int p = 0; p < NUM_PATCHES; p++) begin
-      active_cfg[p] = patch_cfg_t'(11'($urandom));
+      active_cfg[p] = patch_cfg_t'(13'($urandom));
     end
     ready = 1'b1;
     check_all_registers("patch config");
     ready = 1'b0;
+  endtask
+
+  // A read takes its value in the cycle after its AR handshake, so a configuration that changes at
+  // the end of cycle X (a start that clears the basis in X) reads new from an AR handshake in X.
+  task automatic test_basis_read_timing();
+    localparam int CHANGE = 4;
+    int first_new[2];
+    first_new = '{99, 99};
+    for (int kind = 0; kind < 2; kind++) begin
+      for (int offset = -3; offset <= 3; offset++) begin
+        int p;
+        patch_cfg_t armed;
+        patch_cfg_t taken;
+        logic [11:0] addr;
+        logic [31:0] data;
+        p = $urandom_range(0, 3);
+        armed = patch_cfg_t'(13'($urandom));
+        armed.basis = ($urandom_range(1) == 0) ? BASIS_X : BASIS_Z;
+        taken = armed;
+        taken.basis = BASIS_NONE;
+        addr = (kind == 0) ? 12'h050 + 12'(4 * p) : 12'h040 + 12'(4 * p);
+        @(negedge clk);
+        if (kind == 0) active_cfg[p] = armed;
+        else pending_cfg[p] = armed;
+        rready = 1'b0;
+        for (int c = 0; c <= CHANGE + 3; c++) begin
+          @(negedge clk);
+          if (c == CHANGE + 1) begin
+            if (kind == 0) active_cfg[p] = taken;
+            else pending_cfg[p] = taken;
+          end
+          arvalid = (c == CHANGE + offset);
+          araddr  = arvalid ? addr : 'x;
+          #1;
+          if (arvalid) check(arready, "read timing AR taken at once");
+        end
+        @(negedge clk);
+        arvalid = 1'b0;
+        araddr  = 'x;
+        while (!rvalid) @(negedge clk);
+        data   = rdata;
+        rready = 1'b1;
+        @(negedge clk);
+        rready = 1'b0;
+        check(data === cfg_word((offset >= 0) ? taken : armed), $sformatf(
+              "%s read with AR at change offset %0d: 0x%08h",
+              (kind == 0) ? "PATCH_ACTIVE" : "PATCH_CFG",
+              offset,
+              data
+              ));
+        if (data[13:12] == 2'd0 && first_new[kind] == 99) first_new[kind] = offset;
+      end
+    end
+    $display(
+        "FIGURE cleared basis read from AR at change offset %0d in PATCH_ACTIVE, %0d in PATCH_CFG",
+        first_new[0], first_new[1]);
   endtask
 
   // FRAME_ADDR fields are patch [1:0], frame [2] and word [5:3].
@@ -924,6 +1001,7 @@ module tb_host_regs;
     ready = 1'b0;
     for (int p = 0; p < NUM_PATCHES; p++) begin
       pending_cfg[p] = '{
+          basis: BASIS_NONE,
           enable: 1'b0,
           single_round: 1'b0,
           predecoder_en: 1'b0,
@@ -943,6 +1021,7 @@ module tb_host_regs;
     test_histogram_edges();
     test_weight_commands();
     test_patch_config();
+    test_basis_read_timing();
     test_frame_clear();
     test_frame_read();
     test_logical();

@@ -1,5 +1,6 @@
 module tb_weight_config;
   import rk_pkg::*;
+  import rk_regs_pkg::*;
 
   localparam int SEED = 7311;
   localparam int WATCHDOG_CYCLES = 300_000;
@@ -20,6 +21,8 @@ module tb_weight_config;
   logic [NUM_PATCHES-1:0] patch_idle;
   patch_cfg_t [NUM_PATCHES-1:0] active_cfg, pending_cfg;
   logic [NUM_PATCHES-1:0] cfg_structural;
+  logic [NUM_PATCHES-1:0] cfg_hold;
+  logic [NUM_PATCHES-1:0] basis_taken;
   logic [NUM_TYPES-1:0] wt_rd_en;
   logic [NUM_TYPES-1:0][WT_ADDR_W-1:0] wt_rd_addr;
   logic [NUM_TYPES-1:0][RAM_DATA_W-1:0] wt_rd_data;
@@ -30,6 +33,7 @@ module tb_weight_config;
   logic busy;
 
   // CLOCK GATING AS IN THE TOP
+  // A taken basis does not wake the unit, as in the top.
   logic en_r;
   logic unit_en;
   logic unit_clk;
@@ -67,6 +71,8 @@ module tb_weight_config;
       .o_active_cfg    (active_cfg),
       .o_pending_cfg   (pending_cfg),
       .o_cfg_structural(cfg_structural),
+      .o_cfg_hold      (cfg_hold),
+      .i_basis_taken   (basis_taken),
       .i_wt_rd_en      (wt_rd_en),
       .i_wt_rd_addr    (wt_rd_addr),
       .o_wt_rd_data    (wt_rd_data),
@@ -84,6 +90,69 @@ module tb_weight_config;
   assign wcmd_ready = wcmd_ready_raw && unit_en;
   assign seal_ready = seal_ready_raw && unit_en;
   assign wcmd_done  = wcmd_done_raw && unit_en;
+
+  // REGISTER READS
+  // The host register file reads the configuration outputs, for the read timing of a taken basis.
+  logic ar_valid, ar_ready, r_valid;
+  logic [AXIL_ADDR_W-1:0] ar_addr;
+  logic [AXIL_DATA_W-1:0] r_data;
+  logic [1:0] r_resp;
+  logic [AXIL_DATA_W-1:0] r_taken;
+  int r_count = 0;
+
+  always @(posedge clk) begin
+    if (r_valid) begin
+      r_taken <= r_data;
+      r_count++;
+    end
+  end
+
+  rk_host_regs u_regs (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_axil_awvalid (1'b0),
+      .o_axil_awready (),
+      .i_axil_awaddr  ('0),
+      .i_axil_awprot  (3'b000),
+      .i_axil_wvalid  (1'b0),
+      .o_axil_wready  (),
+      .i_axil_wdata   ('0),
+      .i_axil_wstrb   ('0),
+      .o_axil_bvalid  (),
+      .i_axil_bready  (1'b1),
+      .o_axil_bresp   (),
+      .i_axil_arvalid (ar_valid),
+      .o_axil_arready (ar_ready),
+      .i_axil_araddr  (ar_addr),
+      .i_axil_arprot  (3'b000),
+      .o_axil_rvalid  (r_valid),
+      .i_axil_rready  (1'b1),
+      .o_axil_rdata   (r_data),
+      .o_axil_rresp   (r_resp),
+      .o_irq          (),
+      .o_wcmd_valid   (),
+      .i_wcmd_ready   (1'b0),
+      .o_wcmd         (),
+      .i_wcmd_done    (1'b0),
+      .i_wcmd_error   (1'b0),
+      .i_active_cfg   (active_cfg),
+      .i_pending_cfg  (pending_cfg),
+      .o_budget       (),
+      .o_deadline     (),
+      .o_frame_wake   (),
+      .o_clear_valid  (),
+      .i_clear_ready  (1'b0),
+      .o_clear_patches(),
+      .o_lreq_valid   (),
+      .i_lreq_ready   (1'b0),
+      .o_lreq         (),
+      .i_lresp_valid  (1'b0),
+      .i_lresp        ('0),
+      .o_frame_addr   (),
+      .i_frame_data   ('0),
+      .i_ready        (1'b0),
+      .i_events       ('0)
+  );
 
   // CHECKING
   int errors = 0;
@@ -124,10 +193,12 @@ module tb_weight_config;
   entry_t exp_pending[NUM_PATCHES][$];
   patch_cfg_t exp_active[NUM_PATCHES];
   patch_cfg_t exp_pending_cfg[NUM_PATCHES];
+  bit exp_written[NUM_PATCHES];  // a write that has not come into force
   int next_seq[NUM_PATCHES];
   int sealed_seqs[NUM_TYPES][NUM_PATCHES][$];  // seals each lane still has to apply
 
   localparam patch_cfg_t CFG_RESET = '{
+      basis: BASIS_NONE,
       enable: 1'b0,
       single_round: 1'b0,
       predecoder_en: 1'b0,
@@ -148,6 +219,7 @@ module tb_weight_config;
       exp_pending[p].delete();
       exp_active[p] = CFG_RESET;
       exp_pending_cfg[p] = CFG_RESET;
+      exp_written[p] = 1'b0;
       next_seq[p] = $urandom_range(0, 255);
     end
   endfunction
@@ -191,6 +263,7 @@ module tb_weight_config;
     entry_t entry;
     if (cmd.kind == WCMD_CONFIG) begin
       exp_pending_cfg[cmd.patch] = cmd.cfg;
+      exp_written[cmd.patch] = 1'b1;
       return 1'b0;
     end
     if (cmd.weight == 0 || exp_pending[cmd.patch].size() >= ENTRIES) return 1'b1;
@@ -211,8 +284,27 @@ module tb_weight_config;
         exp_pending[patch][n].seq = seq;
       end
     end
-    exp_active[patch] = exp_pending_cfg[patch];
+    model_in_force(patch);
     for (int lane = 0; lane < NUM_TYPES; lane++) sealed_seqs[lane][patch].push_back(seq);
+  endfunction
+
+  function automatic void model_in_force(input int patch);
+    exp_active[patch]  = exp_pending_cfg[patch];
+    exp_written[patch] = 1'b0;
+  endfunction
+
+  // The start clears the basis in force, and the last value written unless that write is still
+  // pending. In a cycle that also has a close or a write, the start goes first.
+  function automatic void model_basis_taken(input int patch);
+    exp_active[patch].basis = BASIS_NONE;
+    if (!exp_written[patch]) exp_pending_cfg[patch].basis = BASIS_NONE;
+  endfunction
+
+  function automatic bit exp_hold(input int patch);
+    return (exp_active[patch].enable != exp_pending_cfg[patch].enable) ||
+        (exp_active[patch].distance != exp_pending_cfg[patch].distance) ||
+        (exp_active[patch].single_round != exp_pending_cfg[patch].single_round) ||
+        (exp_active[patch].basis != exp_pending_cfg[patch].basis);
   endfunction
 
   // Entries are written in the order the host sent them, so a later write to one edge wins.
@@ -440,6 +532,8 @@ module tb_weight_config;
                                    (exp_active[p].single_round !=
                                     exp_pending_cfg[p].single_round)),
           $sformatf("%s: structural flag of patch %0d", what, p));
+      check(cfg_hold[p] === exp_hold(p), $sformatf(
+            "%s: hold flag of patch %0d is %0b", what, p, cfg_hold[p]));
     end
   endtask
 
@@ -455,6 +549,8 @@ module tb_weight_config;
   endtask
 
   task automatic idle_inputs();
+    ar_valid = 1'b0;
+    ar_addr = '0;
     wcmd_valid = 1'b0;
     wcmd = 'x;
     seal_valid = 1'b0;
@@ -466,6 +562,7 @@ module tb_weight_config;
     wt_rd_en = '0;
     wt_rd_addr = '0;
     reader_active = 1'b0;
+    basis_taken = '0;
   endtask
 
   task automatic do_reset(input int n);
@@ -484,6 +581,7 @@ module tb_weight_config;
     cfg.predecoder_en = $urandom_range(1);
     cfg.distance = 4'(2 * $urandom_range(1, 7) + 1);
     cfg.radius = 4'($urandom);
+    cfg.basis = basis_e'($urandom_range(0, 2));
     return cfg;
   endfunction
 
@@ -663,7 +761,8 @@ module tb_weight_config;
     int patch;
     patch = 0;
     send_command(weight_command(patch, 0, 1, 8'h19, 6), "old value");
-    send_command(config_command(patch, '{1'b1, 1'b0, 1'b1, 4'd7, 4'd2}), "pending config");
+    send_command(config_command(patch, '{BASIS_NONE, 1'b1, 1'b0, 1'b1, 4'd7, 4'd2}),
+                 "pending config");
     @(negedge clk);
     send_command_and_seal(patch, weight_command(patch, 0, 1, 8'h19, 3));
     check_config("seal and command");
@@ -676,9 +775,10 @@ module tb_weight_config;
     check_tables("new value written");
 
     // Config and seal on one edge: active takes the old pending value
-    send_command(config_command(patch, '{1'b1, 1'b1, 1'b0, 4'd9, 4'd0}), "config a");
+    send_command(config_command(patch, '{BASIS_NONE, 1'b1, 1'b1, 1'b0, 4'd9, 4'd0}), "config a");
     @(negedge clk);
-    send_command_and_seal(patch, config_command(patch, '{1'b0, 1'b0, 1'b0, 4'd15, 4'd7}));
+    send_command_and_seal(patch, config_command(patch, '{BASIS_NONE, 1'b0, 1'b0, 1'b0, 4'd15, 4'd7}
+                          ));
     check_config("config and seal");
     fork
       run_apply(0, patch, "drain x");
@@ -687,20 +787,349 @@ module tb_weight_config;
   endtask
 
   task automatic test_immediate_config();
-    send_command(config_command(3, '{1'b1, 1'b0, 1'b1, 4'd11, 4'd3}), "busy patch config");
+    send_command(config_command(3, '{BASIS_NONE, 1'b1, 1'b0, 1'b1, 4'd11, 4'd3}),
+                 "busy patch config");
     wait_cycles(10);
     check_config("pending while streaming");
     @(negedge clk);
     patch_idle[3] = 1'b1;
-    exp_active[3] = exp_pending_cfg[3];
+    model_in_force(3);
     wait_cycles(4);
     check_config("idle patch takes config");
-    send_command(config_command(3, '{1'b0, 1'b0, 1'b0, 4'd5, 4'd0}), "idle patch config");
-    exp_active[3] = exp_pending_cfg[3];
+    send_command(config_command(3, '{BASIS_NONE, 1'b0, 1'b0, 1'b0, 4'd5, 4'd0}),
+                 "idle patch config");
+    model_in_force(3);
     wait_cycles(4);
     check_config("idle patch takes second config");
     patch_idle[3] = 1'b0;
     wait_idle("immediate");
+  endtask
+
+  // START BASIS
+  function automatic patch_cfg_t make_cfg(input bit enable, input int distance, input bit single,
+                                          input basis_e basis);
+    patch_cfg_t cfg;
+    cfg = '0;
+    cfg.enable = enable;
+    cfg.single_round = single;
+    cfg.distance = 4'(distance);
+    cfg.basis = basis;
+    return cfg;
+  endfunction
+
+  // Driven at a negative edge like an ingress output, so the unit sees it on the next edge
+  task automatic pulse_basis_taken(input int patch, input string what);
+    @(negedge clk);
+    basis_taken[patch] = 1'b1;
+    model_basis_taken(patch);
+    @(negedge clk);
+    basis_taken[patch] = 1'b0;
+    check_config({what, ": next cycle"});
+  endtask
+
+  // The start is judged in the cycle of the write handshake.
+  task automatic send_command_and_taken(input int patch, input wcmd_t cmd, input bit with_seal);
+    int seq;
+    @(negedge clk);
+    wcmd_valid = 1'b1;
+    wcmd = cmd;
+    if (with_seal) begin
+      seq = next_seq[patch];
+      seal_valid = 1'b1;
+      seal_patch = patch_t'(patch);
+      seal_seq = seq_t'(seq);
+    end
+    #1;
+    while (!(wcmd_ready && (seal_ready || !with_seal))) begin
+      @(negedge clk);
+      #1;
+    end
+    basis_taken[patch] = 1'b1;
+    model_basis_taken(patch);
+    if (with_seal) begin
+      next_seq[patch] = (seq + 1) % 256;
+      model_seal(patch, seq);
+    end
+    void'(model_command(cmd));
+    @(negedge clk);
+    basis_taken[patch] = 1'b0;
+    wcmd_valid = 1'b0;
+    wcmd = 'x;
+    seal_valid = 1'b0;
+    seal_patch = 'x;
+    seal_seq = 'x;
+    #1;
+    while (!wcmd_done) begin
+      @(negedge clk);
+      #1;
+    end
+    check(!wcmd_error, "config with a taken basis");
+  endtask
+
+  task automatic seal_and_taken(input int patch);
+    int seq;
+    @(negedge clk);
+    seq = next_seq[patch];
+    next_seq[patch] = (seq + 1) % 256;
+    seal_valid = 1'b1;
+    seal_patch = patch_t'(patch);
+    seal_seq = seq_t'(seq);
+    #1;
+    while (!seal_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    basis_taken[patch] = 1'b1;
+    model_basis_taken(patch);
+    model_seal(patch, seq);
+    @(negedge clk);
+    basis_taken[patch] = 1'b0;
+    seal_valid = 1'b0;
+    seal_patch = 'x;
+    seal_seq = 'x;
+  endtask
+
+  task automatic drain_applies(input int patch, input string what);
+    for (int lane = 0; lane < NUM_TYPES; lane++) begin
+      while (sealed_seqs[lane][patch].size() > 0) run_apply(lane, patch, what);
+    end
+  endtask
+
+  // Arming at a close, hold and structural flags, the start that takes the basis, later writes
+  task automatic test_basis_close();
+    int patch;
+    patch_cfg_t base;
+    patch = 1;
+    base  = make_cfg(1'b1, 7, 1'b0, BASIS_NONE);
+    send_command(config_command(patch, base), "basis base");
+    send_seal(patch, "basis base close");
+    check_config("basis base in force");
+
+    // A basis alone holds rounds and makes no flush
+    base.basis = BASIS_Z;
+    send_command(config_command(patch, base), "arm z");
+    wait_cycles(2);
+    check_config("z pending");
+    check(cfg_hold[patch] && !cfg_structural[patch], "basis alone holds and is not structural");
+    check(active_cfg[patch].basis === BASIS_NONE, "z not in force before the close");
+    send_seal(patch, "z close");
+    check_config("z in force at the close");
+    check(active_cfg[patch].basis === BASIS_Z && !cfg_hold[patch], "z in force, no hold");
+
+    // The unit stays clocked while the basis waits, so the start is never missed.
+    drain_applies(patch, "z drain");
+    for (int c = 0; c < 40; c++) begin
+      @(negedge clk);
+      check(unit_en, "unit clocked while a basis is in force");
+    end
+    pulse_basis_taken(patch, "z taken");
+    check(active_cfg[patch].basis === BASIS_NONE && pending_cfg[patch].basis === BASIS_NONE,
+          "taken basis reads none in force and pending");
+    check(active_cfg[patch].distance === 4'd7 && active_cfg[patch].enable,
+          "other fields kept by the start");
+    wait_idle("after z taken");
+    wait_cycles(3);
+    check(!unit_en, "unit gated again once the basis is taken");
+
+    // A later write of the same basis (read-modify-write) keeps its own basis.
+    base.basis = BASIS_X;
+    send_command(config_command(patch, base), "arm x");
+    send_seal(patch, "x close");
+    base.predecoder_en = 1'b1;
+    send_command(config_command(patch, base), "rewrite with x");
+    wait_cycles(2);
+    check_config("rewrite pending");
+    check(!cfg_hold[patch], "same basis pending makes no hold");
+    pulse_basis_taken(patch, "x taken with a later write");
+    check(active_cfg[patch].basis === BASIS_NONE && pending_cfg[patch].basis === BASIS_X,
+          "later write keeps x pending");
+    check(cfg_hold[patch] && !cfg_structural[patch], "kept basis holds the next rounds");
+    send_seal(patch, "kept x close");
+    check(active_cfg[patch].basis === BASIS_X && active_cfg[patch].predecoder_en,
+          "kept x in force at the next close");
+    pulse_basis_taken(patch, "kept x taken");
+
+    // A later write of another basis comes into force after the start
+    base.basis = BASIS_X;
+    send_command(config_command(patch, base), "arm x again");
+    send_seal(patch, "x again close");
+    base.basis = BASIS_Z;
+    send_command(config_command(patch, base), "z behind x");
+    pulse_basis_taken(patch, "x taken with z behind");
+    check(pending_cfg[patch].basis === BASIS_Z, "z kept pending");
+    send_seal(patch, "z behind close");
+    check(active_cfg[patch].basis === BASIS_Z, "z in force");
+
+    // Disarm before the start
+    base.basis = BASIS_NONE;
+    send_command(config_command(patch, base), "disarm");
+    wait_cycles(2);
+    check(cfg_hold[patch] && !cfg_structural[patch], "disarm holds");
+    send_seal(patch, "disarm close");
+    check_config("disarmed");
+
+    // A structural change with a basis
+    base = make_cfg(1'b1, 9, 1'b0, BASIS_X);
+    send_command(config_command(patch, base), "distance and basis");
+    wait_cycles(2);
+    check(cfg_hold[patch] && cfg_structural[patch], "distance and basis hold, structural");
+    send_seal(patch, "distance and basis close");
+    check_config("distance and basis in force");
+    pulse_basis_taken(patch, "distance start takes x");
+    drain_applies(patch, "basis close drain");
+    wait_idle("basis close");
+  endtask
+
+  // Starts that meet a write or a close in the same cycle
+  task automatic test_basis_same_cycle();
+    int patch;
+    patch_cfg_t base;
+    patch = 2;
+    base  = make_cfg(1'b1, 5, 1'b0, BASIS_X);
+    send_command(config_command(patch, base), "arm x");
+    send_seal(patch, "x close");
+    check_config("x in force");
+
+    // A write in the start's cycle wins for the pending value
+    base.basis = BASIS_Z;
+    send_command_and_taken(patch, config_command(patch, base), 1'b0);
+    check_config("write and start");
+    check(active_cfg[patch].basis === BASIS_NONE && pending_cfg[patch].basis === BASIS_Z,
+          "write with the start arms z");
+    send_seal(patch, "z close");
+    check(active_cfg[patch].basis === BASIS_Z, "z in force");
+
+    // Write of none in the start's cycle
+    base.basis  = BASIS_NONE;
+    base.radius = 4'd2;
+    send_command_and_taken(patch, config_command(patch, base), 1'b0);
+    check_config("none written with the start");
+    send_seal(patch, "none close");
+    check_config("none in force");
+
+    // Close in the start's cycle with nothing written
+    base.basis = BASIS_X;
+    send_command(config_command(patch, base), "arm x for close");
+    send_seal(patch, "x for close");
+    seal_and_taken(patch);
+    check_config("close and start");
+    check(active_cfg[patch].basis === BASIS_NONE && pending_cfg[patch].basis === BASIS_NONE,
+          "close and start clear x");
+
+    // A close in the start's cycle brings a later pending write into force
+    base.basis = BASIS_X;
+    send_command(config_command(patch, base), "arm x");
+    send_seal(patch, "x close");
+    base.basis = BASIS_Z;
+    send_command(config_command(patch, base), "z pending");
+    seal_and_taken(patch);
+    check_config("close and start with z pending");
+    check(active_cfg[patch].basis === BASIS_Z, "z in force at the close");
+
+    // Write, close and start in one cycle
+    base.basis = BASIS_X;
+    send_command_and_taken(patch, config_command(patch, base), 1'b1);
+    check_config("write, close and start");
+    check(active_cfg[patch].basis === BASIS_NONE && pending_cfg[patch].basis === BASIS_X,
+          "write, close and start leave x pending");
+    send_seal(patch, "x after triple");
+    pulse_basis_taken(patch, "x after triple taken");
+    drain_applies(patch, "same cycle drain");
+    wait_idle("basis same cycle");
+  endtask
+
+  // On a patch with no open stream the basis comes into force in the cycle after the write is taken.
+  task automatic test_basis_idle();
+    int patch;
+    patch_cfg_t cfg;
+    patch = 3;
+    patch_idle[patch] = 1'b1;
+    wait_idle("idle basis start");
+    for (int b = 1; b <= 2; b++) begin
+      cfg = make_cfg(1'b1, 3 + 2 * b, 1'b0, basis_e'(b));
+      @(negedge clk);
+      wcmd_valid = 1'b1;
+      wcmd = config_command(patch, cfg);
+      #1;
+      while (!wcmd_ready) begin
+        @(negedge clk);
+        #1;
+      end
+      void'(model_command(wcmd));
+      @(negedge clk);
+      wcmd_valid = 1'b0;
+      wcmd = 'x;
+      check(active_cfg[patch].basis === BASIS_NONE, "idle basis not in force in the cycle after");
+      @(negedge clk);
+      model_in_force(patch);
+      check_config($sformatf("idle basis %0d in force two cycles after the handshake", b));
+      pulse_basis_taken(patch, "idle basis taken");
+      wait_idle("idle basis");
+    end
+
+    // A write equal to the configuration in force still comes into force, so it is not kept
+    cfg = make_cfg(1'b1, 3, 1'b0, BASIS_X);
+    send_command(config_command(patch, cfg), "idle x");
+    wait_cycles(2);
+    model_in_force(patch);
+    send_command(config_command(patch, cfg), "idle x again");
+    wait_cycles(2);
+    model_in_force(patch);
+    check_config("idle x again in force");
+    pulse_basis_taken(patch, "idle x taken");
+    check(pending_cfg[patch].basis === BASIS_NONE, "equal idle write not kept");
+    patch_idle[patch] = 1'b0;
+    wait_idle("idle basis end");
+  endtask
+
+  // A taken basis shows as none in reads whose AR handshake is in the start's cycle or later.
+  task automatic test_basis_read_timing();
+    localparam int START = 4;
+    int patch;
+    int first_none[2];
+    patch_cfg_t cfg;
+    patch = 0;
+    first_none = '{99, 99};
+    for (int kind = 0; kind < 2; kind++) begin
+      for (int offset = -3; offset <= 3; offset++) begin
+        logic [31:0] data;
+        bit exp_none;
+        int reads;
+        cfg = make_cfg(1'b1, 3, 1'b0, (offset % 2 == 0) ? BASIS_Z : BASIS_X);
+        send_command(config_command(patch, cfg), "read timing arm");
+        send_seal(patch, "read timing close");
+        drain_applies(patch, "read timing drain");
+        reads = r_count;
+        for (int c = 0; c <= START + 3; c++) begin
+          @(negedge clk);
+          basis_taken[patch] = (c == START);
+          if (c == START) model_basis_taken(patch);
+          ar_valid = (c == START + offset);
+          ar_addr  = (kind == 0) ? REG_PATCH_ACTIVE : REG_PATCH_CFG;
+          #1;
+          if (ar_valid) check(ar_ready, "read timing AR taken at once");
+        end
+        @(negedge clk);
+        ar_valid = 1'b0;
+        while (r_count == reads) @(negedge clk);
+        data = r_taken;
+        exp_none = (offset >= 0);
+        check(data[CFG_BASIS_LSB+:CFG_BASIS_W] == (exp_none ? 2'(BASIS_NONE) : 2'(cfg.basis)),
+              $sformatf(
+              "%s read with AR at start offset %0d: basis %0d",
+              (kind == 0) ? "PATCH_ACTIVE" : "PATCH_CFG",
+              offset,
+              data[CFG_BASIS_LSB+:CFG_BASIS_W]
+              ));
+        if (data[CFG_BASIS_LSB+:CFG_BASIS_W] == 2'(BASIS_NONE) && first_none[kind] == 99)
+          first_none[kind] = offset;
+        check_config("read timing");
+      end
+    end
+    $display(
+        "FIGURE basis read: none from AR at start offset %0d in PATCH_ACTIVE, %0d in PATCH_CFG",
+        first_none[0], first_none[1]);
+    wait_idle("read timing");
   endtask
 
   task automatic test_empty_apply();
@@ -743,6 +1172,8 @@ module tb_weight_config;
         send_command(config_command(patch, random_cfg()), "random config");
       end else if (choice < 75) begin
         send_seal(patch, "random seal");
+      end else if (choice < 78) begin
+        pulse_basis_taken(patch, "random start");
       end else if (choice < 95) begin
         int other;
         other = $urandom_range(0, 3);
@@ -759,6 +1190,15 @@ module tb_weight_config;
       for (int lane = 0; lane < NUM_TYPES; lane++) begin
         while (sealed_seqs[lane][p].size() > 0) run_apply(lane, p, "final apply");
       end
+    end
+
+    // The unit stays clocked while a basis is in force, until a start takes it.
+    for (int p = 0; p < NUM_PATCHES; p++) begin
+      if (exp_active[p].basis != BASIS_NONE) begin
+        wait_cycles(4);
+        check(unit_en, "random: unit clocked while a basis is in force");
+      end
+      pulse_basis_taken(p, "random end start");
     end
     wait_idle("random");
     check_tables("random end");
@@ -820,6 +1260,10 @@ module tb_weight_config;
     test_seal_order();
     test_same_cycle();
     test_immediate_config();
+    test_basis_close();
+    test_basis_same_cycle();
+    test_basis_idle();
+    test_basis_read_timing();
     test_empty_apply();
     test_same_edge_twice();
     test_random(600);
