@@ -34,12 +34,12 @@ UNIT_TESTS := $(basename $(notdir $(wildcard dv/unit/*/tb_*.sv)))
 TOP_TESTS := $(shell sed -n 's/^\([a-z0-9_]\+\).*/\1/p' dv/top/tests.list 2>/dev/null)
 LONG_TESTS := $(shell sed -n 's/^# \([a-z0-9_]\+\) +TEST.*/\1/p' dv/top/tests.list 2>/dev/null)
 
-.PHONY: all lint test elab unit top long threshold residual coverage mutants predecoder-compare build-compare-model clean help build-tb_top $(UNIT_TESTS:%=run-%) $(TOP_TESTS:%=top-%)
+.PHONY: all lint test elab unit top long threshold residual coverage mutants predecoder-compare build-compare-model first-window-search build-first-window-search clean help build-tb_top $(UNIT_TESTS:%=run-%) $(TOP_TESTS:%=top-%)
 
 all: lint elab test
 
 help:
-	@echo "targets: lint elab test coverage unit top long threshold residual mutants predecoder-compare formal synth pnr pnr-sta run-<unit test> top-<top test> clean"
+	@echo "targets: lint elab test coverage unit top long threshold residual mutants predecoder-compare first-window-search formal synth pnr pnr-sta run-<unit test> top-<top test> clean"
 
 # LINT
 lint:
@@ -170,6 +170,27 @@ predecoder-compare: $(if $(filter 1,$(COMPARE_MODEL)),build-compare-model,$(if $
 	    if (passed != logs || bad || unpaired) { print "predecoder-compare: FAILED, " logs - passed " of " logs " runs did not pass, " bad " errors, " unpaired " stream ends without a pair"; exit 1 } \
 	    if (ta) { print "predecoder-compare: FAILED, the predecoder adds failures"; exit 1 } }' \
 	  $(COMPARE_DIR)/d*.log
+
+# Every fault set of one size in the first rounds of a stream, decoded by the reference model alone
+# and closed as a threshold experiment. Kept out of CI. An entry is d:faults:last round, and each
+# runs once per type.
+SEARCH_SETS ?= 5:1:2 5:2:2 7:2:2 9:2:1 7:3:0
+SEARCH_DIR := $(BUILD)/first_window_search
+
+build-first-window-search:
+	@mkdir -p $(SEARCH_DIR)
+	@$(VERILATOR) --binary -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style --top-module first_window_search \
+	  -Mdir $(SEARCH_DIR) -o sim -f dv/common/common.f dv/unit/lane/first_window_search.sv \
+	  > $(SEARCH_DIR)/build.log 2>&1 || { echo "first-window-search: BUILD FAILED"; exit 1; }
+
+first-window-search: build-first-window-search
+	@rm -f $(SEARCH_DIR)/d*.log
+	@for entry in $(SEARCH_SETS); do \
+	  IFS=: read d k r <<< "$$entry"; for s in 0 1; do echo "$$d $$k $$r $$s"; done; \
+	done | xargs -P $(JOBS) -L 1 sh -c 'cd $(SEARCH_DIR) && ./sim +D=$$0 +K=$$1 +ROUNDS=$$2 +TYPE=$$3 \
+	  > d$$0_k$$1_r$$2_t$$3.log 2>&1'
+	@cat $(SEARCH_DIR)/d*.log | grep "^FIGURE"
+	@! grep -l "ERROR\|%Error" $(SEARCH_DIR)/d*.log || { echo "first-window-search: FAILED"; exit 1; }
 
 define build_cmd
 	@mkdir -p $(BUILD)/$(1) $(BUILD)/results $(COVERAGE_DIR)

@@ -309,6 +309,12 @@ The figures of the full run are given under Threshold run below.
      - LOGICAL_RESP read from H + 1 of a request until its response, each time after a response
        with valid, result, invalid and expired set. Every read that returns busy must return 0 in
        bits [3:0]
+   * - ``first_window_x3_d7``, ``first_window_z3_d7``, ``first_window_min_d5``,
+       ``first_window_min_d9``
+     - the first-round fault sets of Threshold run below, each in one stream after a quiet reference
+       and closed by a final round. Every window must match the model, and both logical parities
+       must be unchanged after a perfect decode of the syndrome left at the end. All four fail on
+       that check and are listed as known issues
 
 Budget cases
 ~~~~~~~~~~~~
@@ -714,17 +720,79 @@ tested, not proved, and is backed by:
   stream, 6,000 experiments at d = 5, 6,500 at d = 7 and 7,000 at d = 9, none of which failed in the
   RTL or the model.
 
-The run contradicts the guarantee at the start of a stream. One of the two d = 7 experiments that
-failed with 4 faults had X flips on data qubits (2,1), (4,3) and (6,3) in the first round of the
-stream and a Z flip on (0,3) in round 17. The Z flip is a single error, so three faults on one graph
-gave the logical failure, in the RTL and in the model alike. The other failure had three Z flips in
-the first round and one in round 9. In both, the faults on the failing graph that matter sit in the
-first round, at the open bottom of the stream's first window, which can take first-round defects as
-errors of the reference. We have not found which rule gives the
-logical error. The threshold strata at 3 faults and d = 7 (5,500 experiments) saw no failure, but a
-fault set like the one above is rare among random ones. The rates below therefore rest on a
-guarantee that does not hold in the first window of a stream. ``make threshold`` prints the faults
-of every failing experiment, so it now fails on that one.
+The run contradicts the guarantee at the start of a stream. Both d = 7 experiments that failed
+with 4 faults come from seed 1 (experiment 16,237 on patch 1 and 8,619 on patch 3) and have three
+faults on one graph in the first round of the stream. Rounds count from 0 at the first round after
+the reference, as ``+SHOW_FAILURES`` prints them.
+
+- X flips on data qubits (2,1), (4,3) and (6,3) in round 0, and a Z flip on (0,3) in round 16
+- Z flips on (0,2), (0,4) and (1,5) in round 0, and a Z flip on (1,0) in round 8
+
+The fourth fault is corrected by the flush window in both, and the three first-round faults fail
+alone.
+
+The model follows the decoding rules of the interface specification here, and the failure comes from
+the open bottom. With a measured reference, data errors E in the first round give the same detection
+events as data errors E' plus measurement errors of the reference on the ends of the chain
+C = E + E'. Every first-round defect lies one time edge from the open bottom. With equal weights a
+first-round cluster that is still odd after one edge of growth therefore reaches the boundary
+through its down edges, in the same step as through any space edge of that length. It joins the
+boundary through the down edge of its first defect in load order, because down comes before the
+diagonals, and the peel explains its parity with that edge even where the data errors weigh the
+same. The down edge is dropped at commit, so C stays in the patch with its syndrome held in the
+reference and no later window sees it. The final decode then matches each end of C to its nearest
+boundary. The stream fails when this completes a logical operator, that is when C runs from one
+boundary past the middle of the patch, or when C between two absorbed ends is longer than their two
+boundary distances together.
+
+``+REF_TRACE`` prints the defects, clusters, corrections and committed edges of every window that
+the model decodes. In the X set, window 0 holds the plaquettes (2,1), (3,2), (4,3), (5,4) and (6,3),
+which form one cluster in the first growth step. In the second step (2,1) joins the boundary
+through its down edge. The peel commits (3,2) and (5,3) and drops that down edge, where both
+explanations weigh 3. The chain from the lower boundary to (2,1) stays, and the final decode takes
+(2,1) to the upper boundary, two qubits away, with (1,1) and (0,2). In the Z set window 0 commits
+(0,3) and drops the down edges of (0,2) and (2,6), again 3 against 3, and the final decode adds
+(0,1), (1,0) and (2,6).
+
+A chain of m qubits from one boundary fails for m >= (d + 1)/2. With faults on every other qubit
+counted from the absorbed end and on the qubit at the boundary, the engine absorbs it from
+(m + 1)/2 faults rounded up, at equal weight when m is odd. The fewest faults on one graph are then
+at or below (d - 1)/2 at every distance, so the guarantee does not hold in the first window of a
+measured start.
+
+.. list-table::
+   :header-rows: 1
+
+   * - d
+     - Fewest faults
+     - (d - 1)/2
+     - Fault set in round 0
+     - Test
+   * - 5
+     - 2
+     - 2
+     - X on (2,1), (4,3)
+     - ``first_window_min_d5``
+   * - 7
+     - 3
+     - 3
+     - X on (2,1), (4,3), (6,3)
+     - ``first_window_x3_d7``
+   * - 9
+     - 3
+     - 4
+     - X on (4,1), (6,3), (8,3)
+     - ``first_window_min_d9``
+
+``make first-window-search`` decodes every fault set of one size on one graph in the first rounds of
+a stream with the model alone, each closed as an experiment of this run. Over the data and outcome
+flips of rounds 0 to 2 (0 and 1 at d = 9) no single fault fails at d = 5 and no pair fails at d = 7
+or 9. At d = 5, 12 of the 6,105 pairs on the graph of Z flips and 16 of the 6,105 on the graph of X
+flips fail, all of them data flips in round 0. At d = 7, 457 and 638 of the 62,196 triples of round
+0 fail on the two graphs. The rates below take the strata up to (d - 1)/2 faults as 0 and so leave
+these sets out. The 28 pairs at d = 5 alone would add about 6e-7 per round, a fifth of the d = 5
+figure, and the triples at d = 7 about 3e-9. The three tests in the table and ``first_window_z3_d7``
+fail on their logical check and are listed as known issues.
 
 The figures come from the top testbench built with ``COVERAGE=0`` from commit 834df6e, whose RTL is
 that of the release. Every entry of ``THRESHOLD_STRATA`` was run with the command line of ``make

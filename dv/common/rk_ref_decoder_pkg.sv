@@ -528,6 +528,51 @@ package rk_ref_decoder_pkg;
       result.cut = cut;
     endfunction
 
+    // TRACE
+    function string node_text(int n);
+      if (n == REF_BOUNDARY) return "B";
+      return $sformatf(
+          "(%0d,%0d,%0d)", n >> 7, (n >> 3) & 15, rk_ref_stab_j(window.stype, (n >> 3) & 15, n & 7)
+      );
+    endfunction
+
+    function string edge_text(int key);
+      int t;
+      if (key < REF_SPACE_EDGES)
+        return $sformatf("q%0d(%0d,%0d)", key >> 8, (key >> 4) & 15, key & 15);
+      t = (key - REF_SPACE_EDGES) >> 7;
+      if (t == REF_BOTTOM_T) return $sformatf("down%s", node_text(key & 127));
+      return $sformatf("up%s", node_text(t * 128 + (key & 127)));
+    endfunction
+
+    // Defects, clusters and corrections of the window, one line each
+    function void trace(const ref int correction[$]);
+      string text = "";
+      bit listed[int];
+      $display("TRACE window type %0d d %0d W %0d C %0d top %0d bottom %0d", window.stype,
+               window.distance, window.length, window.commit_len, window.top_open,
+               window.bottom_open);
+      foreach (window.defects[k]) text = {text, " ", node_text(window.defects[k])};
+      $display("TRACE   defects%s", text);
+      foreach (touched[k]) begin
+        int root = find(touched[k]);
+        if (listed.exists(root)) continue;
+        listed[root] = 1;
+        text = "";
+        foreach (touched[m])
+        if (find(touched[m]) == root && defect[touched[m]])
+          text = {text, " ", node_text(touched[m])};
+        $display("TRACE   cluster %s nodes %0d defects%s", node_text(root), size[root], text);
+      end
+      text = "";
+      foreach (correction[k]) text = {text, " ", edge_text(correction[k])};
+      $display("TRACE   correction%s", text);
+      text = "";
+      foreach (result.toggles[k]) text = {text, " ", edge_text(result.toggles[k])};
+      foreach (result.cut[k]) text = {text, " cut", node_text(result.cut[k])};
+      $display("TRACE   committed%s", text);
+    endfunction
+
     function void run();
       int frontier  [$];
       int correction[$];
@@ -538,6 +583,7 @@ package rk_ref_decoder_pkg;
       peel(correction);
       check_syndrome(correction);
       commit(correction);
+      if ($test$plusargs("REF_TRACE")) trace(correction);
     endfunction
   endclass
 

@@ -695,6 +695,7 @@ module tb_top;
   `include "tb_top_tests_budget.svh"
   `include "tb_top_tests_model.svh"
   `include "tb_top_tests_race.svh"
+  `include "tb_top_tests_start.svh"
   `include "tb_top_cover.svh"
 
   initial begin : main

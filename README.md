@@ -50,6 +50,7 @@ unit has its own clock gate, and nothing sweeps the lattice per round.
 | `make long` | the 2,000-round four-patch runs of use case 1, outside CI |
 | `make threshold` | the stratified threshold run of use case 3, outside CI |
 | `make predecoder-compare` | the same streams with the predecoder on and off, outside CI |
+| `make first-window-search` | every fault set of one size in the first rounds of a stream, on the reference model alone, outside CI |
 | `make synth`, `make pnr`, `make pnr-sta` | synthesis with timing and the per-unit table, unit layouts, and the signoff STA of routed units against the current SDC, outside CI |
 | `make gls-reset` | reset of the synthesized netlist from X in Icarus, outside CI |
 | `make gls-top`, `make power`, `make power-quiet` | a top-level test on the netlist in Verilator and `report_power` on its activity, outside CI |
@@ -298,9 +299,11 @@ The rest of the list is here.
   reaches the predecoder's 32-entry limit at the top level. The limit is checked in `tb_predecoder`.
 - The threshold run contradicts the guarantee that its rates rest on. At d = 7 two experiments with
   4 faults failed because of three X (or three Z) flips in the first round of a stream, in the RTL
-  and the model alike, at the open bottom of the stream's first window, which can take first-round
-  defects as errors of the reference. The rule that gives the logical error has not been found, and
-  `make threshold` now fails on it. The d = 7 and d = 9 rates do not separate either, because no
+  and the model alike, and `make threshold` now fails on it. The open bottom of a stream's first
+  window takes the ends of a first-round data chain as measurement errors of the reference when
+  that weighs no more, and the chain then stays in the patch (verification document, Threshold run).
+  With a measured reference 2, 3 and 3 first-round faults fail at d = 5, 7 and 9, and the four
+  `first_window_*` tests fail on it. The d = 7 and d = 9 rates do not separate either, because no
   d = 9 experiment failed. That needs about 32 times the experiments, some 170 hours of simulation.
 - `rk_engine_ports` stays at 89.2% of its branches over the unit and top tests that reach it. The
   points it misses belong to the engine's own clear, which the lane never runs because it sets
