@@ -740,10 +740,11 @@ through its down edges, in the same step as through any space edge of that lengt
 boundary through the down edge of its first defect in load order, because down comes before the
 diagonals, and the peel explains its parity with that edge even where the data errors weigh the
 same. The down edge is dropped at commit, so C stays in the patch with its syndrome held in the
-reference and no later window sees it. The final decode then matches each end of C to its nearest
-boundary. The stream fails when this completes a logical operator, that is when C runs from one
-boundary past the middle of the patch, or when C between two absorbed ends is longer than their two
-boundary distances together.
+reference and no later window sees it. The final decode then matches the ends of C to their nearest
+boundaries or to each other. The stream fails when this completes a logical operator. That is the
+case when C runs from one boundary past the middle of the patch, when C between two absorbed ends is
+longer than their two boundary distances together, or when chains from both boundaries end closer to
+each other than to their own boundaries.
 
 ``+REF_TRACE`` prints the defects, clusters, corrections and committed edges of every window that
 the model decodes. In the X set, window 0 holds the plaquettes (2,1), (3,2), (4,3), (5,4) and (6,3),
