@@ -722,8 +722,8 @@ tested, not proved, and is backed by:
 
 The run contradicts the guarantee at the start of a stream. Both d = 7 experiments that failed
 with 4 faults come from seed 1 (experiment 16,237 on patch 1 and 8,619 on patch 3) and have three
-faults on one graph in the first round of the stream. Rounds count from 0 at the first round after
-the reference, as ``+SHOW_FAILURES`` prints them.
+faults on one graph in the first round of the stream. A run of the first 16,240 experiments of that
+stratum prints both again, with rounds counted from 0 at the first round after the reference.
 
 - X flips on data qubits (2,1), (4,3) and (6,3) in round 0, and a Z flip on (0,3) in round 16
 - Z flips on (0,2), (0,4) and (1,5) in round 0, and a Z flip on (1,0) in round 8
