@@ -42,12 +42,13 @@ if {[llength $reference_pin] != 1} {
 # PORT SHARES
 # Connections whose split is not even, one row each: sending unit and port, receiving unit and port,
 # the sender's share, the receiver's share and the reason. Both units read the same row, and a row
-# whose shares do not fit in one cycle stops the read.
+# whose shares do not fit in one cycle stops the read. A port named by several rows takes the largest
+# share of the far side, so that it meets every row.
 set uneven_connections {
   {rk_power_ctrl o_unit_en rk_lane_backend i_engine_en 500 1954
-    "registered in the power controller, feeds the job and load readies in the backend"}
+    "flop-driven in the power controller, feeds the job and load readies in the backend"}
   {rk_power_ctrl o_unit_en rk_lane_backend i_peel_en 500 1954
-    "registered in the power controller, feeds the commit start in the backend"}
+    "flop-driven in the power controller, feeds the commit start in the backend"}
   {rk_lane_backend o_pre_job_ready rk_predecoder i_eng_job_ready 1100 1354
     "passes the engine enable through one gate, and the predecoder registers it"}
   {rk_lane_backend o_pre_load_ready rk_predecoder i_eng_load_ready 1100 1354
@@ -62,11 +63,42 @@ set uneven_connections {
     "flop-driven in the predecoder, passes through the backend to its wake"}
   {rk_predecoder o_eng_job_valid rk_lane_backend i_pre_job_valid 700 1754
     "flop-driven in the predecoder, passes through the backend to its wake"}
-  {rk_lane_backend o_engine_wake rk_power_ctrl i_wake 1100 1354
-    "an OR of two valids in the backend, registered in the power controller"}
-  {rk_lane_backend o_commit_start rk_power_ctrl i_commit_start 1400 1054
-    "decoded from the correction in the commit merge, registered in the power controller"}
+  {rk_lane_backend o_engine_wake rk_power_ctrl i_wake 2000 454
+    "an OR of two valids passed through the backend, registered at once in the power controller"}
+  {rk_lane_backend o_commit_start rk_power_ctrl i_commit_start 1280 1174
+    "decoded from the correction in the commit merge, and the power controller removes the window from its list"}
+  {rk_weight_config o_active_cfg rk_ingress i_active_cfg 450 2004
+    "flop-driven in the weight unit, passes to the ingress busy and its round hold"}
+  {rk_weight_config o_active_cfg rk_window_manager i_active_cfg 450 2004
+    "flop-driven in the weight unit, passes through the window intake to the round take and the seal"}
+  {rk_weight_config o_cfg_hold rk_ingress i_cfg_change 400 2054
+    "flop-driven in the weight unit, feeds the round pick and hold of the ingress"}
+  {rk_window_manager o_round_taken rk_ingress i_round_taken 1700 754
+    "decoded in the window intake, and the ingress only counts it into its pass counters"}
+  {rk_weight_config o_seal_ready rk_window_manager i_seal_ready 500 1954
+    "flop-driven in the weight unit, passes through the window intake to the round take"}
+  {rk_window_manager o_seal_valid rk_weight_config i_seal_valid 1500 954
+    "decoded in the window intake, and the weight unit registers the seal after a patch decode"}
+  {rk_ingress o_patch_idle rk_weight_config i_patch_idle 1954 500
+    "passes a packet's first beat through the ingress, and the weight unit promotes on it after a short decode"}
+  {rk_window_manager o_stamp_time rk_power_ctrl i_close_time 450 2004
+    "flop-driven in the window manager, feeds the sorted insert of the stamp list"}
+  {rk_lane_backend o_touched rk_power_ctrl i_touched 450 2004
+    "flop-driven in the engine, feeds the charge arithmetic"}
+  {rk_lane_backend o_commit_id rk_power_ctrl i_commit_id 450 2004
+    "flop-driven in the commit merge, feeds the removal from the stamp list"}
+  {rk_host_regs o_budget rk_power_ctrl i_budget 450 2004
+    "flop-driven in the host block, feeds the budget multiples"}
+  {rk_host_regs o_frame_wake rk_power_ctrl i_wake 2000 454
+    "decoded from the read address in the host block, registered at once in the power controller"}
 }
+
+# BLOCK PORTS
+# The block is delivered as RTL, so the integrator's flops that drive and take its ports hang on the
+# same balanced tree. The interface specification gives the integrator 1,000 ps outside the block,
+# route included, on every block port, and the unit behind the port takes the rest of the cycle.
+set block_port_names {i_rst_n i_syn_* o_syn_tready o_frm_* i_frm_tready i_axil_* o_axil_* o_irq}
+set block_outside 1000
 
 set input_ports [delete_from_list [all_inputs] $clock_ports]
 set output_ports [all_outputs]
@@ -85,13 +117,19 @@ foreach row $uneven_connections {
     if {[get_ports -quiet $sender_port] == {}} {
       error "constraints.sdc: $design has no port $sender_port"
     }
-    dict set output_share $sender_port $receiver_share
+    if {![dict exists $output_share $sender_port] ||
+        [dict get $output_share $sender_port] < $receiver_share} {
+      dict set output_share $sender_port $receiver_share
+    }
   }
   if {$design == $receiver} {
     if {[get_ports -quiet $receiver_port] == {}} {
       error "constraints.sdc: $design has no port $receiver_port"
     }
-    dict set input_share $receiver_port $sender_share
+    if {![dict exists $input_share $receiver_port] ||
+        [dict get $input_share $receiver_port] < $sender_share} {
+      dict set input_share $receiver_port $sender_share
+    }
   }
 }
 
@@ -101,11 +139,18 @@ foreach row $uneven_connections {
 foreach port_object $input_ports {
   set port [get_full_name $port_object]
   set share $even_share
+  set route $route_allowance
   regsub {\[[0-9]+\]$} $port {} base
   if {[dict exists $input_share $base]} {
     set share [dict get $input_share $base]
   }
-  set_input_delay -max [expr {$share + $route_allowance + $half_skew}] -clock core_clock \
+  foreach pattern $block_port_names {
+    if {[string match $pattern $base]} {
+      set share $block_outside
+      set route 0
+    }
+  }
+  set_input_delay -max [expr {$share + $route + $half_skew}] -clock core_clock \
     -reference_pin $reference_pin [get_ports $port]
   set_input_delay -min [expr {-$half_skew}] -clock core_clock -reference_pin $reference_pin \
     [get_ports $port]
@@ -118,11 +163,18 @@ foreach port_object $input_ports {
 foreach port_object $output_ports {
   set port [get_full_name $port_object]
   set share $even_share
+  set route $route_allowance
   regsub {\[[0-9]+\]$} $port {} base
   if {[dict exists $output_share $base]} {
     set share [dict get $output_share $base]
   }
-  set_output_delay -max [expr {$share + $route_allowance + $half_skew}] -clock core_clock \
+  foreach pattern $block_port_names {
+    if {[string match $pattern $base]} {
+      set share $block_outside
+      set route 0
+    }
+  }
+  set_output_delay -max [expr {$share + $route + $half_skew}] -clock core_clock \
     -reference_pin $reference_pin [get_ports $port]
   set_output_delay -min [expr {-$half_skew}] -clock core_clock -reference_pin $reference_pin \
     [get_ports $port]
