@@ -66,9 +66,11 @@ for at least four cycles.
 
 The TUSER fields must be the same on every beat of a packet. The block samples them on the first beat.
 
-Port timing is budgeted at 1,000 ps outside the block on every input and every output, within the
-2,604 ps cycle. Inputs may change 50 ps after the clock edge at the earliest, and outputs are held for
-30 ps after it. ``o_syn_tready`` and the AXI4-Lite ready outputs depend combinationally on
+The block is delivered as RTL, so the flops that drive and take its ports hang on the same balanced
+clock tree as the block's own flops, within a skew of 50 ps. Port timing is budgeted at 1,000 ps
+outside the block on every input and every output, route included, within the 2,604 ps cycle, and
+counted from the common clock edge. Inputs may change at that edge at the earliest, and outputs are
+held until it. ``o_syn_tready`` and the AXI4-Lite ready outputs depend combinationally on
 ``i_rst_n``, so that nothing is accepted during reset.
 
 Lattice
