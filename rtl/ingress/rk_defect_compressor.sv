@@ -49,9 +49,12 @@ module rk_defect_compressor
   // WORK BEAT
   logic work_valid_r;
   logic [SYN_DATA_W-1:0] work_bits_r;  // bits not yet sent
+  logic [SYN_DATA_W-1:0] work_ref_only_r;  // erasures of a prepared reference alone
+  logic [NUM_TYPES-1:0] work_prepared_r;
   logic work_end_r;  // round end still owed after the bits
   logic [BEAT_W-1:0] work_beat_r;
   round_header_t work_header_r;
+  logic [NUM_TYPES-1:0] round_prepared_r;  // the round's beat 0, set on a reference only
 
   logic [SYN_DATA_W-1:0] lowest;
   logic [SYN_DATA_W-1:0] remaining;
@@ -63,6 +66,7 @@ module rk_defect_compressor
   logic work_done;
   logic det_fire;
   logic load_work;
+  logic [SYN_DATA_W-1:0] det_bits;
 
   // Lowest set bit
   always_comb begin
@@ -91,8 +95,10 @@ module rk_defect_compressor
   assign o_det_ready = !work_valid_r || work_done;
   assign det_fire = i_det_valid && o_det_ready;
 
+  assign det_bits = i_det_beat.data | i_det_beat.ref_data;
+
   // Empty beats other than the last are consumed without a work cycle
-  assign load_work = det_fire && ((i_det_beat.data != '0) || (i_det_beat.beat == LAST_BEAT));
+  assign load_work = det_fire && ((det_bits != '0) || (i_det_beat.beat == LAST_BEAT));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -104,7 +110,9 @@ module rk_defect_compressor
 
   always_ff @(posedge i_clk) begin
     if (load_work) begin
-      work_bits_r <= i_det_beat.data;
+      work_bits_r <= det_bits;
+      work_ref_only_r <= i_det_beat.ref_data & ~i_det_beat.data;
+      work_prepared_r <= i_det_beat.prepared;
       work_end_r <= (i_det_beat.beat == LAST_BEAT);
       work_beat_r <= i_det_beat.beat;
       work_header_r <= det_header;
@@ -118,13 +126,23 @@ module rk_defect_compressor
     end
   end
 
+  // The round end carries the prepared types of beat 0, because round 0's erasure beats carry
+  // them too, for their reference erasures.
+  always_ff @(posedge i_clk) begin
+    if (det_fire && (i_det_beat.beat == '0)) begin
+      round_prepared_r <= i_det_beat.prepared;
+    end
+  end
+
   // EVENT
   logic erasure_beat;
   logic z_beat;
+  logic ref_only;
   evt_t event_out;
 
   assign erasure_beat = work_beat_r[BEAT_W-1];
   assign z_beat = work_beat_r[BEAT_W-2];
+  assign ref_only = |(work_ref_only_r & lowest);
 
   always_comb begin
     event_out.patch       = work_header_r.patch;
@@ -134,12 +152,16 @@ module rk_defect_compressor
     event_out.gap         = work_header_r.gap;
     event_out.gap_size    = work_header_r.gap_size;
     event_out.stamp       = work_header_r.stamp;
+    event_out.types       = '0;
+    event_out.prepared    = '0;
     if (!bits_left) begin
-      event_out.kind  = EVT_ROUND_END;
-      event_out.index = '0;
+      event_out.kind     = EVT_ROUND_END;
+      event_out.index    = '0;
+      event_out.prepared = round_prepared_r;
     end else if (erasure_beat) begin
       event_out.kind  = EVT_ERASURE;
       event_out.index = {work_beat_r[BEAT_W-2:0], lowest_index};
+      event_out.types = ref_only ? work_prepared_r : '1;
     end else begin
       event_out.kind  = z_beat ? EVT_DEFECT_Z : EVT_DEFECT_X;
       event_out.index = {1'b0, work_beat_r[0], lowest_index};
@@ -231,6 +253,30 @@ module rk_defect_compressor
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_evt_valid && (o_evt.kind == EVT_DEFECT_X || o_evt.kind == EVT_DEFECT_Z) |->
       !o_evt.index[QUBIT_W-1]);
+
+  // Prepared reference
+  a_ref_data_on_erasure_beats :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      det_fire && !i_det_beat.beat[BEAT_W-1] |-> i_det_beat.ref_data == '0);
+  a_ref_data_with_type :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      det_fire && (i_det_beat.ref_data != '0) |-> $onehot(
+      i_det_beat.prepared
+  ));
+  a_ref_only_on_erasure_beat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      work_valid_r && !erasure_beat |-> work_ref_only_r == '0);
+  a_erasure_types :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_evt_valid && (o_evt.kind == EVT_ERASURE) |-> (o_evt.types == '1) || $onehot(
+      o_evt.types
+  ));
+  a_types_on_erasures_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_evt_valid && (o_evt.kind != EVT_ERASURE) |-> o_evt.types == '0);
+  a_prepared_on_round_end_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_evt_valid && (o_evt.kind != EVT_ROUND_END) |-> o_evt.prepared == '0);
 `endif
 
 endmodule

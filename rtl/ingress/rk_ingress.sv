@@ -18,6 +18,7 @@ module rk_ingress
     input  logic       [NUM_PATCHES-1:0] i_cfg_change,
     input  logic       [NUM_PATCHES-1:0] i_round_taken,
     output logic       [NUM_PATCHES-1:0] o_patch_idle,
+    output logic       [NUM_PATCHES-1:0] o_basis_taken,
     // Detection beats
     output logic                         o_det_valid,
     input  logic                         i_det_ready,
@@ -44,6 +45,7 @@ module rk_ingress
   localparam int DROP_OWED_W = SLOT_COUNT_W + 1;
   localparam int ARRIVAL_W = SLOT_COUNT_W + 1;
   localparam int NUM_DISTANCES = 1 << DIST_W;
+  localparam int ERASURE_BEATS = BEATS_PER_PACKET - OUTCOME_BEATS;
   localparam logic [BEAT_W-1:0] LAST_BEAT = BEAT_W'(BEATS_PER_PACKET - 1);
 
   typedef struct packed {
@@ -128,20 +130,35 @@ module rk_ingress
 
   logic [BEAT_W-1:0] issue_beat_r;
   dist_t round_dist_r;
+  logic round_reference_r;
+  logic [NUM_TYPES-1:0] round_prepared_r;
   logic [OUT_COUNT_W-1:0] in_flight_r;
 
   logic s1_valid_r;
   logic [BEAT_W-1:0] s1_beat_r;
   dist_t s1_dist_r;
   slot_desc_t s1_desc_r;
+  logic s1_reference_r;
+  logic [NUM_TYPES-1:0] s1_prepared_r;
 
   logic s2_valid_r;
   logic [BEAT_W-1:0] s2_beat_r;
   slot_desc_t s2_desc_r;
   logic [SYN_DATA_W-1:0] s2_mask_r;
   logic [SYN_DATA_W-1:0] s2_raw_r;
+  logic s2_reference_r;
+  logic [NUM_TYPES-1:0] s2_prepared_r;
 
   logic [NUM_PATCHES-1:0][OUTCOME_BEATS-1:0][SYN_DATA_W-1:0] prev_r;
+
+  // Erasure flags of a prepared reference, kept for the stream's round 0
+  logic [NUM_PATCHES-1:0][ERASURE_BEATS-1:0][SYN_DATA_W-1:0] ref_flags_r;
+  logic [NUM_PATCHES-1:0][NUM_TYPES-1:0] ref_types_r;
+  logic [NUM_PATCHES-1:0] ref_keep_r;
+
+  // Distance changes in force, which end the stream at the window manager
+  dist_t [NUM_PATCHES-1:0] dist_seen_r;
+  logic [NUM_PATCHES-1:0] restart_r;
 
   logic ev_dropped_r;
   logic [DROP_OWED_W-1:0] drop_owed_r;
@@ -326,8 +343,8 @@ module rk_ingress
   logic [OUT_COUNT_W-1:0] out_count;
 
   // Round choice
-  // A patch with a change of enable, distance or mode pending holds its next round until the
-  // window manager has taken its previous one, so that the round is judged under the
+  // A patch with a change of enable, distance, mode or start basis pending holds its next round
+  // until the window manager has taken its previous one, so that the round is judged under the
   // configuration of that round's close. Rounds of other patches pass it, oldest first. A round
   // held for more commits than the age counter spans only loses its place.
   logic [NUM_PATCHES-1:0] queue_held;
@@ -367,6 +384,56 @@ module rk_ingress
 
   assign buf_rd_en = issue;
   assign buf_rd_addr = {head_slot, issue_beat_r};
+
+  // Reference and start basis
+  // A distance change comes into force at a close that ends the window manager's stream. When none
+  // of the patch's rounds is past the buffer by then, the next one to leave is the new reference.
+  // One that left earlier was judged under the old configuration and is that reference already.
+  logic [NUM_PATCHES-1:0] dist_changed;
+  logic [NUM_PATCHES-1:0] restart;
+  logic head_start;
+  logic issue_first_beat;
+  logic issue_reference;
+  logic [NUM_TYPES-1:0] head_prepared;
+  logic [NUM_TYPES-1:0] issue_prepared;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PATCHES; p++) begin
+      dist_changed[p] = (i_active_cfg[p].distance != dist_seen_r[p]);
+      restart[p] = restart_r[p] || (dist_changed[p] && (passed_r[p] == '0));
+    end
+  end
+
+  // Starts after a gap keep the measured reference and leave the basis armed
+  assign issue_first_beat = issue && (issue_beat_r == '0);
+  assign head_start = (head_first || restart[head_patch]) && !head_desc.header.gap;
+
+  always_comb begin
+    head_prepared = '0;
+    if (head_start) begin
+      head_prepared[TYPE_X] = (i_active_cfg[head_patch].basis == BASIS_X);
+      head_prepared[TYPE_Z] = (i_active_cfg[head_patch].basis == BASIS_Z);
+    end
+    for (int p = 0; p < NUM_PATCHES; p++) begin
+      o_basis_taken[p] = issue_first_beat && (head_patch == patch_t'(p)) && (|head_prepared);
+    end
+  end
+
+  assign issue_reference = (issue_beat_r == '0) ? (head_first || restart[head_patch]) :
+      round_reference_r;
+  assign issue_prepared = (issue_beat_r == '0) ? head_prepared : round_prepared_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dist_seen_r <= '0;
+      restart_r   <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PATCHES; p++) begin
+        dist_seen_r[p] <= i_active_cfg[p].distance;
+        restart_r[p]   <= restart[p] && !(issue_first_beat && (head_patch == patch_t'(p)));
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -417,8 +484,10 @@ module rk_ingress
   end
 
   always_ff @(posedge i_clk) begin
-    if (issue && (issue_beat_r == '0)) begin
-      round_dist_r <= issue_dist;
+    if (issue_first_beat) begin
+      round_dist_r      <= issue_dist;
+      round_reference_r <= issue_reference;
+      round_prepared_r  <= issue_prepared;
     end
   end
 
@@ -451,27 +520,37 @@ module rk_ingress
 
   always_ff @(posedge i_clk) begin
     if (issue) begin
-      s1_beat_r <= issue_beat_r;
-      s1_dist_r <= issue_dist;
-      s1_desc_r <= head_desc;
+      s1_beat_r      <= issue_beat_r;
+      s1_dist_r      <= issue_dist;
+      s1_desc_r      <= head_desc;
+      s1_reference_r <= issue_reference;
+      s1_prepared_r  <= issue_prepared;
     end
     if (s1_valid_r) begin
-      s2_beat_r <= s1_beat_r;
-      s2_desc_r <= s1_desc_r;
-      s2_mask_r <= MASKS[s1_dist_r][s1_beat_r];
-      s2_raw_r  <= buf_rd_data;
+      s2_beat_r      <= s1_beat_r;
+      s2_desc_r      <= s1_desc_r;
+      s2_mask_r      <= MASKS[s1_dist_r][s1_beat_r];
+      s2_raw_r       <= buf_rd_data;
+      s2_reference_r <= s1_reference_r;
+      s2_prepared_r  <= s1_prepared_r;
     end
   end
 
   // Detection XOR and lattice mask
   patch_t s2_patch;
   logic s2_outcome;
+  logic s2_prepared_type;
+  logic s2_round_zero;
+  logic s2_last;
   logic [SYN_DATA_W-1:0] s2_prev;
   logic [SYN_DATA_W-1:0] s2_events;
   out_entry_t s2_entry;
 
   assign s2_patch = s2_desc_r.header.patch;
   assign s2_outcome = !s2_beat_r[BEAT_W-1];
+  assign s2_prepared_type = s2_prepared_r[s2_beat_r[BEAT_W-2]];  // beats 0-1 X, 2-3 Z
+  assign s2_round_zero = !s2_outcome && !s2_reference_r && ref_keep_r[s2_patch];
+  assign s2_last = s2_valid_r && (s2_beat_r == LAST_BEAT);
   assign s2_prev = prev_r[s2_patch][s2_beat_r[BEAT_W-2:0]];
   assign s2_events = s2_outcome ? (s2_raw_r ^ s2_prev) : s2_raw_r;
 
@@ -486,12 +565,47 @@ module rk_ingress
     s2_entry.beat.stamp       = s2_desc_r.stamp;
     s2_entry.beat.beat        = s2_beat_r;
     s2_entry.beat.data        = s2_desc_r.header.first ? '0 : (s2_events & s2_mask_r);
+    if (s2_reference_r) begin
+      s2_entry.beat.prepared = s2_prepared_r;
+      s2_entry.beat.ref_data = '0;
+    end else if (s2_round_zero) begin
+      // Round 0 is at another distance than its reference after a distance change that came too
+      // late to hold it, so the flags are masked with both lattices.
+      s2_entry.beat.prepared = ref_types_r[s2_patch];
+      s2_entry.beat.ref_data = ref_flags_r[s2_patch][s2_beat_r[BEAT_W-2:0]] & s2_mask_r;
+    end else begin
+      s2_entry.beat.prepared = '0;
+      s2_entry.beat.ref_data = '0;
+    end
   end
 
-  // Previous outcomes stay raw so that a later distance change still has a full reference
+  // Previous outcomes stay raw so that a later distance change still has a full reference. A
+  // prepared type's reference is zero at every distance, so zero is stored for it.
   always_ff @(posedge i_clk) begin
     if (s2_valid_r && s2_outcome) begin
-      prev_r[s2_patch][s2_beat_r[BEAT_W-2:0]] <= s2_raw_r;
+      prev_r[s2_patch][s2_beat_r[BEAT_W-2:0]] <= s2_prepared_type ? '0 : s2_raw_r;
+    end
+  end
+
+  // Prepared reference erasures
+  always_ff @(posedge i_clk) begin
+    if (s2_valid_r && !s2_outcome && (|s2_prepared_r)) begin
+      ref_flags_r[s2_patch][s2_beat_r[BEAT_W-2:0]] <= s2_raw_r & s2_mask_r;
+      ref_types_r[s2_patch] <= s2_prepared_r;
+    end
+  end
+
+  // Kept to the end of the patch's next round, which is round 0 unless it is a reference itself. A
+  // final flag or a disable always puts a reference next, so neither needs a term of its own.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ref_keep_r <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PATCHES; p++) begin
+        if (s2_last && (s2_patch == patch_t'(p))) begin
+          ref_keep_r[p] <= s2_reference_r && (|s2_prepared_r);
+        end
+      end
     end
   end
 
@@ -752,6 +866,54 @@ module rk_ingress
   a_lost_counted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !o_busy |-> lost_pulsed_r == lost_left_r + lost_dropped_r);
+
+  // Start basis and prepared reference
+  a_basis_taken_one_patch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_basis_taken));
+  a_basis_taken_at_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (|o_basis_taken) |-> issue_first_beat && head_start && !head_desc.header.gap);
+  a_basis_taken_when_armed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue_first_beat && head_start && (i_active_cfg[head_patch].basis inside {BASIS_X, BASIS_Z})
+      |-> o_basis_taken[head_patch]);
+  a_gap_takes_no_basis :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue_first_beat && head_desc.header.gap |-> (o_basis_taken == '0) && (issue_prepared == '0));
+  a_prepared_round_constant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue && (issue_beat_r != '0) |->
+      (issue_prepared == round_prepared_r) && (issue_reference == round_reference_r));
+  a_reference_marked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s2_valid_r && s2_desc_r.header.first |-> s2_reference_r);
+  a_ref_data_round_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s2_valid_r && (s2_entry.beat.ref_data != '0) |-> s2_round_zero);
+  a_ref_data_in_lattice :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s2_valid_r |-> (s2_entry.beat.ref_data & ~s2_mask_r) == '0);
+  // verilog_format: off
+  a_prepared_one_type :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s2_valid_r |-> $onehot0(s2_prepared_r) && (!(|s2_prepared_r) || s2_reference_r));
+  a_ref_kept_with_type :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s2_valid_r && s2_round_zero |-> $onehot(ref_types_r[s2_patch]));
+  a_restart_cleared_at_issue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue_first_beat |=> !restart_r[$past(head_patch)]);
+  a_ref_dropped_by_reference :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s2_last && s2_reference_r && !(|s2_prepared_r) |=> !ref_keep_r[$past(s2_patch)]);
+  a_ref_dropped_after_round_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s2_last && !s2_reference_r |=> !ref_keep_r[$past(s2_patch)]);
+  a_prepared_reference_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s2_valid_r && s2_outcome && s2_prepared_type |=>
+      prev_r[$past(s2_patch)][$past(s2_beat_r[BEAT_W-2:0])] == '0);
+  // verilog_format: on
 `endif
 
 endmodule

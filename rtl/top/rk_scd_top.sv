@@ -88,6 +88,8 @@ module rk_scd_top
   patch_cfg_t [NUM_PATCHES-1:0] active_cfg;
   patch_cfg_t [NUM_PATCHES-1:0] pending_cfg;
   logic [NUM_PATCHES-1:0] cfg_structural;
+  logic [NUM_PATCHES-1:0] cfg_hold;
+  logic [NUM_PATCHES-1:0] basis_taken;
   logic [NUM_PATCHES-1:0] ingress_idle;
   logic [NUM_PATCHES-1:0] stream_idle;
   logic [NUM_PATCHES-1:0] round_taken;
@@ -113,9 +115,10 @@ module rk_scd_top
       .i_syn_tuser      (i_syn_tuser),
       .i_active_cfg     (active_cfg),
       .i_now            (now),
-      .i_cfg_change     (cfg_structural),
+      .i_cfg_change     (cfg_hold),
       .i_round_taken    (round_taken & {NUM_PATCHES{unit_en[UNIT_WINDOW]}}),
       .o_patch_idle     (ingress_idle),
+      .o_basis_taken    (basis_taken),
       .o_det_valid      (det_valid),
       .i_det_ready      (det_ready_raw && unit_en[UNIT_COMPRESSOR]),
       .o_det_beat       (det_beat),
@@ -355,6 +358,8 @@ module rk_scd_top
       .o_active_cfg    (active_cfg),
       .o_pending_cfg   (pending_cfg),
       .o_cfg_structural(cfg_structural),
+      .o_cfg_hold      (cfg_hold),
+      .i_basis_taken   (basis_taken & {NUM_PATCHES{unit_en[UNIT_INGRESS]}}),
       .i_wt_rd_en      (wt_rd_en),
       .i_wt_rd_addr    (wt_rd_addr),
       .o_wt_rd_data    (wt_rd_data),
@@ -514,6 +519,9 @@ module rk_scd_top
   assert property (@(posedge i_clk) disable iff (!i_rst_n) frame_wake |=> unit_en[UNIT_FRAME]);
   a_irq_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_irq));
+  a_weight_awake_for_basis :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (|(basis_taken & {NUM_PATCHES{unit_en[UNIT_INGRESS]}})) |-> unit_en[UNIT_WEIGHT]);
 `endif
 
 endmodule

@@ -59,6 +59,11 @@ module tb_defect_compressor;
   int events_out;
   int first_in_cycle;
   int last_out_cycle;
+  logic [NUM_TYPES-1:0] round_prepared;  // beat 0 of the round in progress
+  int ref_alone;
+  int ref_merged;
+  int last_beat_cycle;
+  int round_end_cycle;
 
   function automatic void fail(string msg);
     $display("TEST FAILED at cycle %0d: %s", cycle, msg);
@@ -73,8 +78,11 @@ module tb_defect_compressor;
     dut_defect_z = 0;
   endfunction
 
+  // Erasures come from the round's flags and a prepared reference's, ascending, and a flag of the
+  // reference alone goes to the prepared type only. The round end carries beat 0's prepared types.
   function automatic void expect_beat(det_beat_t beat);
     evt_t e;
+    logic [SYN_DATA_W-1:0] bits;
     e.patch = beat.patch;
     e.round = beat.round;
     e.first = beat.first;
@@ -82,8 +90,11 @@ module tb_defect_compressor;
     e.gap = beat.gap;
     e.gap_size = beat.gap_size;
     e.stamp = beat.stamp;
+    e.prepared = '0;
+    if (beat.beat == 3'd0) round_prepared = beat.prepared;
+    bits = beat.data | ((beat.beat >= 4) ? beat.ref_data : '0);
     for (int k = 0; k < SYN_DATA_W; k++) begin
-      if (beat.data[k]) begin
+      if (bits[k]) begin
         case (int'(beat.beat))
           0, 1: e.kind = EVT_DEFECT_X;
           2, 3: e.kind = EVT_DEFECT_Z;
@@ -91,12 +102,20 @@ module tb_defect_compressor;
         endcase
         if (beat.beat >= 4) e.index = QUBIT_W'((int'(beat.beat) - 4) * 64 + k);
         else e.index = QUBIT_W'((int'(beat.beat) % 2) * 64 + k);
+        e.types = '0;
+        if (beat.beat >= 4) begin
+          e.types = beat.data[k] ? 2'b11 : beat.prepared;
+          if (beat.ref_data[k] && beat.data[k]) ref_merged++;
+          if (beat.ref_data[k] && !beat.data[k]) ref_alone++;
+        end
         exp_evts.push_back(e);
       end
     end
     if (beat.beat == 3'd7) begin
-      e.kind  = EVT_ROUND_END;
+      e.kind = EVT_ROUND_END;
       e.index = '0;
+      e.types = '0;
+      e.prepared = round_prepared;
       exp_evts.push_back(e);
     end
   endfunction
@@ -117,7 +136,9 @@ module tb_defect_compressor;
         expect_beat(det_beat);
         beats_in++;
         if (first_in_cycle < 0) first_in_cycle = cycle;
+        if (det_beat.beat == 3'd7) last_beat_cycle = cycle;
       end
+      if (evt_valid && evt.kind == EVT_ROUND_END && round_end_cycle < 0) round_end_cycle = cycle;
       if (evt_fire) begin
         evt_t want;
         if (exp_evts.size() == 0) fail("event with none expected");
@@ -179,8 +200,17 @@ module tb_defect_compressor;
     return bits;
   endfunction
 
-  task automatic send_round(int mode);
+  typedef enum int {
+    KIND_PLAIN,
+    KIND_REFERENCE,  // prepared reference, every beat marked
+    KIND_ROUND_ZERO  // the reference's erasures ride on the erasure beats
+  } round_kind_e;
+
+  task automatic send_round(int mode, int kind = -1, int ref_mode = -1);
     det_beat_t beat;
+    logic [NUM_TYPES-1:0] prepared;
+    if (kind < 0) kind = $urandom_range(KIND_ROUND_ZERO);
+    prepared = $urandom_range(1) ? 2'b01 : 2'b10;
     beat.patch = patch_t'($urandom());
     beat.round = next_round;
     beat.first = 1'($urandom());
@@ -192,6 +222,14 @@ module tb_defect_compressor;
     for (int b = 0; b < BEATS_PER_PACKET; b++) begin
       beat.beat = BEAT_W'(b);
       beat.data = make_data((mode < 0) ? $urandom_range(5) : mode);
+      beat.prepared = '0;
+      beat.ref_data = '0;
+      if (kind == KIND_REFERENCE) begin
+        beat.prepared = prepared;
+      end else if (kind == KIND_ROUND_ZERO && b >= 4) begin
+        beat.prepared = prepared;
+        beat.ref_data = make_data((ref_mode < 0) ? $urandom_range(5) : ref_mode);
+      end
       src_q.push_back(beat);
     end
   endtask
@@ -250,6 +288,7 @@ module tb_defect_compressor;
     evt_ready = 1'b0;
     next_round = round_t'($urandom());
     first_in_cycle = -1;
+    round_prepared = '0;
     clear_model();
 
     // Reset, then a beat in the first cycle after it
@@ -287,7 +326,7 @@ module tb_defect_compressor;
       beats_in = 0;
       events_out = 0;
       first_in_cycle = -1;
-      repeat (40) send_round(0);
+      repeat (40) send_round(0, -1, 0);
       check_phase("empty rounds at full rate");
       $display("empty rounds: %0d beats and %0d events in %0d cycles", beats_in, events_out,
                last_out_cycle - first_in_cycle + 1);
@@ -296,6 +335,46 @@ module tb_defect_compressor;
       valid_gap_pct = 30;
       ready_pct = 70;
     end
+
+    // A round end with nothing before it leaves 2 cycles after its beat is taken, and each
+    // reference erasure before it adds one cycle
+    valid_gap_pct = 0;
+    ready_pct = 100;
+    for (int bits = 0; bits <= 2; bits++) begin
+      for (int kind = KIND_PLAIN; kind <= KIND_ROUND_ZERO; kind++) begin
+        int start;
+        check_phase($sformatf("before round end timing %0d/%0d", kind, bits));
+        start = src_q.size();
+        send_round(0, kind, 0);
+        if (kind == KIND_ROUND_ZERO) begin
+          case (bits)
+            0: src_q[start+7].ref_data = '0;
+            1: src_q[start+7].ref_data = 64'h8;
+            default: src_q[start+7].ref_data = 64'h8000_0000_0000_0001;
+          endcase
+        end
+        last_beat_cycle = -1;
+        round_end_cycle = -1;
+        check_phase($sformatf("round end timing %0d/%0d", kind, bits));
+        if (round_end_cycle - last_beat_cycle != 2 + ((kind == KIND_ROUND_ZERO) ? bits : 0))
+          fail($sformatf("round end %0d cycles after its beat", round_end_cycle - last_beat_cycle));
+      end
+    end
+    valid_gap_pct = 30;
+    ready_pct = 70;
+
+    // Prepared references and their round 0, every density of both flag sets
+    ref_alone = 0;
+    ref_merged = 0;
+    for (int mode = 0; mode <= 5; mode++) begin
+      for (int ref_mode = 0; ref_mode <= 5; ref_mode++) begin
+        send_round(mode, KIND_REFERENCE);
+        send_round(mode, KIND_ROUND_ZERO, ref_mode);
+      end
+    end
+    check_phase("prepared references");
+    $display("reference erasures: %0d alone, %0d merged", ref_alone, ref_merged);
+    if (ref_alone == 0 || ref_merged == 0) fail("reference erasures not exercised");
 
     // Output held, then released
     ready_pct = 0;

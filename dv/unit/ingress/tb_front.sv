@@ -20,6 +20,7 @@ module tb_front;
     patch_t patch;
     round_t round;
     bit first;
+    bit restart;  // reference of the stream after a distance-change flush
     bit final_round;
     bit gap;
     round_t gap_size;
@@ -55,6 +56,8 @@ module tb_front;
   stamp_t now;
   logic [NUM_PATCHES-1:0] patch_idle;
   logic [NUM_PATCHES-1:0] round_taken;
+  logic [NUM_PATCHES-1:0] cfg_change;
+  logic [NUM_PATCHES-1:0] basis_taken;
   logic det_valid;
   logic det_ready_raw;
   det_beat_t det_beat;
@@ -88,9 +91,10 @@ module tb_front;
       .i_syn_tuser      (syn_tuser),
       .i_active_cfg     (active_cfg),
       .i_now            (now),
-      .i_cfg_change     ('0),
+      .i_cfg_change     (cfg_change),
       .i_round_taken    (round_taken & {NUM_PATCHES{en_lat[UNIT_INGRESS_EN]}}),
       .o_patch_idle     (patch_idle),
+      .o_basis_taken    (basis_taken),
       .o_det_valid      (det_valid),
       .i_det_ready      (det_ready_raw && en_lat[UNIT_COMPRESSOR_EN]),
       .o_det_beat       (det_beat),
@@ -156,8 +160,15 @@ module tb_front;
   bit rst_req_n;
   bit after_reset;
   patch_cfg_t [NUM_PATCHES-1:0] cfg_req;
+  logic [NUM_PATCHES-1:0] cfg_change_req;
   logic [NUM_PATCHES-1:0][3:0][SYN_DATA_W-1:0] src_last;
   round_t [NUM_PATCHES-1:0] src_next;
+
+  // A window close that takes a pending configuration, made as the weight unit makes it when the
+  // closing round's end is taken
+  bit close_armed[NUM_PATCHES];
+  round_t close_round[NUM_PATCHES];
+  patch_cfg_t close_cfg[NUM_PATCHES];
 
   // MODEL STATE
   bit m_open[NUM_PATCHES];
@@ -184,6 +195,22 @@ module tb_front;
   int exp_defect_z;
   int dut_defect_x;
   int dut_defect_z;
+
+  // MODEL: START BASIS AND PREPARED REFERENCE
+  basis_e m_basis[NUM_PATCHES];  // in force
+  bit m_restart_armed[NUM_PATCHES];
+  round_t m_restart_round[NUM_PATCHES];
+  bit m_ref_keep[NUM_PATCHES];
+  logic [NUM_TYPES-1:0] m_ref_types[NUM_PATCHES];
+  logic [SYN_DATA_W-1:0] m_ref_flags[NUM_PATCHES][4];
+  int dut_taken_patch[$];
+  int dut_taken_cycle[$];
+  int exp_taken;
+  int taken_delay;  // basis pulse cycle minus the reference's TLAST handshake cycle
+  int taken_cycle;
+  int close_cycle;
+  int ref_events;  // erasure events of reference flags alone
+  int ref_merged_events;  // erasure events of a flag in both the reference and round 0
 
   // FIGURES
   int accepted_packets;
@@ -216,6 +243,13 @@ module tb_front;
     exp_defect_z = 0;
     dut_defect_x = 0;
     dut_defect_z = 0;
+    for (int p = 0; p < NUM_PATCHES; p++) begin
+      m_ref_keep[p] = 1'b0;
+      m_restart_armed[p] = 1'b0;
+      close_armed[p] = 1'b0;
+    end
+    dut_taken_patch.delete();
+    dut_taken_cycle.delete();
   endfunction
 
   // MODEL: WRITE SIDE
@@ -250,6 +284,8 @@ module tb_front;
     r.final_round = m_pkt_final;
     r.gap = gap;
     r.gap_size = gap ? diff : '0;
+    r.restart = m_restart_armed[p] && !first && (m_pkt_round == m_restart_round[p]);
+    if (r.restart) m_restart_armed[p] = 1'b0;
     r.stamp = now;
     r.dropped = 1'b0;
     r.accept_cycle = cycle;
@@ -278,10 +314,29 @@ module tb_front;
   endfunction
 
   // MODEL: READ SIDE AND COMPRESSOR
+  // A stream start that the host causes takes the basis in force, and its ingress pulse comes
+  // before the reference's first detection beat.
+  function automatic void take_basis(model_round r);
+    int p;
+    int at;
+    if (dut_taken_patch.size() == 0)
+      fail($sformatf("reference of patch %0d round %0d took no basis", r.patch, r.round));
+    p  = dut_taken_patch.pop_front();
+    at = dut_taken_cycle.pop_front();
+    if (p != int'(r.patch)) fail($sformatf("basis taken for patch %0d, expected %0d", p, r.patch));
+    taken_delay = at - r.accept_cycle;
+    taken_cycle = at;
+    exp_taken++;
+    m_basis[r.patch] = BASIS_NONE;
+  endfunction
+
   function automatic void start_round();
     model_round r;
     logic [SYN_DATA_W-1:0] mask;
     logic [SYN_DATA_W-1:0] events;
+    logic [NUM_TYPES-1:0] prepared;
+    bit reference;
+    bit round_zero;
     int d;
     while (exp_rounds.size() != 0 && exp_rounds[0].dropped) void'(exp_rounds.pop_front());
     if (exp_rounds.size() == 0) begin
@@ -291,6 +346,14 @@ module tb_front;
     r = exp_rounds.pop_front();
     cur_round = r;
     d = int'(active_cfg[r.patch].distance);
+    reference = r.first || r.restart;
+    prepared = '0;
+    if (reference && !r.gap) begin
+      prepared[TYPE_X] = (m_basis[r.patch] == BASIS_X);
+      prepared[TYPE_Z] = (m_basis[r.patch] == BASIS_Z);
+    end
+    if (prepared != '0) take_basis(r);
+    round_zero = !reference && m_ref_keep[r.patch];
     for (int b = 0; b < BEATS_PER_PACKET; b++) begin
       mask = beat_mask(d, b);
       events = (b < 4) ? (r.raw[b] ^ m_prev[r.patch][b]) : r.raw[b];
@@ -303,13 +366,33 @@ module tb_front;
       cur_beats[b].stamp = r.stamp;
       cur_beats[b].beat = BEAT_W'(b);
       cur_beats[b].data = r.first ? '0 : (events & mask);
+      cur_beats[b].prepared = '0;
+      cur_beats[b].ref_data = '0;
+      if (reference) begin
+        cur_beats[b].prepared = prepared;
+      end else if (round_zero && b >= 4) begin
+        cur_beats[b].prepared = m_ref_types[r.patch];
+        cur_beats[b].ref_data = m_ref_flags[r.patch][b-4] & mask;
+      end
       exp_outside += ones(r.raw[b] & ~mask);
     end
-    for (int b = 0; b < 4; b++) m_prev[r.patch][b] = r.raw[b];
+
+    // The prepared type's reference is zero
+    for (int b = 0; b < 4; b++) m_prev[r.patch][b] = prepared[b/2] ? '0 : r.raw[b];
+
+    // Reference erasures wait for round 0
+    m_ref_keep[r.patch] = reference && (prepared != '0) && !r.final_round;
+    if (prepared != '0) begin
+      m_ref_types[r.patch] = prepared;
+      for (int b = 0; b < 4; b++) m_ref_flags[r.patch][b] = r.raw[b+4] & beat_mask(d, b + 4);
+    end
   endfunction
 
-  function automatic void expect_events(det_beat_t beat);
+  // Erasures of a flag in the round itself go to both types, those of a reference flag alone to
+  // the prepared type. The round end carries the reference's prepared types.
+  function automatic void expect_events(det_beat_t beat, logic [NUM_TYPES-1:0] round_prepared);
     evt_t e;
+    logic [SYN_DATA_W-1:0] bits;
     e.patch = beat.patch;
     e.round = beat.round;
     e.first = beat.first;
@@ -317,21 +400,31 @@ module tb_front;
     e.gap = beat.gap;
     e.gap_size = beat.gap_size;
     e.stamp = beat.stamp;
+    e.prepared = '0;
+    bits = beat.data | ((beat.beat >= 4) ? beat.ref_data : '0);
     for (int k = 0; k < SYN_DATA_W; k++) begin
-      if (beat.data[k]) begin
+      if (bits[k]) begin
         if (beat.beat >= 4) begin
           e.kind  = EVT_ERASURE;
           e.index = QUBIT_W'((int'(beat.beat) - 4) * SYN_DATA_W + k);
+          e.types = beat.data[k] ? 2'b11 : beat.prepared;
+          if (beat.ref_data[k]) begin
+            if (beat.data[k]) ref_merged_events++;
+            else ref_events++;
+          end
         end else begin
           e.kind  = (beat.beat >= 2) ? EVT_DEFECT_Z : EVT_DEFECT_X;
           e.index = QUBIT_W'((int'(beat.beat) % 2) * SYN_DATA_W + k);
+          e.types = '0;
         end
         exp_evts.push_back(e);
       end
     end
     if (beat.beat == BEAT_W'(BEATS_PER_PACKET - 1)) begin
-      e.kind  = EVT_ROUND_END;
+      e.kind = EVT_ROUND_END;
       e.index = '0;
+      e.types = '0;
+      e.prepared = round_prepared;
       exp_evts.push_back(e);
     end
   endfunction
@@ -350,7 +443,7 @@ module tb_front;
       $display("  want %p", cur_beats[cur_beat]);
       fail("detection beat mismatch");
     end
-    expect_events(cur_beats[cur_beat]);
+    expect_events(cur_beats[cur_beat], cur_beats[0].prepared);
     det_beats_total++;
     if (first_det_cycle < 0) first_det_cycle = cycle;
     last_det_cycle = cycle;
@@ -369,6 +462,34 @@ module tb_front;
     end
     if (want.kind == EVT_DEFECT_X) exp_defect_x++;
     if (want.kind == EVT_DEFECT_Z) exp_defect_z++;
+  endfunction
+
+  // The weight unit clears the basis in force in the cycle after the pulse
+  function automatic void monitor_basis();
+    if (!en_lat[UNIT_INGRESS_EN]) begin
+      if (basis_taken != '0) fail("basis pulse while the ingress is gated");
+      return;
+    end
+    if ($countones(basis_taken) > 1) fail("basis taken for two patches at once");
+    for (int p = 0; p < NUM_PATCHES; p++) begin
+      if (basis_taken[p]) begin
+        dut_taken_patch.push_back(p);
+        dut_taken_cycle.push_back(cycle);
+        cfg_req[p].basis = BASIS_NONE;
+      end
+    end
+  endfunction
+
+  function automatic void close_window();
+    int p;
+    if (evt.kind != EVT_ROUND_END) return;
+    p = int'(evt.patch);
+    if (!close_armed[p] || (evt.round != close_round[p])) return;
+    close_armed[p] = 1'b0;
+    close_cycle = cycle;
+    cfg_req[p] = close_cfg[p];
+    cfg_change_req[p] = 1'b0;
+    m_basis[p] = close_cfg[p].basis;
   endfunction
 
   // Idle may only be reported when the model holds nothing of the patch
@@ -408,8 +529,10 @@ module tb_front;
       if (syn_tvalid && !syn_fire) stall_cycles++;
       check_idle(syn_fire);
       if (syn_fire) monitor_syn();
+      monitor_basis();
       if (det_fire) monitor_det();
       if (evt_fire) monitor_evt();
+      if (evt_fire) close_window();
       if (ev_dropped && en_lat[UNIT_INGRESS_EN]) dut_drops++;
       if (ev_lost && en_lat[UNIT_INGRESS_EN]) dut_lost.push_back(ev_lost_count);
       if (en_lat[UNIT_INGRESS_EN]) dut_outside += longint'(ev_outside_bits);
@@ -424,6 +547,7 @@ module tb_front;
     #1;
     now = now + 1'b1;
     active_cfg = cfg_req;
+    cfg_change = cfg_change_req;
     if (!rst_req_n) begin
       if (rst_n) src_pkt = null;
       rst_n = 1'b0;
@@ -523,6 +647,8 @@ module tb_front;
       fail($sformatf("%s: %0d rounds never came out", name, exp_rounds.size()));
     if (cur_round != null || cur_beat != 0) fail($sformatf("%s: round cut short", name));
     if (exp_evts.size() != 0) fail($sformatf("%s: %0d events missing", name, exp_evts.size()));
+    if (dut_taken_patch.size() != 0)
+      fail($sformatf("%s: basis taken for patch %0d by no start", name, dut_taken_patch[0]));
     if (exp_drops != dut_drops)
       fail($sformatf("%s: dropped %0d, expected %0d", name, dut_drops, exp_drops));
     if (exp_lost.size() != dut_lost.size())
@@ -553,6 +679,7 @@ module tb_front;
     cfg_req[p].enable = enable;
     if (!enable) begin
       m_open[p] = 1'b0;
+      m_ref_keep[p] = 1'b0;
       foreach (exp_rounds[k]) begin
         if (exp_rounds[k].patch == patch_t'(p) && !exp_rounds[k].dropped) begin
           exp_rounds[k].dropped = 1'b1;
@@ -601,6 +728,45 @@ module tb_front;
     src_next[p] = src_next[p] + 1'b1;
   endtask
 
+  task automatic arm_basis(int p, basis_e basis);
+    cfg_req[p].basis = basis;
+    m_basis[p] = basis;
+    step(2);
+  endtask
+
+  // Reference with dense erasure flags, and a round 0 whose flags partly repeat them
+  logic [3:0][SYN_DATA_W-1:0] last_reference_flags;
+
+  task automatic send_prepared_reference(int p, bit final_round = 1'b0);
+    send_packet pkt;
+    pkt = make_packet(p, src_next[p], final_round, BEATS_PER_PACKET);
+    for (int b = 0; b < 4; b++) begin
+      pkt.beats[b+4] = sparse_bits(2);
+      last_reference_flags[b] = pkt.beats[b+4];
+    end
+    src_q.push_back(pkt);
+    src_next[p] = src_next[p] + 1'b1;
+  endtask
+
+  task automatic send_round_zero(int p);
+    send_packet pkt;
+    pkt = make_packet(p, src_next[p], 1'b0, BEATS_PER_PACKET);
+    for (int b = 0; b < 4; b++) begin
+      pkt.beats[b+4] = (last_reference_flags[b] & sparse_bits(0)) | sparse_bits(4);
+    end
+    src_q.push_back(pkt);
+    src_next[p] = src_next[p] + 1'b1;
+  endtask
+
+  // Close of the window that ends with the patch's next round, taking a pending configuration
+  task automatic pend_config(int p, patch_cfg_t cfg, round_t closing);
+    cfg_change_req[p] = 1'b1;
+    close_cfg[p] = cfg;
+    close_round[p] = closing;
+    close_armed[p] = 1'b1;
+    step(2);
+  endtask
+
   task automatic random_traffic(int rounds, bit with_errors);
     repeat (rounds) begin
       int p;
@@ -629,10 +795,13 @@ module tb_front;
       cfg_req[p] = '0;
       cfg_req[p].enable = 1'b1;
       cfg_req[p].distance = dist_t'(distances[p]);
+      m_basis[p] = BASIS_NONE;
       src_next[p] = round_t'($urandom());
       for (int b = 0; b < 4; b++) src_last[p][b] = {$urandom(), $urandom()};
     end
     active_cfg = cfg_req;
+    cfg_change_req = '0;
+    cfg_change = '0;
     now = '0;
     cycle = 0;
     en_next = '1;
@@ -803,6 +972,124 @@ module tb_front;
       check_phase("back to back");
       ready_pct = 70;
       valid_gap_pct = 30;
+    end
+
+    // Prepared starts
+    begin
+      patch_cfg_t cfg;
+      exp_taken = 0;
+      ref_events = 0;
+      ref_merged_events = 0;
+
+      // Basis X after a final round, the reference finding the round buffer empty
+      send_round(0, 1'b1);
+      check_phase("final round before basis X");
+      arm_basis(0, BASIS_X);
+      taken_delay = -1;
+      send_prepared_reference(0);
+      check_phase("prepared reference X");
+      $display("basis taken %0d cycles after the reference's TLAST handshake", taken_delay);
+      if (taken_delay != 1) fail("basis not taken in the cycle after the reference's TLAST");
+      send_round_zero(0);
+      send_round(0);
+      check_phase("round 0 after basis X");
+
+      // Basis Z on the first packet after an enable
+      set_enable(1, 1'b0);
+      step(4);
+      arm_basis(1, BASIS_Z);
+      set_enable(1, 1'b1);
+      step(2);
+      send_prepared_reference(1);
+      send_round_zero(1);
+      send_round(1);
+      check_phase("prepared reference Z after an enable");
+
+      // A start after a gap takes no basis and leaves it armed
+      arm_basis(2, BASIS_Z);
+      src_next[2] = src_next[2] + 16'd4;
+      send_round(2);
+      send_round(2);
+      check_phase("gap start with a basis armed");
+      if (cfg_req[2].basis != BASIS_Z) fail("a gap start took the basis");
+      send_round(2, 1'b1);
+      send_prepared_reference(2);
+      send_round_zero(2);
+      check_phase("basis Z taken after a final round");
+
+      // Reference erasures dropped by a gap before round 0
+      send_round(3, 1'b1);
+      arm_basis(3, BASIS_X);
+      send_prepared_reference(3);
+      src_next[3] = src_next[3] + 16'd2;
+      send_round_zero(3);
+      send_round(3);
+      check_phase("reference erasures dropped by a gap");
+
+      // and by the reference's own final flag
+      arm_basis(0, BASIS_Z);
+      send_round(0, 1'b1);
+      send_prepared_reference(0, 1'b1);
+      send_round_zero(0);
+      send_round(0);
+      check_phase("reference erasures dropped by a final reference");
+
+      // A distance change closes the stream, and the round it held is the new reference
+      cfg = cfg_req[3];
+      cfg.distance = dist_t'(9);
+      cfg.basis = BASIS_Z;
+      pend_config(3, cfg, src_next[3]);
+      m_restart_round[3] = src_next[3] + 1'b1;
+      m_restart_armed[3] = 1'b1;
+      send_round(3);
+      send_prepared_reference(3);
+      send_round_zero(3);
+      send_round(3);
+      check_phase("held reference after a distance change");
+      if (close_armed[3] || m_restart_armed[3]) fail("distance change never closed");
+      $display("held reference: basis taken %0d cycles after the previous round's take",
+               taken_cycle - close_cycle);
+      if (taken_cycle - close_cycle != 1)
+        fail("held reference not judged in the cycle after the take");
+
+      // A distance change too late to hold the next round: that round is the reference and was
+      // judged before the basis came into force, which stays armed for the next start
+      hold_out = 1'b1;
+      send_quiet_round(3);
+      send_quiet_round(3);
+      step(80);
+      if (exp_rounds.size() != 0 || cur_round != null)
+        fail("rounds held before the detection port");
+      cfg = cfg_req[3];
+      cfg.distance = dist_t'(5);
+      cfg.basis = BASIS_X;
+      pend_config(3, cfg, src_next[3] - 16'd2);
+      hold_out = 1'b0;
+      send_round(3);
+      send_round(3);
+      check_phase("distance change after the next round left");
+      if (cfg_req[3].basis != BASIS_X) fail("basis taken without a start");
+      send_round(3, 1'b1);
+      send_prepared_reference(3);
+      send_round_zero(3);
+      check_phase("basis X taken after a late distance change");
+
+      // A basis write alone holds rounds until its close and starts nothing
+      cfg = cfg_req[2];
+      cfg.basis = BASIS_X;
+      pend_config(2, cfg, src_next[2]);
+      repeat (3) send_round(2);
+      check_phase("basis write pending at a close");
+      if (close_armed[2] || cfg_req[2].basis != BASIS_X) fail("basis write not held to its close");
+      send_round(2, 1'b1);
+      send_prepared_reference(2);
+      send_round_zero(2);
+      check_phase("basis X taken after a close without a flush");
+
+      $display("prepared starts: %0d bases taken, %0d reference erasures alone, %0d merged",
+               exp_taken, ref_events, ref_merged_events);
+      if (exp_taken != 8) fail($sformatf("%0d bases taken, expected 8", exp_taken));
+      if (ref_events == 0 || ref_merged_events == 0) fail("reference erasures not exercised");
     end
 
     // Reset in mid-traffic, then random traffic with errors
