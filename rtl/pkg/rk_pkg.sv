@@ -165,7 +165,7 @@ package rk_pkg;
     patch_t patch;
     round_t round;
     logic first;  // first packet of a stream, its reference
-    logic [NUM_TYPES-1:0] prepared;  // with first: types whose reference is zero
+    logic [NUM_TYPES-1:0] prepared;  // reference: types taken as zero; round 0 erasures: ref_data's type
     logic final_round;
     logic gap;  // the stream restarted after missing rounds
     round_t gap_size;
@@ -190,7 +190,7 @@ package rk_pkg;
     logic [QUBIT_W-1:0] index;  // stab_t for defects, qubit_t for erasures
     logic [NUM_TYPES-1:0] types;  // erasures: the types that take it
     logic first;
-    logic [NUM_TYPES-1:0] prepared;  // with first: types whose reference is zero
+    logic [NUM_TYPES-1:0] prepared;  // round end of a reference: types taken as zero
     logic final_round;
     logic gap;
     round_t gap_size;

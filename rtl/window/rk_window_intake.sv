@@ -415,7 +415,7 @@ module rk_window_intake
         win_count_r[evt_patch] <= '0;
         win_first_r[evt_patch] <= i_evt.round + 1'b1;
         win_bottom_r[evt_patch] <= 1'b1;
-        win_prepared_r[evt_patch] <= i_evt.first ? i_evt.prepared : '0;
+        win_prepared_r[evt_patch] <= i_evt.prepared;
         win_overlap_r[evt_patch] <= 1'b0;
         win_erasure_r[evt_patch] <= '0;
         ewin_r[evt_patch] <= eclosed_r[evt_patch];
@@ -552,7 +552,7 @@ module rk_window_intake
   // Prepared start
   a_prepared_one_type :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      open_reference && i_evt.first |-> i_evt.prepared != '1);
+      open_reference |-> i_evt.prepared != '1);
   a_erasure_has_type :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       evt_write && evt_is_erasure |-> i_evt.types != '0);
