@@ -229,10 +229,10 @@ Backpressure
     ``o_syn_tready`` is low while the round buffer (16 packets) is full and during reset. It may also be
     low for one cycle while the ingress wakes from idle. A packet needs a free slot to start, even one
     that will be dropped. Nothing is dropped inside the block because of backpressure. The hold under
-    Streams and round order costs throughput only while a change of enable, distance or mode is
-    pending. A held round leaves at the earliest in the cycle after the window manager takes the
-    previous round of its patch, 7 cycles later than it could have when the two rounds come back to
-    back, and its slot stays in use meanwhile.
+    Streams and round order costs throughput only while a change of enable, distance, mode or start
+    basis is pending. A held round leaves at the earliest in the cycle after the window manager takes
+    the previous round of its patch, 7 cycles later than it could have when the two rounds come back
+    to back, and its slot stays in use meanwhile.
 
 Windows
 -------
@@ -889,10 +889,13 @@ Start basis
     The stream start that takes the basis clears the basis in force in the cycle in which it judges
     the reference, and the basis of PATCH_CFG with it, unless a later PATCH_CFG write is still pending.
     Such a write keeps its own basis, which comes into force as usual and is taken by the next start
-    that the host causes. A read of PATCH_CFG or PATCH_ACTIVE returns the basis when its AR handshake
-    is in or before cycle T2, the TLAST handshake of the reference packet, and none from T2 + 6 on
-    when the reference found the round buffer empty and the compressor done with every earlier round.
-    Between the two, and later while the reference waits behind other rounds, the order is free.
+    that the host causes. The reference judges the basis in cycle L, in which its first beat leaves the
+    round buffer (Streams and round order). A read of PATCH_CFG or PATCH_ACTIVE returns the basis when
+    its AR handshake is in or before cycle L - 1 and none from cycle L on. When the reference finds
+    the round buffer empty and the compressor done with every earlier round, L is T2 + 1, where T2 is
+    the TLAST handshake of the reference packet. A reference after a distance change whose round had
+    already left the round buffer when the change came into force is judged as a plain round, so it
+    takes no basis and the basis stays armed.
 
 When a patch has no open stream anywhere in the block (after reset, after its final round's window has
 closed, or while disabled) and none of its rounds waits in the round buffer or is on its way from there
