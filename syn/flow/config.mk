@@ -14,12 +14,15 @@
 # 14 um apart, so that each macro's clock leaf and hold buffers can sit in the channel beside its
 # pins. With rows cut at the placement halo the channels held no rows, and the leaves drove long
 # wires into the grid from outside.
+# Its macros' clock leaves came 300 to 500 ps after the flops that write them, because one leaf
+# buffer drove a long wire to its macros. Four macros to a leaf with a buffer every 50 um gave the
+# smallest spread of the settings tried on one placement (make pnr, clock-tree step alone).
 ifeq ($(DESIGN_NAME),rk_lane_backend)
 export CORE_UTILIZATION ?= 25
 export MACRO_PLACE_HALO ?= 7 7
 export MACRO_ROWS_HALO ?= 2 2
-export CTS_MACRO_CLUSTER_SIZE ?= 2
-export CTS_MACRO_DIAMETER ?= 20
+export CTS_MACRO_CLUSTER_SIZE ?= 4
+export CTS_BUF_DISTANCE ?= 50
 export REPAIR_BUFFER_PERCENT ?= 40
 endif
 ifeq ($(DESIGN_NAME),rk_predecoder)
@@ -69,12 +72,15 @@ export GDS_ALLOW_EMPTY = fake.*
 # OpenROAD clusters up to four macros under one leaf buffer by default. Where macros sit behind a
 # gated clock among many flops (the lane units), their leaves arrive late against the flops that
 # write them, and hold repair at the macro data pins runs out of buffers. A run can give each macro
-# fewer neighbours with CTS_MACRO_CLUSTER_SIZE, and keep a leaf's macros within CTS_MACRO_DIAMETER
-# um of each other, so that no leaf drives a long wire to a far macro.
+# fewer neighbours with CTS_MACRO_CLUSTER_SIZE, keep a leaf's macros within CTS_MACRO_DIAMETER um of
+# each other, and buffer long tree wires every CTS_BUF_DISTANCE um. One macro to a leaf crashes the
+# installed clock-tree synthesis.
 export CTS_MACRO_CLUSTER_SIZE ?= 4
 export CTS_MACRO_DIAMETER ?=
+export CTS_BUF_DISTANCE ?=
 export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -macro_clustering_size $(CTS_MACRO_CLUSTER_SIZE) \
-                  $(if $(CTS_MACRO_DIAMETER),-macro_clustering_max_diameter $(CTS_MACRO_DIAMETER) -obstruction_aware)
+                  $(if $(CTS_MACRO_DIAMETER),-macro_clustering_max_diameter $(CTS_MACRO_DIAMETER)) -obstruction_aware \
+                  $(if $(CTS_BUF_DISTANCE),-distance_between_buffers $(CTS_BUF_DISTANCE))
 export REPAIR_BUFFER_PERCENT ?= 20
 export PRE_CTS_TCL = $(dir $(DESIGN_CONFIG))cts_repair.tcl
 
