@@ -822,7 +822,8 @@ Counters
    * - defects X, Z
      - detection events leaving the compressor. A reference round that the block marks itself (the
        round after a distance-change flush) produces events that are counted although they are never
-       decoded.
+       decoded. They are its measured outcomes XOR the previous outcomes, also when the round is a
+       prepared reference whose stored outcomes of the prepared type are zero.
    * - escalations X, Z
      - defects passed to the engine of that lane
    * - overruns
