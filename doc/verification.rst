@@ -309,6 +309,63 @@ The figures of the full run are given under Threshold run below.
      - LOGICAL_RESP read from H + 1 of a request until its response, each time after a response
        with valid, result, invalid and expired set. Every read that returns busy must return 0 in
        bits [3:0]
+   * - ``prepared_starts_d3``, ``prepared_starts_d7``
+     - every stream start that the host causes (enable, final round, distance change) with basis
+       none, X and Z. The basis is armed with the enable, with the disable before it and kept by a
+       read-modify-write, mid-stream, just before a final round whose next reference follows back to
+       back, and with the distance change. A basis armed before a gap must stay armed through the
+       gap's reference and be taken after the next final round. PATCH_CFG and PATCH_ACTIVE are read
+       when the basis is armed, pending, in force and taken, and a basis of 3 is refused
+   * - ``prepared_fault_sets_d7``
+     - the two d = 7 fault sets of the threshold run that failed at a stream's first window, each
+       under a prepared start of the failing type, which must correct them
+   * - ``prepared_first_window_random``
+     - 96 prepared streams at each of d = 5, 7 and 9 on four patches, the basis alternating, with 1
+       to (d - 1)/2 random faults in the first window. No stream may end with a syndrome or a
+       logical flip of its prepared type
+   * - ``prepared_rmw_distance``
+     - a prepared start with corrections, then a distance change by read-modify-write of PATCH_CFG,
+       whose stream must take a measured reference
+   * - ``prepared_single_round_d5``
+     - prepared starts of both bases in single-round mode, then a mode change written with a basis,
+       which keeps the stream and leaves the basis to the start after the next final round
+
+Prepared start
+~~~~~~~~~~~~~~
+
+The model keeps the start basis as one more PATCH_CFG field, in force at a window close or at once
+on an idle patch. The reference of a stream whose previous state was closed (by a final round, a
+disable or a distance-change flush) is a start that the host caused and takes the basis in force,
+which clears it in force and in PATCH_CFG unless a later write is still pending. The reference after
+a gap, a ring overflow or a replay after a second failure takes none. For the prepared type the
+model loads zero reference outcomes, adds the reference's erasure flags to round 0 of the first
+window (each qubit once) and closes that window's bottom, flush windows included. The predecoder's
+erasure rule then sees the reference's flags in the prepared type's window only. Two readings are
+the model's own, because the specification does not settle them:
+
+- the reference after a distance-change flush that also shows a gap takes the basis, because it is
+  still the reference after the distance change,
+- that reference's events, which the defect counters count, are taken against zero outcomes for a
+  prepared type.
+
+No test reaches the first. The second is checked by the counters at the end of
+``prepared_starts_d3`` and ``prepared_starts_d7``.
+
+At a prepared start the plant clears the errors that the prepared type sees, and flips on the
+reference's outcomes of that type stand for measurement noise that the block must ignore. The frame
+is not cleared, so the logical check is relative. The frame checker and the model keep the frame as
+it stood before the first window of each stream, and at the end of a prepared stream, whose final
+round is measured perfectly, the errors since the start times the stream's corrections must leave
+no syndrome and an even parity on the prepared type's logical support. Reference erasures are placed
+so that the prepared type never holds more faults than it can correct, counting a flip twice and an
+erasure once.
+
+The Threshold run counts rounds from the reference, so its round 17 is window round 16. The second
+d = 7 fault set was recovered by replaying the picks of the seed 1 run of the 4-fault stratum:
+Z flips on data qubits (0,2), (0,4) and (1,5) in window round 0 and on (1,0) in window round 8
+(experiment 8,619, patch 3). The first set is experiment 16,237 on patch 1. With a measured start
+both sets leave the model's frame with a syndrome on the failing type after the final round, and
+with the prepared start the model corrects both.
 
 Budget cases
 ~~~~~~~~~~~~

@@ -13,6 +13,10 @@ package rk_ref_model_pkg;
   localparam int STATUS_FAILED = 1;
   localparam int STATUS_DISCARDED = 2;
 
+  localparam int BASIS_NONE = 0;
+  localparam int BASIS_X = 1;
+  localparam int BASIS_Z = 2;
+
   // A WEIGHT_CMD write whose response the specification leaves free
   localparam int RESP_EITHER = -2;
 
@@ -96,6 +100,7 @@ package rk_ref_model_pkg;
     bit predecoder_en;
     int distance = 3;
     int radius;
+    int basis;  // start basis, one-shot
 
     function void unpack(bit [31:0] value);
       enable = value[0];
@@ -103,6 +108,7 @@ package rk_ref_model_pkg;
       predecoder_en = value[2];
       distance = value[7:4];
       radius = value[11:8];
+      basis = value[13:12];
     endfunction
 
     function bit [31:0] pack();
@@ -112,6 +118,7 @@ package rk_ref_model_pkg;
       value[2] = predecoder_en;
       value[7:4] = distance[3:0];
       value[11:8] = radius[3:0];
+      value[13:12] = basis[1:0];
       return value;
     endfunction
 
@@ -125,6 +132,12 @@ package rk_ref_model_pkg;
           distance != other.distance;
     endfunction
   endclass
+
+  // Plaquette type whose reference a start basis makes all zero: X plaquettes for basis X, Z
+  // plaquettes for basis Z
+  function automatic bit basis_prepares(int basis, int stype);
+    return (basis == BASIS_X && stype == 0) || (basis == BASIS_Z && stype == 1);
+  endfunction
 
   class rk_weight_update;
     int stype;
@@ -177,6 +190,8 @@ package rk_ref_model_pkg;
     int distance;
     stab_bits_t pending;  // residual syndrome the model leaves after this commit
     bit stream_end;  // closed top, nothing left pending
+    bit new_stream;  // first window of its stream
+    bit prepared;  // first window of a prepared type
 
     function bit [31:0] header();
       bit [31:0] word = '0;
@@ -214,6 +229,8 @@ package rk_ref_model_pkg;
     int weight_time[128];
     longint close_cycle;
     bit new_stream;  // first window of a stream, cut starts empty
+    bit prepared;  // first window of a prepared type
+    qubit_bits_t reference_erasures;  // merged into round 0 of a prepared first window
     stab_bits_t reference;  // outcomes of the stream reference
     bit keep_cut;  // cut crossings carry into the next window
     longint commit_start = -1;  // first cycle the commit is known to have started
@@ -561,6 +578,11 @@ package rk_ref_model_pkg;
     bit new_stream[NUM_PATCHES];
     bit marked_reference[NUM_PATCHES];  // distance-change flush, round order kept
     bit first_window[NUM_PATCHES];
+    bit prepared[NUM_PATCHES][NUM_TYPES];  // the stream's reference of that type is all zero
+    qubit_bits_t reference_erasures[NUM_PATCHES];  // flags of a prepared reference, on the lattice
+    int start_basis[NUM_PATCHES];  // basis the last reference took, -1 after a resynchronisation
+    int starts[NUM_PATCHES];  // references judged, resynchronisations included
+    bit replaying;  // the first packet of a replay follows a resynchronisation
     bit [15:0] base_round[NUM_PATCHES];
     bit [15:0] uncovered_round[NUM_PATCHES];  // first round in no closed window
     stab_bits_t buffered[NUM_PATCHES][NUM_TYPES][$];
@@ -606,6 +628,7 @@ package rk_ref_model_pkg;
     stab_bits_t cut[NUM_PATCHES][NUM_TYPES];
     qubit_bits_t frame[NUM_PATCHES][NUM_TYPES];
     qubit_bits_t frame_bits[NUM_PATCHES][NUM_TYPES];  // as the host reads them, by lane type
+    qubit_bits_t stream_frame[NUM_PATCHES][NUM_TYPES];  // frame before the stream's first window
     stab_bits_t offset[NUM_PATCHES][NUM_TYPES];
     rk_logical_history history[NUM_PATCHES][NUM_TYPES];
     bit frame_invalid[NUM_PATCHES];
@@ -668,6 +691,10 @@ package rk_ref_model_pkg;
         clone.new_stream[p] = new_stream[p];
         clone.marked_reference[p] = marked_reference[p];
         clone.first_window[p] = first_window[p];
+        clone.prepared[p] = prepared[p];
+        clone.reference_erasures[p] = reference_erasures[p];
+        clone.start_basis[p] = start_basis[p];
+        clone.starts[p] = starts[p];
         clone.base_round[p] = base_round[p];
         clone.uncovered_round[p] = uncovered_round[p];
         clone.buffered_erasures[p] = buffered_erasures[p];
@@ -694,6 +721,7 @@ package rk_ref_model_pkg;
           clone.jobs[p][s] = jobs[p][s];
           clone.cut[p][s] = cut[p][s];
           clone.frame[p][s] = frame[p][s];
+          clone.stream_frame[p][s] = stream_frame[p][s];
           clone.frame_bits[p][s] = frame_bits[p][s];
           clone.offset[p][s] = offset[p][s];
           clone.history[p][s] = history[p][s].copy();
@@ -718,6 +746,7 @@ package rk_ref_model_pkg;
       clone.undecided_taken = undecided_taken;
       clone.undecided_patch = undecided_patch;
       clone.verbose = verbose;
+      clone.replaying = replaying;
       clone.errors = errors;
       clone.request_open = request_open;
       clone.request_answered = request_answered;
@@ -747,6 +776,10 @@ package rk_ref_model_pkg;
         late_undecided[p] = 0;
         stream_open[p] = 0;
         marked_reference[p] = 0;
+        prepared[p] = '{0, 0};
+        reference_erasures[p] = '0;
+        start_basis[p] = -1;
+        starts[p] = 0;
         seq[p] = 0;
         frame_invalid[p] = 0;
         weight_pending[p].delete();
@@ -812,7 +845,7 @@ package rk_ref_model_pkg;
     // handshake is given, and takes effect at once otherwise.
     function int write_patch_cfg(int p, bit [31:0] value, longint taken = -1);
       int d = value[7:4];
-      if (d < 3 || d > 15 || d % 2 == 0) return 2;
+      if (d < 3 || d > 15 || d % 2 == 0 || value[13:12] == 2'd3) return 2;
       cfg_written[p].unpack(value);
       if (stream_open[p]) begin
         cfg_pending[p] = 1;
@@ -830,6 +863,15 @@ package rk_ref_model_pkg;
       cfg_active[p].unpack(value);
       cfg_pending[p] = 0;
       return 0;
+    endfunction
+
+    // PATCH_CFG and PATCH_ACTIVE as they read once the writes and stream starts before have settled
+    function bit [31:0] patch_cfg_value(int p);
+      return cfg_written[p].pack();
+    endfunction
+
+    function bit [31:0] patch_active_value(int p);
+      return cfg_active[p].pack();
     endfunction
 
     local function void clear_idle_writes(int p);
@@ -963,7 +1005,8 @@ package rk_ref_model_pkg;
 
     function int weight_slots_sealed(int p);
       int n = 0;
-      for (int s = 0; s < NUM_TYPES; s++) foreach (sealed_count[p][s][k]) n += sealed_count[p][s][k];
+      for (int s = 0; s < NUM_TYPES; s++)
+      foreach (sealed_count[p][s][k]) n += sealed_count[p][s][k];
       return n;
     endfunction
 
@@ -1010,6 +1053,8 @@ package rk_ref_model_pkg;
       bit structural;
       bit closes;
       bit quiet = pkt.accept_cycle - last_accept >= FAST_CLOSE_QUIET;
+      bit host_start;
+      int basis;
 
       last_accept = pkt.accept_cycle;
       if (keep_packets[p]) accepted[p].push_back(pkt);
@@ -1058,15 +1103,31 @@ package rk_ref_model_pkg;
 
       count_outside(pkt, cfg.distance);
 
+      // A closed stream here was closed by a final round, a disable or a distance-change flush, so
+      // its next reference is a start that the host caused. A gap is not.
+      host_start = !stream_open[p] && !replaying;
+      replaying  = 0;
       if (gap) resynchronise(p);
 
       // Reference round
       if (!stream_open[p]) begin
-        stream_open[p]  = 1;
-        new_stream[p]   = 1;
+        stream_open[p] = 1;
+        new_stream[p] = 1;
         first_window[p] = !cfg.single_round;
+        basis = host_start ? cfg.basis : BASIS_NONE;
+        start_basis[p] = host_start ? basis : -1;
+        starts[p]++;
+        reference_erasures[p] = pkt.erasures & qubit_mask(cfg.distance);
+
+        // The start takes the basis in force, and a later write still pending keeps its own.
+        if (basis != BASIS_NONE) begin
+          cfg_active[p].basis = BASIS_NONE;
+          if (!cfg_pending[p]) cfg_written[p].basis = BASIS_NONE;
+        end
         for (int s = 0; s < NUM_TYPES; s++) begin
           stab_bits_t outcome = pkt.outcomes[s] & plaq_mask(s, cfg.distance);
+          prepared[p][s] = basis_prepares(basis, s);
+          if (prepared[p][s]) outcome = '0;
 
           // The reference after a distance-change flush is counted against the old outcomes.
           if (marked_reference[p])
@@ -1203,7 +1264,9 @@ package rk_ref_model_pkg;
         job.length = (kind == CLOSE_DISCARD) ? 0 : rounds;
         job.commit_len = (kind == CLOSE_DISCARD) ? 0 : commit_len;
         job.top_open = top_open;
-        job.bottom_open = first_window[p] && !cfg.single_round;
+        job.prepared = new_stream[p] && prepared[p][s];
+        job.bottom_open = first_window[p] && !cfg.single_round && !job.prepared;
+        job.reference_erasures = job.prepared ? reference_erasures[p] : '0;
         job.flush = flush;
         job.discard = kind == CLOSE_DISCARD;
         job.single_round = cfg.single_round;
@@ -1229,6 +1292,7 @@ package rk_ref_model_pkg;
       if (kind != CLOSE_DISCARD) begin
         cfg_active[p].predecoder_en = cfg_written[p].predecoder_en;
         cfg_active[p].radius = cfg_written[p].radius;
+        cfg_active[p].basis = cfg_written[p].basis;
         if (!structural) cfg_pending[p] = 0;
       end
       seq[p]++;
@@ -1294,9 +1358,12 @@ package rk_ref_model_pkg;
       cnt_ring_overflows++;
       resynchronise(p);
 
-      stream_open[p]  = 1;
-      new_stream[p]   = 1;
+      stream_open[p] = 1;
+      new_stream[p] = 1;
       first_window[p] = !cfg_active[p].single_round;
+      prepared[p] = '{0, 0};
+      start_basis[p] = -1;
+      starts[p]++;
       for (int s = 0; s < NUM_TYPES; s++) reference_for_residual[p][s] = previous[p][s];
       expected_round[p] = pkt.round + 16'd1;
       base_round[p] = pkt.round + 16'd1;
@@ -1335,7 +1402,9 @@ package rk_ref_model_pkg;
 
       restart_patch(p, next_seq, frames);
       keep_packets[p] = 0;
+      replaying = 1;
       for (int k = start; k < kept.size(); k++) accept_packet(kept[k]);
+      replaying = 0;
 
       cnt_defects = saved_defects;
       cnt_lost_rounds = saved_lost;
@@ -1403,6 +1472,8 @@ package rk_ref_model_pkg;
       exp.commit_len = job.commit_len;
       exp.distance = job.distance;
       exp.toggles = '0;
+      exp.new_stream = job.new_stream;
+      exp.prepared = job.prepared;
 
       if (job.discard) begin
         exp.status = STATUS_DISCARDED;
@@ -1419,6 +1490,7 @@ package rk_ref_model_pkg;
       if (job.new_stream) begin
         failed_last[p][s] = 0;
         cut_in = '0;
+        stream_frame[p][s] = frame[p][s];
         offset[p][s] = job.reference ^ syndrome(s, job.distance, frame[p][s]);
       end else begin
         cut_in = cut[p][s];
@@ -1436,8 +1508,10 @@ package rk_ref_model_pkg;
         if (t == 0) events ^= cut_in;
         loaded.push_back(events);
         for (int b = 0; b < 128; b++) if (events[b]) window.defects.push_back(t * 128 + b);
+        // A prepared reference's flags join round 0 of its own type, each edge once.
         for (int q = 0; q < 256; q++)
-        if (job.erasures[t][q]) window.erasures.push_back(t * 256 + q);
+        if (job.erasures[t][q] || (t == 0 && job.reference_erasures[q]))
+          window.erasures.push_back(t * 256 + q);
       end
       window.weight_space = job.weight_space;
       window.weight_time  = job.weight_time;
@@ -1453,7 +1527,7 @@ package rk_ref_model_pkg;
       result = rk_ref_decode(window);
       if (verbose)
         $display(
-            "model patch %0d type %0d seq %0d W %0d C %0d top %0d bottom %0d defects %p erasures %p toggles %p cut %p",
+            "model patch %0d type %0d seq %0d W %0d C %0d top %0d bottom %0d prepared %0d defects %p erasures %p toggles %p cut %p",
             p,
             s,
             job.seq,
@@ -1461,6 +1535,7 @@ package rk_ref_model_pkg;
             job.commit_len,
             job.top_open,
             job.bottom_open,
+            job.prepared,
             window.defects,
             window.erasures,
             result.toggles,

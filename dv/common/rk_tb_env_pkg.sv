@@ -90,6 +90,21 @@ package rk_tb_env_pkg;
       error_z = '0;
     endfunction
 
+    // Qubits prepared for a start basis carry no error that the prepared type sees: no X error for
+    // basis Z and no Z error for basis X. The next round is the reference, and flips placed on its
+    // outcomes of that type stand for measurement noise, which the block must ignore.
+    function void prepare(int basis, stab_bits_t reference_noise = '0);
+      int s;
+      if (basis == BASIS_NONE) return;
+      s = (basis == BASIS_X) ? 0 : 1;
+      if (s == 0) error_z = '0;
+      else error_x = '0;
+      if (reference_noise != 0) begin
+        if (!inject_meas[s].exists(round)) inject_meas[s][round] = '0;
+        inject_meas[s][round] ^= reference_noise;
+      end
+    endfunction
+
     // Directed faults by round number
     qubit_bits_t inject_x[int];
     qubit_bits_t inject_z[int];
@@ -196,6 +211,8 @@ package rk_tb_env_pkg;
     bit resync_seen[NUM_PATCHES][NUM_TYPES];
     int anchor_round[NUM_PATCHES];
     stab_bits_t last_residual[NUM_PATCHES][NUM_TYPES];
+    qubit_bits_t stream_base[NUM_PATCHES][NUM_TYPES];  // frame before the stream's first window
+    int prepared_windows;
     int status_log[NUM_PATCHES][NUM_TYPES][$];  // every packet, strict or loose
     bit [31:0] header_log[NUM_PATCHES][NUM_TYPES][$];
     longint cycle_log[NUM_PATCHES][NUM_TYPES][$];  // TLAST handshake
@@ -240,6 +257,8 @@ package rk_tb_env_pkg;
       clone.resync_seen = resync_seen;
       clone.anchor_round = anchor_round;
       clone.last_residual = last_residual;
+      clone.stream_base = stream_base;
+      clone.prepared_windows = prepared_windows;
       clone.resync_watch = resync_watch;
       clone.lane_loose = lane_loose;
       clone.max_latency = max_latency;
@@ -378,6 +397,8 @@ package rk_tb_env_pkg;
                  exp.toggles & ~seen
              )
              ));
+      if (exp.new_stream) stream_base[p][s] = frame[p][s];
+      if (exp.prepared) prepared_windows++;
       frame[p][s] ^= seen;
       if (fd != 0)
         $fdisplay(

@@ -464,13 +464,14 @@ module tb_top;
   endtask
 
   function automatic bit [31:0] cfg_word(bit enable, bit single_round, int distance,
-                                         bit predecoder = 0, int radius = 0);
+                                         bit predecoder = 0, int radius = 0, int basis = 0);
     bit [31:0] value = '0;
     value[CFG_ENABLE_BIT] = enable;
     value[CFG_SINGLE_ROUND_BIT] = single_round;
     value[CFG_PREDECODER_BIT] = predecoder;
     value[CFG_DISTANCE_LSB+:4] = distance[3:0];
     value[CFG_RADIUS_LSB+:4] = radius[3:0];
+    value[CFG_BASIS_LSB+:2] = basis[1:0];
     return value;
   endfunction
 
@@ -482,10 +483,10 @@ module tb_top;
   localparam int IDLE_WRITE_MARGIN = 4;
 
   task automatic configure(int p, bit enable, bit single_round, int distance, bit predecoder = 0,
-                           int radius = 0);
+                           int radius = 0, int basis = 0);
     bit idle = !model.stream_open[p];
     write_reg(REG_PATCH_CFG + 12'(4 * p), cfg_word(
-              enable, single_round, distance, predecoder || predecoder_patches[p], radius));
+              enable, single_round, distance, predecoder || predecoder_patches[p], radius, basis));
     if (idle) wait_cycles(IDLE_WRITE_MARGIN);
   endtask
 
@@ -695,6 +696,7 @@ module tb_top;
   `include "tb_top_tests_budget.svh"
   `include "tb_top_tests_model.svh"
   `include "tb_top_tests_race.svh"
+  `include "tb_top_tests_prepared.svh"
   `include "tb_top_cover.svh"
 
   initial begin : main
