@@ -696,6 +696,7 @@ module tb_top;
   `include "tb_top_tests_budget.svh"
   `include "tb_top_tests_model.svh"
   `include "tb_top_tests_race.svh"
+  `include "tb_top_tests_start.svh"
   `include "tb_top_tests_prepared.svh"
   `include "tb_top_cover.svh"
 

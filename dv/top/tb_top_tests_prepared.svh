@@ -390,8 +390,8 @@ task automatic prepared_fault_experiment(int p, int d, int basis, qubit_bits_t x
   plants[p].error_x ^= readout[1];
 endtask
 
-// Both d = 7 experiments of the threshold run that failed with 4 faults. The doc counts rounds from
-// the reference, so its round 17 is window round 16, and the other set's round 9 is window round 8.
+// Both d = 7 experiments of the threshold run that failed with 4 faults, rounds counted from the
+// first round after the reference
 task automatic test_prepared_fault_sets();
   qubit_bits_t x_flips[int];
   qubit_bits_t z_flips[int];
