@@ -326,7 +326,7 @@ The figures of the full run are given under Threshold run below.
      - the two d = 7 fault sets of the threshold run that failed at a stream's first window, each
        under a prepared start of the failing type, which must correct them
    * - ``prepared_first_window_random``
-     - 96 prepared streams at each of d = 5, 7 and 9 on four patches, the basis alternating, with 1
+     - 192 prepared streams at each of d = 5, 7 and 9 on four patches, the basis alternating, with 1
        to (d - 1)/2 random faults in the first window. No stream may end with a syndrome or a
        logical flip of its prepared type
    * - ``prepared_rmw_distance``
@@ -354,8 +354,14 @@ the model's own, because the specification does not settle them:
 - the events of the reference after a distance-change flush, which the defect counters count, are
   taken against zero outcomes for a prepared type.
 
-No test reaches the first. The second is checked by the counters at the end of
-``prepared_starts_d3`` and ``prepared_starts_d7``.
+No test reaches the first. The second is checked by the defect counters after every case of
+``prepared_starts_d3`` and ``prepared_starts_d7``, and the design differs there. It counts the
+events of that reference against the packet's measured outcomes for the prepared type (at d = 3
+with basis X, 7 X events where the model counts 3), so both tests fail on the counters and are
+listed as known issues. Every window and every register read of both tests matches the model. The model does not place a distance change
+against the round that becomes the new reference, so it does not model a reference that had left
+the round buffer before the change came into force and takes no basis. The tests write every change
+hundreds of cycles before that round.
 
 At a prepared start the plant clears the errors that the prepared type sees, and flips on the
 reference's outcomes of that type stand for measurement noise that the block must ignore. The frame

@@ -87,6 +87,23 @@ task automatic check_cfg_reads(int p, string when);
           ));
 endtask
 
+// Defect counters after each case, so that a difference names its case
+task automatic check_defect_counters(string when);
+  bit [31:0] value[NUM_TYPES];
+  if (selfcheck) return;
+  read_reg(REG_CNT_DEFECTS_X, value[0]);
+  read_reg(REG_CNT_DEFECTS_Z, value[1]);
+  for (int s = 0; s < NUM_TYPES; s++)
+    if (value[s] != model.cnt_defects[s])
+      error($sformatf(
+            "%s: defects %s counter %0d, expected %0d",
+            when,
+            (s == 0) ? "X" : "Z",
+            value[s],
+            model.cnt_defects[s]
+            ));
+endtask
+
 task automatic prepared_round(int p, bit final_round, output rk_syn_packet pkt);
   plants[p].set_distance(model.cfg_active[p].distance);
   pkt = plants[p].next_round(0, final_round);
@@ -321,6 +338,7 @@ task automatic prepared_start_case(int d, start_cause_e cause, int basis, int in
   drain();
   if (basis != BASIS_NONE) void'(prepared_end_flip(p, basis, d_start, what));
   check_cfg_reads(p, {what, ", after the stream"});
+  check_defect_counters(what);
 endtask
 
 task automatic test_prepared_starts(int d);
@@ -524,7 +542,7 @@ endtask
 
 task automatic test_prepared_first_window_random();
   int distances[3] = '{5, 7, 9};
-  int experiments = 96;
+  int experiments = 192;
   void'($value$plusargs("EXPERIMENTS=%d", experiments));
   if (watchdog_cycles < 3 * experiments * 30 * ROUND_CYCLES)
     watchdog_cycles = 3 * experiments * 30 * ROUND_CYCLES;
