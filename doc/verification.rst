@@ -376,6 +376,15 @@ The two d = 7 sets of ``prepared_fault_sets_d7`` are those of Threshold run belo
 round numbers. With a measured start both leave the model's frame with a syndrome on the failing
 type after the final round, and with the prepared start the model corrects both.
 
+The six tests ran on the top testbench built with ``COVERAGE=0`` from the RTL of commit 7a0b6fc.
+``prepared_fault_sets_d7``, ``prepared_first_window_random``, ``prepared_rmw_distance`` and
+``prepared_single_round_d5`` pass. In ``prepared_first_window_random`` none of the 576 prepared
+streams (192 at each distance) ended with a syndrome or a flip of its prepared type, and none of
+their measured types flipped after a readout decode either, which the test counts but does not
+require. ``prepared_starts_d3`` and ``prepared_starts_d7`` fail on the defect counters alone, as
+given above. The rest of the top-level suite passed on the same build, the four first-window tests
+of a measured start failing as listed.
+
 Budget cases
 ~~~~~~~~~~~~
 
