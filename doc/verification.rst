@@ -315,6 +315,75 @@ The figures of the full run are given under Threshold run below.
        and closed by a final round. Every window must match the model, and both logical parities
        must be unchanged after a perfect decode of the syndrome left at the end. All four fail on
        that check and are listed as known issues
+   * - ``prepared_starts_d3``, ``prepared_starts_d7``
+     - every stream start that the host causes (enable, final round, distance change) with basis
+       none, X and Z. The basis is armed with the enable, with the disable before it and kept by a
+       read-modify-write, mid-stream, just before a final round whose next reference follows back to
+       back, and with the distance change. A basis armed before a gap must stay armed through the
+       gap's reference and be taken after the next final round. PATCH_CFG and PATCH_ACTIVE are read
+       when the basis is armed, pending, in force and taken, and a basis of 3 is refused
+   * - ``prepared_fault_sets_d7``
+     - the two d = 7 fault sets of the threshold run that failed at a stream's first window, each
+       under a prepared start of the failing type, which must correct them
+   * - ``prepared_first_window_random``
+     - 192 prepared streams at each of d = 5, 7 and 9 on four patches, the basis alternating, with 1
+       to (d - 1)/2 random faults in the first window. No stream may end with a syndrome or a
+       logical flip of its prepared type
+   * - ``prepared_rmw_distance``
+     - a prepared start with corrections, then a distance change by read-modify-write of PATCH_CFG,
+       whose stream must take a measured reference
+   * - ``prepared_single_round_d5``
+     - prepared starts of both bases in single-round mode, then a mode change written with a basis,
+       which keeps the stream and leaves the basis to the start after the next final round
+
+Prepared start
+~~~~~~~~~~~~~~
+
+The model keeps the start basis as one more PATCH_CFG field, in force at a window close or at once
+on an idle patch. The reference of a stream whose previous state was closed (by a final round, a
+disable or a distance-change flush) is a start that the host caused and takes the basis in force,
+which clears it in force and in PATCH_CFG unless a later write is still pending. The reference after
+a gap, a ring overflow or a replay after a second failure takes none. For the prepared type the
+model loads zero reference outcomes, adds the reference's erasure flags to round 0 of the first
+window (each qubit once) and closes that window's bottom, flush windows included. The predecoder's
+erasure rule then sees the reference's flags in the prepared type's window only. Two readings are
+the model's own, because the specification does not settle them:
+
+- the reference after a distance-change flush that also shows a gap takes the basis, because it is
+  still the reference after the distance change,
+- the events of the reference after a distance-change flush, which the defect counters count, are
+  taken against zero outcomes for a prepared type.
+
+No test reaches the first. The second is checked by the defect counters after every case of
+``prepared_starts_d3`` and ``prepared_starts_d7``, and the design differs there. It counts the
+events of that reference against the packet's measured outcomes for the prepared type (at d = 3
+with basis X, 7 X events where the model counts 3), so both tests fail on the counters and are
+listed as known issues. Every window and every register read of both tests matches the model. The model does not place a distance change
+against the round that becomes the new reference, so it does not model a reference that had left
+the round buffer before the change came into force and takes no basis. The tests write every change
+hundreds of cycles before that round.
+
+At a prepared start the plant clears the errors that the prepared type sees, and flips on the
+reference's outcomes of that type stand for measurement noise that the block must ignore. The frame
+is not cleared, so the logical check is relative. The frame checker and the model keep the frame as
+it stood before the first window of each stream, and at the end of a prepared stream, whose final
+round is measured perfectly, the errors since the start times the stream's corrections must leave
+no syndrome and an even parity on the prepared type's logical support. Reference erasures are placed
+so that the prepared type never holds more faults than it can correct, counting a flip twice and an
+erasure once.
+
+The two d = 7 sets of ``prepared_fault_sets_d7`` are those of Threshold run below, with the same
+round numbers. With a measured start both leave the model's frame with a syndrome on the failing
+type after the final round, and with the prepared start the model corrects both.
+
+The six tests ran on the top testbench built with ``COVERAGE=0`` from the RTL of commit 7a0b6fc.
+``prepared_fault_sets_d7``, ``prepared_first_window_random``, ``prepared_rmw_distance`` and
+``prepared_single_round_d5`` pass. In ``prepared_first_window_random`` none of the 576 prepared
+streams (192 at each distance) ended with a syndrome or a flip of its prepared type, and none of
+their measured types flipped after a readout decode either, which the test counts but does not
+require. ``prepared_starts_d3`` and ``prepared_starts_d7`` fail on the defect counters alone, as
+given above. The rest of the top-level suite passed on the same build, the four first-window tests
+of a measured start failing as listed.
 
 Budget cases
 ~~~~~~~~~~~~
