@@ -1125,14 +1125,16 @@ package rk_ref_model_pkg;
           if (!cfg_pending[p]) cfg_written[p].basis = BASIS_NONE;
         end
         for (int s = 0; s < NUM_TYPES; s++) begin
-          stab_bits_t outcome = pkt.outcomes[s] & plaq_mask(s, cfg.distance);
+          stab_bits_t measured = pkt.outcomes[s] & plaq_mask(s, cfg.distance);
+          stab_bits_t outcome = measured;
           prepared[p][s] = basis_prepares(basis, s);
           if (prepared[p][s]) outcome = '0;
 
-          // The reference after a distance-change flush is counted against the old outcomes.
+          // The reference after a distance-change flush is counted against the old outcomes, with
+          // its measured outcomes also when it is prepared.
           if (marked_reference[p])
             cnt_defects[s] += count_bits(
-                {128'b0, (outcome ^ previous[p][s]) & plaq_mask(s, cfg.distance)}
+                {128'b0, (measured ^ previous[p][s]) & plaq_mask(s, cfg.distance)}
             );
           previous[p][s] = outcome;
           reference_for_residual[p][s] = outcome;
