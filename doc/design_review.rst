@@ -15,7 +15,8 @@ The rows from R8-1 on come from the unit layouts' timing reports, from the relea
 stamps, the disable race and the model, and from a reading of the 32-bit stamp change by a reviewer
 who had not worked on the controller (R8-13 and R8-14). A reading of the close-order list of
 R8-13 and of the registered close entry of R8-15, by a reviewer who had no part in either, added
-R9-1.
+R9-1. A reading of the prepared start and of the layout timing budget, by a reviewer who had no part
+in either, added DR-15 to DR-19, and a reading of the SDC's port budgets added R10-1 and R10-2.
 
 .. list-table::
    :header-rows: 1
@@ -454,9 +455,16 @@ R9-1.
        edge banks' write data, whose macro clocks arrived up to 962 ps after the edge behind a leaf
        that drove two macros over a long wire. It needs an input credit that follows the top's
        balanced clock tree, or a shorter tree in the backend. After these two counted attempts the
-       miss stands in the README's known issues with its best figures.
+       miss stands in the README's known issues with its best figures. On the SDC of R10-2 the first
+       layout again failed in clock-tree synthesis, with 6,327 hold buffers and 82 not placed,
+       because the macros sat 10 um apart with no rows between them and each macro leaf drove a
+       long wire into the grid from outside. With 14 um channels holding rows, four macros to a leaf
+       and a buffer every 50 um, clock-tree synthesis placed every one of its 3,435 hold buffers. The
+       detailed router then needed more memory than the machine had beside other work and was
+       stopped, so that layout does not count, and the backend is not yet routed.
      - ``make pnr PNR_UNITS=rk_lane_peel`` (fifth layout, stopped in detailed routing),
-       ``make pnr PNR_UNITS=rk_lane_backend`` (two layouts, both failed in clock-tree synthesis)
+       ``make pnr PNR_UNITS=rk_lane_backend`` (two layouts, both failed in clock-tree synthesis, and
+       on the SDC of R10-2 one more failed there and one was stopped in detailed routing)
    * - R8-6
      - A LOGICAL_RESP read while a request was outstanding showed the previous response's result,
        invalid and expired bits beside busy, so a host that skipped bit 4 took an old result. The
@@ -595,3 +603,79 @@ R9-1.
      - ``tb_power_ctrl_past_limit`` (this case, the list checked after each step, the commits
        empty it, and the next window meets its own limit exactly). It failed on the first form of
        the insert.
+   * - DR-15
+     - Basis Z written in a stream's last window comes into force at the final close, after the next
+       stream's reference has left the round buffer. The ingress takes a measured reference while
+       the window manager closes the Z bottom, so at d = 7 one reference measurement error at Z
+       plaquette (1,0) is matched through data (0,0) and the Z readout is wrong. A basis write that
+       meets a close splits the same way.
+     - high
+     - The ingress judges the basis once, with the reference, from the configuration in force, and
+       carries a prepared flag per type to the job descriptor. A pending basis write holds the
+       patch's rounds as a pending enable does.
+     - ``prepared_last_window_back_to_back``, ``prepared_basis_meets_close``, ``tb_front``,
+       ``tb_weight_config``
+   * - DR-16
+     - Prepared Z at d = 7, data (0,3) to (3,3) erased in the reference round with X errors. Round 0
+       shows one defect at (4,3) and no erased edge. With the bottom closed it is matched three
+       edges down instead of along the erased edges, and the result is a logical X.
+     - high
+     - For the prepared type the reference round's erasure flags join round 0, each edge once. The
+       other type still ignores them.
+     - ``prepared_reference_erasures_d7``, ``tb_front``, ``tb_defect_compressor``,
+       ``tb_window_manager``
+   * - DR-17
+     - The basis stays set. After a prepared start and a committed correction, a read-modify-write of
+       PATCH_CFG that changes the distance keeps basis Z, the new stream zeroes the reference of
+       qubits that were not prepared again, and every corrected error shows again (DR-3).
+     - high
+     - The basis is one-shot. The start that takes it clears it in force and in PATCH_CFG, unless a
+       later write is still pending.
+     - ``prepared_rmw_distance``, ``prepared_starts_d3``, ``prepared_starts_d7``,
+       ``tb_weight_config``
+   * - DR-18
+     - Block ports (the syndrome and frame streams, AXI4-Lite, the interrupt, the reset) connect to
+       flops outside the block. Timing them against a neighbour at the unit's own latency assumes
+       those flops hang on the same balanced tree.
+     - medium
+     - The block is delivered as RTL, so the integrator's flops hang on the same balanced tree. The
+       interface specification (Ports), the SDC and the README say so, with 1,000 ps outside the
+       block on every block port. Open until the units with block ports are laid out on this SDC.
+     - The SDC's block-port rule. ``make pnr`` of the ingress, the Pauli frame and the host
+       registers has not been run on this SDC
+   * - DR-19
+     - A combinational ready that passes through a unit gets the cycle less both neighbours' shares,
+       negative by construction under an even split. A plain register on a ready loses the beat sent
+       in the cycle after the receiver fills.
+     - medium
+     - A path from an input to an output of one unit is timed as one path, each side charging half
+       the skew, so the skew counts once. Such connections carry rows with their reasons in the
+       SDC, and the reset terms that made several readies pass through were moved out of the units.
+       Open until the units are laid out on this SDC.
+     - Port timing of every unit before placement against the SDC (not a make target). ``make pnr``
+       has not been run on this SDC except for the lane backend, which did not reach signoff
+   * - R10-1
+     - The SDC gave every input 1,000 ps and every output 1,000 ps outside the unit. A unit could
+       spend 1,604 ps from its flops to an output and the next unit 1,604 ps from its input to its
+       flops, so a path through both took 3,208 ps of the 2,604 ps cycle before the wire between
+       them, and ``make synth`` times the top only before placement.
+     - high
+     - For every connection the sender's share, a 150 ps top route and the receiver's share add up to
+       one cycle, split evenly unless a row of the SDC names another split with its reason. A port
+       named by several rows meets every row, and the SDC stops on a row that does not fit or names
+       a missing port. Open until the units are laid out on this SDC.
+     - The SDC's read check. ``make pnr`` of the units on this SDC has not been run
+   * - R10-2
+     - Inputs and outputs were timed from the ideal edge while the unit's own flops see the
+       propagated tree, so max input paths were optimistic by the unit's insertion delay (270 to
+       540 ps in the lane backend), and min input paths assumed a neighbour clocked at 40 ps, which
+       cost the backend up to 450 ps of hold buffers on every input.
+     - high
+     - Ports are timed against the propagated clock at a reference flop of the unit, so a neighbour
+       is clocked at the unit's own insertion delay at each corner, and the top balances the
+       reference flops within the skew allowance of 50 ps. ``sta.tcl`` fails a routed unit whose
+       flops lie more than the allowance from the reference. Open. The lane backend's tree spreads
+       218 to 404 ps at the fast corner after clock-tree synthesis, because its macro leaves come
+       late, so it cannot meet the allowance yet.
+     - ``make pnr PNR_UNITS=rk_lane_backend`` to clock-tree synthesis on this SDC (hold repair
+       3,435 buffers, all placed), and the clock-tree settings compared on one placement
