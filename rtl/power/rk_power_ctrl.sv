@@ -42,7 +42,9 @@ module rk_power_ctrl
   localparam int NO_TERM = 1 << (SLACK_W - 2);  // term of an empty place behind, above any limit
 
   // UNIT ENABLES
-  // Enables reset to ones so that every unit sees the reset and the first cycle after it.
+  // Enables reset to ones, so every unit is clocked from the second reset cycle on and in the first
+  // cycle after reset. The first reset cycle keeps the enables of the cycle before, because a reset
+  // term here would put the block's reset pin in front of every clock gate.
   logic [NUM_UNITS-1:0] en_r;
 
   always_ff @(posedge i_clk) begin
@@ -53,7 +55,7 @@ module rk_power_ctrl
     end
   end
 
-  assign o_unit_en = en_r | {NUM_UNITS{!i_rst_n}};
+  assign o_unit_en = en_r;
 
   // CYCLE STAMP
   // The count has one bit above the stamp. A listed stamp takes that bit from the count, less one
@@ -78,6 +80,17 @@ module rk_power_ctrl
     if (!gap[STAMP_W] && (|gap[STAMP_W-1:OFFSET_W-1])) return {1'b0, {(OFFSET_W - 1) {1'b1}}};
     if (gap[STAMP_W] && !(&gap[STAMP_W-1:OFFSET_W-1])) return {1'b1, {(OFFSET_W - 1) {1'b0}}};
     return gap[OFFSET_W-1:0];
+  endfunction
+
+  // Prefix OR and AND over the list places, bit k taken over bits k down to 0, in log depth
+  function automatic logic [STAMP_DEPTH-1:0] prefix_or(input logic [STAMP_DEPTH-1:0] bits);
+    for (int span = 1; span < STAMP_DEPTH; span *= 2) bits = bits | (bits << span);
+    return bits;
+  endfunction
+
+  function automatic logic [STAMP_DEPTH-1:0] prefix_and(input logic [STAMP_DEPTH-1:0] bits);
+    for (int span = 1; span < STAMP_DEPTH; span *= 2) bits = bits & ~((~bits) << span);
+    return bits;
   endfunction
 
   // LANE BUDGETS
@@ -125,6 +138,7 @@ module rk_power_ctrl
     logic [STAMP_DEPTH-1:0] leaving;
     logic [STAMP_DEPTH-1:0] starting;
     logic [STAMP_DEPTH-1:0] shifted;  // a leaving entry lies at or below
+    (* keep *) logic [STAMP_DEPTH-1:0] matched_below;  // with the committed id, at or below
     logic [STAMP_DEPTH-1:0] leaving_below;
     logic [STAMP_DEPTH-1:0] later;  // closed after the new close
     logic [STAMP_DEPTH-1:0] earlier;  // listed and not later
@@ -139,6 +153,7 @@ module rk_power_ctrl
     logic [STAMP_W:0] stamp_nxt[STAMP_DEPTH];
     logic [STAMP_DEPTH-1:0] engine_nxt;
     logic [POS_W-1:0] used_nxt;
+    logic [STAMP_DEPTH-1:0] past_end;  // places at or past used_nxt
     logic [STAMP_W:0] behind_stamp[1:BEHIND];
     logic [BEHIND:1] behind_valid;
     logic signed [SLACK_W-1:0] term_nxt[1:BEHIND];
@@ -164,18 +179,30 @@ module rk_power_ctrl
       for (int k = 0; k < STAMP_DEPTH; k++) listed[k] = POS_W'(k) < used_r[lane];
     end
 
+    // The commit start arrives late, so it gates the prefix of the matching entries and picks the
+    // end of the next list from the three counts it can give. The prefix is kept as a net, because
+    // synthesis does not see the late arrival and would fold the start into the chain below it.
     always_comb begin
-      logic below;
-      below = 1'b0;
+      logic [STAMP_DEPTH-1:0] matching;
+      logic [STAMP_DEPTH-1:0] past_same;
+      logic [STAMP_DEPTH-1:0] past_less;
+      logic [STAMP_DEPTH-1:0] past_more;
       for (int k = 0; k < STAMP_DEPTH; k++) begin
-        leaving[k] = listed[k] && i_commit_start[lane] && (id_r[lane][k] == i_commit_id[lane]);
-        starting[k] = listed[k] && i_job_start[lane] && (id_r[lane][k] == i_job_id[lane]);
-        below = below || leaving[k];
-        shifted[k] = below;
+        matching[k]  = listed[k] && (id_r[lane][k] == i_commit_id[lane]);
+        leaving[k]   = i_commit_start[lane] && matching[k];
+        starting[k]  = listed[k] && i_job_start[lane] && (id_r[lane][k] == i_job_id[lane]);
+        past_same[k] = POS_W'(k) >= used_r[lane];
+        past_less[k] = POS_W'(k) >= used_r[lane] - POS_W'(1);
+        past_more[k] = POS_W'(k) >= used_r[lane] + POS_W'(1);
       end
+      matched_below = prefix_or(matching);
+      shifted = matched_below & {STAMP_DEPTH{i_commit_start[lane]}};
       engine_mark = i_job_start[lane] ? starting : engine_r[lane];
-      kept = used_r[lane] - POS_W'(|leaving);
+      kept = used_r[lane] - POS_W'(shifted[STAMP_DEPTH-1]);
       used_nxt = kept + POS_W'(i_close_valid);
+      if (shifted[STAMP_DEPTH-1] == i_close_valid) past_end = past_same;
+      else if (shifted[STAMP_DEPTH-1]) past_end = past_less;
+      else past_end = past_more;
       list_load = i_close_valid || i_commit_start[lane] || i_job_start[lane];
     end
 
@@ -185,15 +212,14 @@ module rk_power_ctrl
     // Past that limit the compare is not transitive, so an entry counts as earlier only when every
     // entry below it does. The close then has one place and no entry is lost or held twice.
     always_comb begin
-      logic below_earlier;
-      below_earlier = 1'b1;
+      logic [STAMP_DEPTH-1:0] not_after;
       for (int k = 0; k < STAMP_DEPTH; k++) begin
         logic [STAMP_W:0] gap;
         gap = close_placed - stamp_r[lane][k];
-        earlier[k] = below_earlier && listed[k] && !(i_close_valid && gap[STAMP_W]);
-        later[k] = listed[k] && !earlier[k];
-        below_earlier = earlier[k];
+        not_after[k] = listed[k] && !(i_close_valid && gap[STAMP_W]);
       end
+      earlier = prefix_and(not_after);
+      later = listed & ~earlier;
       first_later[0] = !earlier[0];
       for (int k = 1; k < STAMP_DEPTH; k++) first_later[k] = earlier[k-1] && !earlier[k];
       first_later[STAMP_DEPTH] = earlier[STAMP_DEPTH-1];
@@ -242,9 +268,7 @@ module rk_power_ctrl
       end
 
       // An entry that moves can leave its mark behind in a place past the end of the list
-      for (int k = 0; k < STAMP_DEPTH; k++) begin
-        if (POS_W'(k) >= used_nxt) engine_nxt[k] = 1'b0;
-      end
+      engine_nxt &= ~past_end;
     end
 
     // The seven oldest windows behind the engine's own
@@ -299,14 +323,13 @@ module rk_power_ctrl
     assign past_own[lane] = count_r[lane] > own_limit_r[lane];
     assign past_behind[lane] = limit_behind_r[lane] && (spent[lane] > SPENT_W'(limit_r[lane]));
 
-    // The list, terms and least term load only while the lane holds a window. Every window that
-    // the engine counts is listed from its close until its commit starts, so the terms of an empty
-    // list are never read.
+    // The terms and least term load only while the lane holds a window. Every window that the
+    // engine counts is listed from its close until its commit starts, so the terms of an empty list
+    // are never read. The entries load in every cycle, because without a close, start or commit
+    // each one keeps its place, and an enable would hang on the late commit start.
     always_ff @(posedge i_clk) begin
-      if (list_load) begin
-        id_r[lane] <= id_nxt;
-        stamp_r[lane] <= stamp_nxt;
-      end
+      id_r[lane] <= id_nxt;
+      stamp_r[lane] <= stamp_nxt;
       if (used_r[lane] != '0) begin
         term_r[lane] <= term_nxt;
         tightest_r[lane] <= tightest_nxt;
@@ -381,7 +404,7 @@ module rk_power_ctrl
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_enables_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |-> &o_unit_en);
+  assert property (@(posedge i_clk) !i_rst_n ##1 !i_rst_n |-> &o_unit_en);
   a_enable_follows :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
       i_rst_n

@@ -88,6 +88,7 @@ module tb_power_ctrl
   int errors = 0;
   int cycles = 0;
   int since_reset = 0;
+  int reset_cycles = 0;  // of the current reset, this cycle included
   int last_close = 0;  // latest close listed since reset
   longint time_offset = 0;  // count less since_reset, set when the count is forced
   int offers = 0;
@@ -294,6 +295,7 @@ module tb_power_ctrl
     int last_limit;
 
     cycles++;
+    reset_cycles = rst_n ? 0 : reset_cycles + 1;
     if (cycles > WATCHDOG)
       $fatal(1, "TEST FAILED: watchdog at %0d cycles, jobs %0d and %0d", cycles, jobs_done[0],
              jobs_done[1]);
@@ -301,7 +303,8 @@ module tb_power_ctrl
     // The past-limit cases check the controller without the model
     if (!PAST_LIMIT) begin
       if (!rst_n) begin
-        if (unit_en !== '1) fail("enables low in reset");
+        // The first reset cycle keeps the enables of the cycle before
+        if (reset_cycles > 1 && unit_en !== '1) fail("enables low in reset");
         expect_en   = '1;
         since_reset = 0;
         last_close  = 0;
