@@ -8,6 +8,8 @@ lint_off -file "*syn/macros_bb.sv"
 // Configuration records are read field by field, so some fields of a copy stay unused.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/window/rk_window_intake.sv" -match "*'evt_active'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/window/rk_window_intake.sv" -match "*'evt_pending'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/host/rk_weight_config.sv" -match "*variable are not used: 'to'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/host/rk_weight_config.sv" -match "*variable are not used: 'from'*"
 // Ring pointers carry a wrap bit that only the full and empty compares use.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/window/rk_window_intake.sv" -match "*'evt_dptr'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/window/rk_window_intake.sv" -match "*'evt_eptr'*"

@@ -21,6 +21,7 @@ module rk_weight_config
     output patch_cfg_t [NUM_PATCHES-1:0]                 o_pending_cfg,
     output logic       [NUM_PATCHES-1:0]                 o_cfg_structural,
     output logic       [NUM_PATCHES-1:0]                 o_cfg_hold,
+    output logic       [NUM_PATCHES-1:0]                 o_cfg_waiting,
     // Reference judged with the start basis in force
     input  logic       [NUM_PATCHES-1:0]                 i_basis_taken,
     // Lane weight reads, index TYPE_X and TYPE_Z
@@ -81,7 +82,9 @@ module rk_weight_config
   logic done_r;
   logic error_r;
 
-  assign o_wcmd_ready = i_rst_n;
+  // Commands and seals are taken in every cycle. The top masks both readies with the unit enable,
+  // and a handshake in a reset cycle is cleared by the reset on both sides.
+  assign o_wcmd_ready = 1'b1;
   assign cmd_fire = i_wcmd_valid && o_wcmd_ready;
   assign cmd_weight = (i_wcmd.kind == WCMD_SPACE) || (i_wcmd.kind == WCMD_TIME);
   assign cmd_config = (i_wcmd.kind == WCMD_CONFIG);
@@ -89,7 +92,7 @@ module rk_weight_config
   // SEAL
   logic seal_fire;
 
-  assign o_seal_ready = i_rst_n;
+  assign o_seal_ready = 1'b1;
   assign seal_fire = i_seal_valid && o_seal_ready;
 
   always_comb begin
@@ -271,9 +274,29 @@ module rk_weight_config
   logic       [NUM_PATCHES-1:0] cfg_write;
   logic       [NUM_PATCHES-1:0] cfg_promote;
   patch_cfg_t [NUM_PATCHES-1:0] pending_kept;
+  patch_cfg_t [NUM_PATCHES-1:0] active_kept;
   patch_cfg_t [NUM_PATCHES-1:0] active_nxt;
   patch_cfg_t [NUM_PATCHES-1:0] pending_nxt;
   logic       [NUM_PATCHES-1:0] write_pending_nxt;
+  logic       [NUM_PATCHES-1:0] structural_r;
+  logic       [NUM_PATCHES-1:0] hold_r;
+
+  // Change flags of the next pending value against either next active value. They are kept as nets,
+  // because synthesis does not see the late idle input and would merge the promotion into them.
+  (* keep *)logic       [NUM_PATCHES-1:0] structural_if_kept;
+  (* keep *)logic       [NUM_PATCHES-1:0] hold_if_kept;
+  (* keep *)logic       [NUM_PATCHES-1:0] structural_if_promoted;
+  (* keep *)logic       [NUM_PATCHES-1:0] hold_if_promoted;
+
+  // A change of enable, distance or mode, and for the hold also of the start basis
+  function automatic logic structural_change(input patch_cfg_t to, input patch_cfg_t from);
+    return (to.enable != from.enable) || (to.distance != from.distance) ||
+        (to.single_round != from.single_round);
+  endfunction
+
+  function automatic logic hold_change(input patch_cfg_t to, input patch_cfg_t from);
+    return structural_change(to, from) || (to.basis != from.basis);
+  endfunction
 
   // A write on an idle patch comes into force even when it equals the configuration in force, so
   // that it no longer counts as a later write when a start takes the basis.
@@ -283,10 +306,6 @@ module rk_weight_config
       cfg_write[p] = cmd_fire && cmd_config && (i_wcmd.patch == patch_t'(p));
       cfg_promote[p] = (seal_fire && (i_seal_patch == patch_t'(p))) ||
           (i_patch_idle[p] && write_pending_r[p]);
-      o_cfg_structural[p] = (pending_r[p].enable != active_r[p].enable) ||
-          (pending_r[p].distance != active_r[p].distance) ||
-          (pending_r[p].single_round != active_r[p].single_round);
-      o_cfg_hold[p] = o_cfg_structural[p] || (pending_r[p].basis != active_r[p].basis);
 
       // A start that takes the basis clears it in the pending value too when nothing was written
       // since. A later write keeps its own basis.
@@ -295,16 +314,19 @@ module rk_weight_config
         pending_kept[p].basis = BASIS_NONE;
       end
 
-      active_nxt[p] = active_r[p];
+      active_kept[p] = active_r[p];
       if (i_basis_taken[p]) begin
-        active_nxt[p].basis = BASIS_NONE;
+        active_kept[p].basis = BASIS_NONE;
       end
-      if (cfg_promote[p]) begin
-        active_nxt[p] = pending_kept[p];
-      end
+      active_nxt[p] = cfg_promote[p] ? pending_kept[p] : active_kept[p];
 
       pending_nxt[p] = cfg_write[p] ? i_wcmd.cfg : pending_kept[p];
       write_pending_nxt[p] = cfg_write[p] || (write_pending_r[p] && !cfg_promote[p]);
+
+      structural_if_kept[p] = structural_change(pending_nxt[p], active_kept[p]);
+      hold_if_kept[p] = hold_change(pending_nxt[p], active_kept[p]);
+      structural_if_promoted[p] = structural_change(pending_nxt[p], pending_kept[p]);
+      hold_if_promoted[p] = hold_change(pending_nxt[p], pending_kept[p]);
     end
   end
 
@@ -315,16 +337,23 @@ module rk_weight_config
         active_r[p] <= CFG_RESET;
         pending_r[p] <= CFG_RESET;
         write_pending_r[p] <= 1'b0;
+        structural_r[p] <= 1'b0;
+        hold_r[p] <= 1'b0;
       end else begin
         active_r[p] <= active_nxt[p];
         pending_r[p] <= pending_nxt[p];
         write_pending_r[p] <= write_pending_nxt[p];
+        structural_r[p] <= cfg_promote[p] ? structural_if_promoted[p] : structural_if_kept[p];
+        hold_r[p] <= cfg_promote[p] ? hold_if_promoted[p] : hold_if_kept[p];
       end
     end
   end
 
-  assign o_active_cfg  = active_r;
+  assign o_active_cfg = active_r;
   assign o_pending_cfg = pending_r;
+  assign o_cfg_structural = structural_r;
+  assign o_cfg_hold = hold_r;
+  assign o_cfg_waiting = write_pending_r;
 
   // LANE TABLES
   for (genvar lane = 0; lane < NUM_TYPES; lane++) begin : g_table
@@ -369,8 +398,9 @@ module rk_weight_config
     end
   end
 
-  assign o_busy = (|scrubbing) || apply_busy || done_r || (|(i_patch_idle & write_pending_r)) ||
-      basis_armed;
+  // A written configuration of an idle patch wakes the unit from the top (o_cfg_waiting), so that
+  // the idle inputs do not reach the busy output.
+  assign o_busy = (|scrubbing) || apply_busy || done_r || basis_armed;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -402,6 +432,15 @@ module rk_weight_config
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_basis_taken));
 
   for (genvar p = 0; p < NUM_PATCHES; p++) begin : g_cfg_checks
+    a_structural_flag :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_cfg_structural[p] == structural_change(
+        pending_r[p], active_r[p]
+    ));
+    a_hold_flag :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cfg_hold[p] == hold_change(
+        pending_r[p], active_r[p]
+    ));
     a_settled_without_write :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         !write_pending_r[p] |-> (pending_r[p] == active_r[p]));

@@ -91,6 +91,7 @@ module rk_scd_top
   logic [NUM_PATCHES-1:0] ingress_idle;
   logic [NUM_PATCHES-1:0] stream_idle;
   logic [NUM_PATCHES-1:0] round_taken;
+  logic [NUM_PATCHES-1:0] cfg_waiting;
   stamp_t now;
 
   // INGRESS
@@ -352,6 +353,7 @@ module rk_scd_top
       .i_seal_patch    (seal_patch),
       .i_seal_seq      (seal_seq),
       .i_patch_idle    (ingress_idle & stream_idle),
+      .o_cfg_waiting   (cfg_waiting),
       .o_active_cfg    (active_cfg),
       .o_pending_cfg   (pending_cfg),
       .o_cfg_structural(cfg_structural),
@@ -464,7 +466,8 @@ module rk_scd_top
     unit_wake[UNIT_PEEL_Z] = peel_wake[TYPE_Z];
     unit_wake[UNIT_FRAME] = (|commit_valid) || frame_wake || clear_valid || lreq_valid;
     unit_wake[UNIT_WEIGHT] = wcmd_valid || seal_valid || (|apply_req) ||
-        unit_busy[UNIT_ENGINE_X] || unit_busy[UNIT_ENGINE_Z];
+        unit_busy[UNIT_ENGINE_X] || unit_busy[UNIT_ENGINE_Z] ||
+        (|(ingress_idle & stream_idle & cfg_waiting));
   end
 
   // A window waits for the budget from the cycle after the job list insert of its close to the

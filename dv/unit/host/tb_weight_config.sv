@@ -22,6 +22,7 @@ module tb_weight_config;
   patch_cfg_t [NUM_PATCHES-1:0] active_cfg, pending_cfg;
   logic [NUM_PATCHES-1:0] cfg_structural;
   logic [NUM_PATCHES-1:0] cfg_hold;
+  logic [NUM_PATCHES-1:0] cfg_waiting;
   logic [NUM_PATCHES-1:0] basis_taken;
   logic [NUM_TYPES-1:0] wt_rd_en;
   logic [NUM_TYPES-1:0][WT_ADDR_W-1:0] wt_rd_addr;
@@ -33,15 +34,17 @@ module tb_weight_config;
   logic busy;
 
   // CLOCK GATING AS IN THE TOP
-  // A taken basis does not wake the unit, as in the top.
+  // A taken basis does not wake the unit, as in the top. A written configuration of an idle patch
+  // does, and the enable keeps the value of the cycle before in the first reset cycle.
   logic en_r;
   logic unit_en;
   logic unit_clk;
   logic reader_active;
   logic wake;
 
-  assign wake = wcmd_valid || seal_valid || (|apply_req) || reader_active;
-  assign unit_en = en_r || !rst_n;
+  assign wake = wcmd_valid || seal_valid || (|apply_req) || reader_active ||
+      (|(patch_idle & cfg_waiting));
+  assign unit_en = en_r;
 
   always_ff @(posedge clk) begin
     if (!rst_n) en_r <= 1'b1;
@@ -72,6 +75,7 @@ module tb_weight_config;
       .o_pending_cfg   (pending_cfg),
       .o_cfg_structural(cfg_structural),
       .o_cfg_hold      (cfg_hold),
+      .o_cfg_waiting   (cfg_waiting),
       .i_basis_taken   (basis_taken),
       .i_wt_rd_en      (wt_rd_en),
       .i_wt_rd_addr    (wt_rd_addr),
