@@ -61,7 +61,7 @@ module rk_frame_lane
   logic on_support;
   logic [T_W-1:0] support_bit;
 
-  assign o_commit_ready = i_rst_n && (state_r != LANE_HOLD);
+  assign o_commit_ready = (state_r != LANE_HOLD);
   assign accept = i_commit_valid && o_commit_ready;
   assign take_header = accept && (i_commit.kind == COMMIT_HEADER);
   assign take_toggle = accept && (i_commit.kind == COMMIT_TOGGLE);

@@ -102,7 +102,9 @@ module rk_pauli_frame
   logic [NUM_PATCHES-1:0] invalid_r;
   logic clear;
 
-  assign o_clear_ready = i_rst_n;
+  // The readies carry no reset term. The top masks them with the unit enable, and a handshake in a
+  // reset cycle is cleared by the reset on both sides.
+  assign o_clear_ready = 1'b1;
   assign clear = i_clear_valid && o_clear_ready;
 
   // History merge at END
@@ -203,7 +205,7 @@ module rk_pauli_frame
   logic req_parity;
   logical_resp_t resp_nxt;
 
-  assign o_lreq_ready = i_rst_n && !outstanding_r;
+  assign o_lreq_ready = !outstanding_r;
   assign history_change = (|lane_sent) || clear;
 
   // Basis 0 (Z) reads the Z lane's history, basis 1 (X) the X lane's.
