@@ -116,8 +116,11 @@ module rk_host_regs
   logic      [            1:0] bresp_r;
   logic                        b_fire;
 
-  assign o_axil_awready = i_rst_n && !aw_held_r;
-  assign o_axil_wready = i_rst_n && !w_held_r;
+  // The top ANDs the three AXI4-Lite readies with i_rst_n at the block pins, so that they leave
+  // here from flops and the reset pin reaches them ahead of the reset tree. A handshake seen here in
+  // a reset cycle is cleared by the reset.
+  assign o_axil_awready = !aw_held_r;
+  assign o_axil_wready = !w_held_r;
   assign o_axil_bvalid = (wr_state_r == WR_RESP);
   assign o_axil_bresp = bresp_r;
   assign b_fire = o_axil_bvalid && i_axil_bready;
@@ -499,7 +502,7 @@ module rk_host_regs
   logic                   rd_frame;
   logic [     WORD_W-1:0] ar_word;
 
-  assign o_axil_arready = i_rst_n && !ar_held_r && !frame_wait_r && !rvalid_r;
+  assign o_axil_arready = !ar_held_r && !frame_wait_r && !rvalid_r;
   assign ar_word = word_of(i_axil_araddr);
   assign frame_read_start = i_axil_arvalid && o_axil_arready && (ar_word == FRAME_DATA_WORD);
   assign rd_word = word_of(ar_addr_r);
@@ -674,9 +677,6 @@ module rk_host_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_wcmd_valid && (o_wcmd.kind == WCMD_CONFIG) |->
       (o_wcmd.cfg.basis inside {BASIS_NONE, BASIS_X, BASIS_Z}));
-  a_no_ready_in_reset :
-  assert property (@(posedge i_clk)
-      !i_rst_n |-> !o_axil_awready && !o_axil_wready && !o_axil_arready);
 `endif
 
 endmodule

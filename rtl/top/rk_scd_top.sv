@@ -370,6 +370,9 @@ module rk_scd_top
 
   // HOST REGISTERS
   stat_events_t events;
+  logic axil_awready_raw;
+  logic axil_wready_raw;
+  logic axil_arready_raw;
   logic axil_bvalid_raw;
   logic axil_rvalid_raw;
   logic irq_raw;
@@ -378,18 +381,18 @@ module rk_scd_top
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_axil_awvalid (i_axil_awvalid),
-      .o_axil_awready (o_axil_awready),
+      .o_axil_awready (axil_awready_raw),
       .i_axil_awaddr  (i_axil_awaddr),
       .i_axil_awprot  (i_axil_awprot),
       .i_axil_wvalid  (i_axil_wvalid),
-      .o_axil_wready  (o_axil_wready),
+      .o_axil_wready  (axil_wready_raw),
       .i_axil_wdata   (i_axil_wdata),
       .i_axil_wstrb   (i_axil_wstrb),
       .o_axil_bvalid  (axil_bvalid_raw),
       .i_axil_bready  (i_axil_bready),
       .o_axil_bresp   (o_axil_bresp),
       .i_axil_arvalid (i_axil_arvalid),
-      .o_axil_arready (o_axil_arready),
+      .o_axil_arready (axil_arready_raw),
       .i_axil_araddr  (i_axil_araddr),
       .i_axil_arprot  (i_axil_arprot),
       .o_axil_rvalid  (axil_rvalid_raw),
@@ -421,8 +424,12 @@ module rk_scd_top
       .i_events       (events)
   );
 
-  // Valids and the interrupt drop in the first reset cycle, as the readies do, because the registers
-  // behind them clear only at the end of it.
+  // The AXI4-Lite readies are low in every reset cycle, and the valids and the interrupt drop in the
+  // first one, because the registers behind them clear only at its end. The gates take the block's
+  // reset pin ahead of the units' reset trees.
+  assign o_axil_awready = axil_awready_raw && i_rst_n;
+  assign o_axil_wready = axil_wready_raw && i_rst_n;
+  assign o_axil_arready = axil_arready_raw && i_rst_n;
   assign o_frm_tvalid = frm_tvalid_raw && i_rst_n;
   assign o_axil_bvalid = axil_bvalid_raw && i_rst_n;
   assign o_axil_rvalid = axil_rvalid_raw && i_rst_n;
@@ -499,8 +506,9 @@ module rk_scd_top
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_syn_tready_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |-> !o_syn_tready);
+  a_readies_in_reset :
+  assert property (@(posedge i_clk)
+      !i_rst_n |-> !(o_syn_tready || o_axil_awready || o_axil_wready || o_axil_arready));
   a_valids_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !(o_frm_tvalid || o_axil_bvalid || o_axil_rvalid || o_irq));
   a_frm_stable :

@@ -14,6 +14,7 @@ module tb_host_regs;
 
   // DUT PORTS
   logic awvalid, awready, wvalid, wready, bvalid, bready, arvalid, arready, rvalid, rready;
+  logic awready_raw, wready_raw, arready_raw;
   logic [AXIL_ADDR_W-1:0] awaddr, araddr;
   logic [AXIL_DATA_W-1:0] wdata, rdata;
   logic [3:0] wstrb;
@@ -47,22 +48,27 @@ module tb_host_regs;
     frame_clock_on <= !rst_n || frame_wake;
   end
 
+  // The top ANDs the readies with the reset at the block pins
+  assign awready = awready_raw && rst_n;
+  assign wready  = wready_raw && rst_n;
+  assign arready = arready_raw && rst_n;
+
   rk_host_regs dut (
       .i_clk          (clk),
       .i_rst_n        (rst_n),
       .i_axil_awvalid (awvalid),
-      .o_axil_awready (awready),
+      .o_axil_awready (awready_raw),
       .i_axil_awaddr  (awaddr),
       .i_axil_awprot  (3'b000),
       .i_axil_wvalid  (wvalid),
-      .o_axil_wready  (wready),
+      .o_axil_wready  (wready_raw),
       .i_axil_wdata   (wdata),
       .i_axil_wstrb   (wstrb),
       .o_axil_bvalid  (bvalid),
       .i_axil_bready  (bready),
       .o_axil_bresp   (bresp),
       .i_axil_arvalid (arvalid),
-      .o_axil_arready (arready),
+      .o_axil_arready (arready_raw),
       .i_axil_araddr  (araddr),
       .i_axil_arprot  (3'b000),
       .o_axil_rvalid  (rvalid),
