@@ -65,7 +65,10 @@ Every unit except the host registers and the power controller runs on its own ga
 enable one cycle after a wake (an input valid) or while it is busy. The top ANDs every input ready and
 every statistics pulse of a unit with its enable, so that nothing is accepted or counted while its clock
 is stopped. The weight tables stay clocked while either growth engine is busy, because the engines read
-them. All enables are forced high during reset.
+them. The enables reset to ones, so every unit is clocked from the second reset cycle on. The first
+reset cycle keeps the enables of the cycle before, because a reset term in the power controller would
+put the block's reset pin in front of every clock gate. A configuration written for an idle patch
+wakes the weight unit from the top, which ANDs both idle flags with the unit's ``o_cfg_waiting``.
 
 The Pauli frame registers the word that FRAME_DATA reads, so the host wakes the frame in the cycle of
 the read's AR handshake. The frame's clock then runs in the cycle in which the word is taken, and the
@@ -235,16 +238,19 @@ outputs still pass logic from a unit input, and we keep them because the paths a
      - ``o_busy``, ``o_patch_idle``
      - one enable bit and the first beat of the stream. Registering ``o_patch_idle`` would change
        when a patch counts as idle
-   * - ``rk_pauli_frame``, ``rk_host_regs``
-     - the stream and AXI4-Lite ready outputs
-     - gated by ``i_rst_n`` on purpose, so that nothing is accepted in reset
    * - ``rk_host_regs``
      - ``o_frame_wake``
      - the AR handshake and a compare of the AR address with FRAME_DATA. The frame takes the word
        in the next cycle, so the wake cannot wait for the registered address
    * - ``rk_weight_config``
-     - ``o_busy``, ``o_seal_ready``, ``o_wcmd_ready``, table read data
-     - two gate levels after a flop or the RAM wrapper
-   * - ``rk_power_ctrl``
-     - ``o_unit_en``
-     - an OR of busy and wake into the clock gates, which is the gating itself
+     - table read data
+     - two gate levels after the RAM wrapper
+
+Unit readies carry no reset term. The top masks each of them with the receiver's enable, a handshake
+between two units in a reset cycle is cleared by the reset of both, and the top ANDs the block's
+readies with ``i_rst_n`` at the pins, ahead of the units' reset trees.
+
+Where a late unit input picks between results, as the commit start does in the power controller's
+stamp list and the idle promotion does for the weight unit's change flags, the results are kept as
+nets (``keep``). The mapper does not see input arrival times, and without the boundary it folds the
+late input into the start of a long chain.
