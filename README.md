@@ -24,6 +24,9 @@ unit has its own clock gate, and nothing sweeps the lattice per round.
 
 - 64-bit AXI4-Stream syndrome ingress, one 8-beat packet per patch and round, with round-order checks,
   reference rounds, gap resynchronisation and a 16-packet round buffer with backpressure.
+- Prepared start: a one-shot start basis in PATCH_CFG tells the block that the next stream starts on
+  freshly prepared qubits. The prepared type takes a zero reference, its reference erasures and a
+  closed bottom in its first window, so it keeps the decoder's guarantee from the first round.
 - Sparse defect lists, per-patch and per-type defect rings, windowed and single-round modes, flush
   windows, cut bitmaps carried between windows.
 - Two decode lanes (X and Z graphs). A local predecoder resolves isolated pairs and boundary singles at
@@ -97,7 +100,7 @@ without coverage.
 | Top-level tests on the netlist (Verilator), self-checking against the model | pass | `gap_late_short` passes (31,473 cycles, both lanes, the predecoder, egress stalls and a logical readout, 139 s with its dump), `four_patch_d15` passes (60,134 cycles, four d = 15 patches at p = 0.1%, 72 windows, p99.9 latency 495 cycles, engine duty 9.6% (X) and 10.4% (Z), 267 s with its dump), netlist build 1,779 s and 4.9 GB, netlist of commit a851bce | `make gls-top`, `make power-quiet` |
 | Power at the slow corner before placement, `gap_late_short` on the netlist, 31,471 cycles | | 36.50 mW (internal 17.52, switching 0.20, leakage 18.79), macros 33.79 mW (92.6%), clock-gated units 35.20 mW (96.4%), logic shared with free-running flops 0.004 mW, netlist of commit a851bce | `make power` |
 | Quiet-chip power, same corner, four d = 15 patches at p = 0.1% (`four_patch_d15`), 60,134 cycles | | 48.61 mW (internal 29.48, switching 0.36, leakage 18.77), macros 45.33 mW (93.3%), clock-gated units 47.31 mW (97.3%), logic shared with free-running flops 0.004 mW, netlist of commit a851bce | `make power-quiet` |
-| Unit layouts | routed, no DRC, slack >= 0 | at the SDC's credit of 40 ps the compressor, the ingress, the weight table, the Pauli frame, the host registers and the power controller routed clean, the power controller on commit 73a6552; the window manager and the predecoder routed clean on commit a851bce; the lane backend failed twice in clock-tree synthesis (R8-5) (table below) | `make pnr`, `make pnr-sta` |
+| Unit layouts on the current SDC | routed, no DRC, slack >= 0 | none routed yet; the lane backend passed clock-tree synthesis and was stopped in detailed routing (table and notes below) | `make pnr`, `make pnr-sta` |
 
 The lint, test, coverage, residual, formal and planted-fault figures come from one `.ci/run` on a
 clean clone of commit f224633 with an empty HOME and the default job counts, on the 8-core machine
@@ -114,83 +117,48 @@ The units are the ingress, the defect compressor, the window manager, the local 
 (`rk_predecoder` with its array and stores), the lane backend (`rk_lane_backend`: the growth engine
 with the union-find tracker and the touched list, the peeler with the node RAM and the edge banks,
 and the commit merge), the Pauli frame, the weight table and configuration, the host registers and
-the power controller, each at full size. Every unit has one clock port, on which the SDC creates the
-clock. The three units of the lane backend gate their clocks inside from that port, so one
-clock-tree synthesis places the engine's flops and the peel unit's RAM registers, and the writes
-between them are internal. The top (clock gates of the other units and port gating) and the decode
-lane (`rk_decode_lane`: the predecoder's clock gate and the masking of its job ready) are not laid out
-on their own. The config sets the macro halo, utilization and clock leaves of the lane backend and the
-predecoder, which need room around their macros. Layout figures at 384 MHz, slow corner for setup and
-the worse corner for hold, with the neighbour credit of the SDC that each row was timed with (below
-the table):
+the power controller, each at full size. The top (clock gates of the other units and port gating)
+and the decode lane (`rk_decode_lane`: the predecoder's clock gate and the masking of its job
+ready) are not laid out on their own.
 
-| Unit | Cells | Area (µm²) | Utilization | Setup WNS | Setup TNS | Hold WNS | Router DRC | Routed | Credit |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| Defect compressor | 1,842 | 251 | 46% | +602.7 ps | 0 | +24.6 ps (slow) | 0 | yes, on this release's RTL | 40 ps |
-| Host registers and statistics | 9,361 | 1,259 | 43% | +170.0 ps | 0 | +38.4 ps (slow) | 0 | yes | 40 ps |
-| Ingress | 22,050 (1 macro) | 3,395 (macros 275) | 42% | +28.1 ps | 0 | +9.8 ps (fast) | 0 | yes | 40 ps |
-| Local predecoder (`rk_predecoder`), 5 µm macro halo, 25% | 24,642 (4 macros) | 4,302 (macros 1,101) | 26% | +539.8 ps | 0 | +20.9 ps (fast) | 0 | yes, on commit a851bce | 40 ps |
-| Lane backend (`rk_lane_backend`), 5 µm halo, 30% | 29,920 after synthesis (58 macros), 41,328 in clock-tree synthesis | 19,960 after synthesis | 31% | no violation at clock-tree synthesis | 0 | -251.4 ps at 2,805 endpoints after repair, placement estimate | | failed in clock-tree synthesis (two layouts, R8-5) | 40 ps |
-| Power and deadline controller | 24,913 | 3,234 | 41% | +139.7 ps | 0 | +51.2 ps (fast) | 0 | yes, on commit 73a6552, whose RTL is that of a851bce | 40 ps |
-| Pauli frame | 29,709 | 4,147 | 40% | +255.0 ps | 0 | +49.7 ps (fast) | 0 | yes, third layout | 40 ps (50 ps in the layout) |
-| Window manager | 41,164 (12 macros) | 9,122 (macros 3,302) | 42% | +21.0 ps (to `o_round_taken[1]`) | 0 | +33.4 ps (fast) | 0 | yes, on commit a851bce | 40 ps |
-| Weight table and configuration | 36,386 (4 macros) | 5,969 (macros 1,101) | 43% | +199.3 ps | 0 | +24.5 ps (fast) | 0 | yes, third layout | 40 ps (50 ps in the layout) |
+The SDC budgets every port of a unit so that the budgets add up at the top. What the integrator
+owes:
 
-Figures without a stage are the signoff STA of `make pnr` on the routed design with extracted
-parasitics. The default macro halo is 2 µm and the default utilization 40%. The ingress, the host
-registers, the Pauli frame and the weight table were laid out on commit f36c067, whose RTL of those
-units is this release's. The compressor was laid out again on f36c067 at 40 ps (2,546 s at one
-router thread beside other work), and its RTL has not changed since. The power controller was laid out
-on commit 73a6552, with the prefix of R9-1, in 8,679 s at 3 router threads beside other work (worst
-setup path at the list's stamp registers). The window manager (4,663 s) and the predecoder (2,350 s)
-were laid out on commit a851bce at 3 router threads each, side by side with the netlist build.
-The weight table, the Pauli frame and the commit unit were laid
-out with a credit of 50 ps and timed again at 40 ps with `make pnr-sta`, which gives their figures.
+| Term | Value |
+| --- | --- |
+| Clock | 2,604 ps (384 MHz), one domain |
+| Balanced tree | every unit's reference flop, and the integrator's flops at the block's ports, clocked within 50 ps of one common edge at every corner |
+| Route between two unit pins | 150 ps, buffers and the top's gates included |
+| Outside the block, every block port | 1,000 ps, route included, from or to the common edge |
+| Between two units | the sender's share, the route and the receiver's share make one cycle, split evenly (1,227 ps each) unless a row of the SDC names another split and its reason |
 
-The SDC credits a neighbouring unit with 40 ps of clock latency on min paths, the least over the
-routed units of a tree's earliest flop less its skew (R8-4 in the design review), and `make pnr`
-fails a unit whose own tree is below it.
+Ports are timed against the propagated clock at a reference flop of the unit, so a neighbour is
+clocked at the unit's own insertion delay at each corner. Each side of a port charges half of the
+skew, so a path that passes through a unit from an input to an output counts it once. The SDC stops
+on a row whose shares do not fit in a cycle or that names a missing port, and `sta.tcl` fails a
+routed unit with a flop further than 50 ps from its reference at either corner. `make pnr-sta` times
+routed units again against the SDC of the working tree.
 
-The window manager's fifth layout, on the RTL with the registered close entry of R8-15, routed clean.
-Its worst setup path now ends at `o_round_taken`, +21.0 ps, and `o_seal_valid` has
-+22.9 ps. Its fourth layout, on the same RTL, was stopped in detailed routing and did not count as an
-attempt. Its third layout, before the register, had shown -114.5 ps to `o_stamp_id`, and its second
--142.7 ps from `i_evt` to `o_evt_ready`, since removed by the skid buffer of R8-1.
+No unit has been routed on this SDC yet (known issues). The lane backend reached detailed routing
+on it, with 14 µm channels between its macros, four macros to a clock leaf and a tree buffer every
+50 µm (`syn/flow/config.mk`): clock-tree synthesis placed all of its 3,435 hold buffers, its tree
+spread 218 ps at the fast corner, and the router, which needs about 18 GB, was stopped beside other
+work. The table below gives the last layouts on the previous SDC, which timed ports from the ideal
+edge with a 40 ps neighbour credit on hold (R8-4 and R10-2 in the design review), so it does not
+show timing on this SDC. Setup at the slow corner, hold at the worse corner, signoff STA of `make
+pnr` on the routed design with extracted parasitics.
 
-The lane backend was laid out whole twice on commit f36c067, beside the compressor's layout and
-simulations. Both runs stopped in clock-tree synthesis, where the flow repairs
-hold and then legalizes the buffers it added:
-
-- First layout, two macros to a clock leaf: hold repair found 3,015 endpoints short, the worst at
-  -635.6 ps, and left -403.6 ps at the edge banks' write data. Detailed placement then could not
-  place 78 of the buffers it had added.
-- Second layout, from the same placement, with a leaf's macros kept within 20 µm of each other
-  (`CTS_MACRO_DIAMETER`): 2,805 endpoints, the worst at -530.2 ps, -251.4 ps left at the same pins,
-  and 52 buffers that could not be placed.
-
-The timing of the first run's tree shows two causes. The backend's inputs are timed with the 40 ps
-credit, while its own flops are clocked 270 to 540 ps after the edge at the fast corner, so each
-input path needs up to about 450 ps of hold buffers. And an edge-bank leaf drove two macros over a
-long wire, so their write clock arrived up to 962 ps after the edge, and the other subtrees were
-delayed to match it. A third layout needs an input credit for the backend that follows the top's
-balanced clock tree, or a shallower tree in the backend, with macro placement that leaves a leaf
-beside every macro. A layout at a reduced size was not tried, because the package fixes the node
-address fields for d = 15 and no smaller build of them has been elaborated or tested.
-
-Before the backend was laid out whole its units were laid out alone, with the SDC's shares of the
-lane RAM ports (since removed), one line each:
-
-- Engine unit, routed clean at the earlier credit of 500 ps: 18,522 cells (28 macros), setup
-  +192.9 ps, hold +22.2 ps, 5,910 s at 3 threads. Its first layout was stopped to free memory.
-- Commit unit, routed clean at 50 ps: 1,610 cells, setup +221.1 ps, hold +23.9 ps at 40 ps.
-- Peel unit, five layouts: the first three stopped in clock-tree synthesis (read data over its share,
-  hold repair at the buffer cap, a crash with one macro to a leaf), the fourth reached detailed
-  routing with one endpoint short after global routing, and the fifth, at 50 ps, left hold at
-  -404.4 ps at 2,408 endpoints and setup at -36.1 ps after global routing (R8-5).
-
-The config lets a run raise the flow's cap on repair buffers (`REPAIR_BUFFER_PERCENT`) and set the
-macros per clock leaf (`CTS_MACRO_CLUSTER_SIZE`) and their spread (`CTS_MACRO_DIAMETER`). A layout
-resumes from its last finished step when its sources have not changed.
+| Unit | Cells | Area (µm²) | Utilization | Setup WNS | Hold WNS | Router DRC | Routed |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| Defect compressor | 1,842 | 251 | 46% | +602.7 ps | +24.6 ps (slow) | 0 | yes |
+| Host registers and statistics | 9,361 | 1,259 | 43% | +170.0 ps | +38.4 ps (slow) | 0 | yes |
+| Ingress | 22,050 (1 macro) | 3,395 (macros 275) | 42% | +28.1 ps | +9.8 ps (fast) | 0 | yes |
+| Local predecoder | 24,642 (4 macros) | 4,302 (macros 1,101) | 26% | +539.8 ps | +20.9 ps (fast) | 0 | yes |
+| Lane backend | 29,920 after synthesis (58 macros) | 19,960 after synthesis | 31% | | -251.4 ps after repair, placement estimate | | failed in clock-tree synthesis twice (R8-5) |
+| Power and deadline controller | 24,913 | 3,234 | 41% | +139.7 ps | +51.2 ps (fast) | 0 | yes |
+| Pauli frame | 29,709 | 4,147 | 40% | +255.0 ps | +49.7 ps (fast) | 0 | yes |
+| Window manager | 41,164 (12 macros) | 9,122 (macros 3,302) | 42% | +21.0 ps | +33.4 ps (fast) | 0 | yes |
+| Weight table and configuration | 36,386 (4 macros) | 5,969 (macros 1,101) | 43% | +199.3 ps | +24.5 ps (fast) | 0 | yes |
 
 The gate-level runs take the flattened netlist of `make synth`, of the commits that the results
 table names. Icarus runs the reset from X (`make gls-reset`) with the installed ASAP7 cell models,
@@ -241,15 +209,19 @@ The rest of the list is here.
   Results are bit-exact, so only the schedule is affected, and the block-level latency target is met
   with room. What is left: the peeler's scan still spends a cycle on every visited entry, the next
   frontier is not prefetched during the fuse, and a union takes 3 cycles on the one node-RAM read port.
-- `make pnr` does not pass, because the lane backend, laid out whole at full size, failed twice in
-  clock-tree synthesis (R8-5 in the design review, layout notes above). Hold repair left 3,015 and
-  then 2,805 endpoints short, -403.6 and -251.4 ps after repair, and detailed placement could not
-  place 78 and 52 of the buffers it added. The backend's inputs are timed with the 40 ps neighbour
-  credit against flops clocked up to 540 ps after the edge, and an edge-bank clock leaf drove two
-  macros over a long wire. It needs an input credit that follows the top's balanced clock tree, or a
-  shallower tree in the backend, before a third layout. A layout at a reduced size was not tried.
-  Every other unit is routed clean on this release's RTL and timed at the 40 ps credit, the weight
-  table and the Pauli frame by `make pnr-sta` after their layouts at 50 ps.
+- `make pnr` does not pass. No unit has been routed on the current SDC, whose port budgets add up
+  at the top (R10-1 and R10-2 in the design review). Every unit must be laid out again on it. The
+  lane backend failed once more in clock-tree synthesis on it (82 hold buffers not placed), and then,
+  with rows in channels between its macros, passed clock-tree synthesis with all 3,435 hold buffers
+  placed, but its detailed router needs about 18 GB and was stopped beside other work, so it must
+  run alone on the machine. Its tree still spreads 218 ps at the fast corner and 264 ps at the slow
+  corner after clock-tree synthesis, against the 50 ps that the SDC's skew allowance and `sta.tcl`
+  allow, because the clock leaves of its macros come late, so even a routed backend fails signoff
+  until its macro leaves are fixed.
+- The weight unit stays clocked while a start basis is armed, from the write until the stream start
+  that takes it, because the basis-taken pulse from the ingress would otherwise be lost while its
+  clock is gated. A stream that runs with the next start's basis armed keeps the weight unit and its
+  table macros clocked throughout.
 - The touched-list charge of 45/16 cycles per entry is below the peel and clear of a worst-shaped
   window, which takes up to 5 cycles per entry and 11 per window (R4-8 and R8-12 in the design
   review). A charge that covers it made two Z windows of `four_patch_d15_long_seed104` overrun and
@@ -297,14 +269,13 @@ The rest of the list is here.
   resynchronisation it checks would not happen.
 - With the reach rule every defect of `predecoder_entries_d15` escalates, so that test no longer
   reaches the predecoder's 32-entry limit at the top level. The limit is checked in `tb_predecoder`.
-- The threshold run contradicts the guarantee that its rates rest on. At d = 7 two experiments with
-  4 faults failed because of three X (or three Z) flips in the first round of a stream, in the RTL
-  and the model alike, and `make threshold` now fails on it. The open bottom of a stream's first
-  window takes the ends of a first-round data chain as measurement errors of the reference when
-  that weighs no more, and the chain then stays in the patch (verification document, Threshold run).
-  With a measured reference 2, 3 and 3 first-round faults fail at d = 5, 7 and 9, and the four
-  `first_window_*` tests fail on it. The d = 7 and d = 9 rates do not separate either, because no
-  d = 9 experiment failed. That needs about 32 times the experiments, some 170 hours of simulation.
+- A stream with a measured reference does not keep the decoder's guarantee in its first window. The
+  open bottom takes the ends of a first-round data chain as measurement errors of the reference
+  when that weighs no more, and the chain then stays in the patch (verification document, Threshold
+  run). With a measured reference 2, 3 and 3 first-round faults give a logical failure at d = 5, 7
+  and 9, and the four `first_window_*` tests fail on it. A stream started with a basis in PATCH_CFG
+  (prepared start) keeps the guarantee for its prepared type, and the other type keeps the measured
+  reference's weakness.
 - `rk_engine_ports` stays at 89.2% of its branches over the unit and top tests that reach it. The
   points it misses belong to the engine's own clear, which the lane never runs because it sets
   `CLEAR_BY_LANE` (see Coverage closure in Verification).
