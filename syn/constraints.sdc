@@ -65,8 +65,8 @@ set uneven_connections {
     "flop-driven in the predecoder, passes through the backend to its wake"}
   {rk_lane_backend o_engine_wake rk_power_ctrl i_wake 2000 454
     "an OR of two valids passed through the backend, registered at once in the power controller"}
-  {rk_lane_backend o_commit_start rk_power_ctrl i_commit_start 1280 1174
-    "decoded from the correction in the commit merge, and the power controller removes the window from its list"}
+  {rk_lane_backend o_commit_start rk_power_ctrl i_commit_start 1600 854
+    "decoded from the correction in the commit merge, and the power controller's list removal is a prefix of log depth"}
   {rk_weight_config o_active_cfg rk_ingress i_active_cfg 450 2004
     "flop-driven in the weight unit, passes to the ingress busy and its round hold"}
   {rk_weight_config o_active_cfg rk_window_manager i_active_cfg 450 2004
