@@ -255,7 +255,7 @@ module tb_window_manager;
     m_resync_pending[p] = 0;
   endfunction
 
-  // Spec: only a reference that starts a stream with its first flag can be prepared
+  // Spec: the ingress tags only a reference that a host-caused start opens as prepared
   function automatic void model_open(int p, int round, bit [NUM_TYPES-1:0] prepared);
     m_open[p] = 1;
     m_count[p] = 0;
@@ -395,7 +395,7 @@ module tb_window_manager;
       if (m_open[p] || m_resync_pending[p]) model_resync(p, m_count[p], int'(e.stamp));
       // A round of a disabled patch opens no stream
       if (!e.final_round && active_cfg[p].enable)
-        model_open(p, int'(e.round), e.first ? e.prepared : '0);
+        model_open(p, int'(e.round), e.prepared);
     end else if (m_resync_pending[p] && !sealed) begin
       model_resync(p, m_count[p] + 1, int'(e.stamp));
     end else begin
@@ -638,8 +638,8 @@ module tb_window_manager;
         sorted_unique(own, 1 + $urandom_range(3), 256);
       end
       push_erasures(p, final_round, own, reference, src_round0[p]);
-      // The flag means nothing without first, and round 0 may still carry it.
-      prepared = src_round0[p];
+      // The compressor tags a round end with the types of its beat 0, so round 0's carries none.
+      prepared = '0;
     end else if (!gap) begin
       // A restart after a gap takes a measured reference
       prepared = src_basis[p];
