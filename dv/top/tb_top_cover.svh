@@ -250,3 +250,117 @@
 
   c_first_cycle_host :
   cover property (@(posedge clk) !cover_rst_n_r && rst_n && (axil_awvalid || axil_arvalid));
+
+  // PREPARED START
+  // Stream starts as the model judges them, by cause and basis. The cause comes from the model's
+  // state before the reference: a distance-change flush marks the reference, a final round leaves
+  // the stream closed on an enabled patch, and reset or a disable leaves it closed on a disabled one.
+  localparam int COVER_START_ENABLE = 0;
+  localparam int COVER_START_FINAL = 1;
+  localparam int COVER_START_DISTANCE = 2;
+  localparam int COVER_MEET_BEFORE = 8;  // T - H of a basis write in the closing packet's beats
+  localparam int COVER_MEET_AFTER = 14;  // H - T up to which a write can still meet the close
+
+  covergroup prepared_start_cg with function sample (int cause_basis);
+    coverpoint cause_basis {
+      bins enable_none = {3 * COVER_START_ENABLE + BASIS_NONE};
+      bins enable_x = {3 * COVER_START_ENABLE + BASIS_X};
+      bins enable_z = {3 * COVER_START_ENABLE + BASIS_Z};
+      bins final_none = {3 * COVER_START_FINAL + BASIS_NONE};
+      bins final_x = {3 * COVER_START_FINAL + BASIS_X};
+      bins final_z = {3 * COVER_START_FINAL + BASIS_Z};
+      bins distance_none = {3 * COVER_START_DISTANCE + BASIS_NONE};
+      bins distance_x = {3 * COVER_START_DISTANCE + BASIS_X};
+      bins distance_z = {3 * COVER_START_DISTANCE + BASIS_Z};
+    }
+  endgroup
+
+  prepared_start_cg prepared_start_cov = new;
+
+  int cover_starts[NUM_PATCHES];
+  int cover_seq[NUM_PATCHES];
+  bit cover_model_open[NUM_PATCHES];
+  bit cover_marked[NUM_PATCHES];
+  bit cover_after_final[NUM_PATCHES];
+  longint cover_close_tlast[NUM_PATCHES];
+  longint cover_basis_write[NUM_PATCHES];
+  logic cover_aw_held;
+  logic cover_w_held;
+  logic cover_prepared_erasures_r;
+  logic cover_basis_meets_close_r;
+
+  initial begin
+    for (int p = 0; p < NUM_PATCHES; p++) begin
+      cover_close_tlast[p] = -1_000_000;
+      cover_basis_write[p] = -1_000_000;
+    end
+  end
+
+  always @(posedge clk) begin
+    bit aw;
+    bit w;
+    bit [11:0] addr;
+    bit [31:0] data;
+    bit erasures;
+    bit meets;
+    erasures = 0;
+    meets = 0;
+    aw = axil_awvalid && axil_awready;
+    w = axil_wvalid && axil_wready;
+
+    // Basis writes by H, the later of their AW and W handshakes
+    if (!rst_n) begin
+      cover_aw_held <= 1'b0;
+      cover_w_held  <= 1'b0;
+    end else if ((aw || cover_aw_held) && (w || cover_w_held)) begin
+      addr = aw ? axil_awaddr : cover_aw_addr;
+      data = w ? axil_wdata : cover_w_data;
+      cover_aw_held <= 1'b0;
+      cover_w_held <= 1'b0;
+      for (int p = 0; p < NUM_PATCHES; p++) begin
+        if ({addr[11:2], 2'b00} == REG_PATCH_CFG + 12'(4 * p) &&
+            data[CFG_BASIS_LSB+:2] inside {BASIS_X, BASIS_Z}) begin
+          cover_basis_write[p] = cycle;
+          meets |= cycle - cover_close_tlast[p] <= COVER_MEET_AFTER;
+        end
+      end
+    end else begin
+      if (aw) cover_aw_held <= 1'b1;
+      if (w) cover_w_held <= 1'b1;
+    end
+
+    // Starts and closes as the model takes them
+    if (model != null && rst_n) begin
+      for (int p = 0; p < NUM_PATCHES; p++) begin
+        if (model.starts[p] < cover_starts[p]) cover_starts[p] = model.starts[p];
+        if (model.starts[p] != cover_starts[p] && model.start_basis[p] >= 0) begin
+          int cause = cover_marked[p] ? COVER_START_DISTANCE :
+              cover_after_final[p] ? COVER_START_FINAL : COVER_START_ENABLE;
+          prepared_start_cov.sample(3 * cause + model.start_basis[p]);
+          erasures |= model.start_basis[p] != BASIS_NONE && model.reference_erasures[p] != 0;
+        end
+        cover_starts[p] = model.starts[p];
+        if (cover_model_open[p] && !model.stream_open[p])
+          cover_after_final[p] = model.cfg_active[p].enable && !model.marked_reference[p];
+        if (!cover_model_open[p] && !model.stream_open[p] && !model.cfg_active[p].enable)
+          cover_after_final[p] = 0;
+        cover_model_open[p] = model.stream_open[p];
+        cover_marked[p] = model.marked_reference[p];
+        if (model.seq[p] != cover_seq[p] && model.jobs[p][0].size() != 0 &&
+            model.jobs[p][0][$].close_cycle >= 0) begin
+          cover_close_tlast[p] = model.jobs[p][0][$].close_cycle;
+          meets |= cover_close_tlast[p] - cover_basis_write[p] <= COVER_MEET_BEFORE &&
+              cover_close_tlast[p] >= cover_basis_write[p];
+        end
+        cover_seq[p] = model.seq[p];
+      end
+    end
+    cover_prepared_erasures_r <= erasures;
+    cover_basis_meets_close_r <= meets;
+  end
+
+  c_prepared_reference_erasures :
+  cover property (@(posedge clk) cover_prepared_erasures_r);
+
+  c_basis_write_meets_close :
+  cover property (@(posedge clk) cover_basis_meets_close_r);
