@@ -335,6 +335,27 @@ The figures of the full run are given under Threshold run below.
    * - ``prepared_single_round_d5``
      - prepared starts of both bases in single-round mode, then a mode change written with a basis,
        which keeps the stream and leaves the basis to the start after the next final round
+   * - ``prepared_basis_meets_close``
+     - a basis write at d = 5 placed from T - 2 to T + 30 and after the first update word around
+       the close of a stream's first window (fast, and slowed by an erasure flag), and from T - 2
+       to T + 14 around a final round whose next reference follows back to back (fast, and slowed).
+       The copy of the model that matches is kept where the order is free, and the next start must
+       take the basis (see Prepared start below)
+   * - ``prepared_last_window_back_to_back``
+     - design review case DR-15 at d = 7. A basis written after the last normal close or just
+       before the final round must be taken by the reference that follows the final round back to
+       back. Three of the five references carry a single measurement error on the prepared type,
+       at Z (1,0) or X (1,1), which a closed bottom behind a measured reference would turn into a
+       wrong readout
+   * - ``prepared_reference_erasures_d7``
+     - design review case DR-16. Four and six data qubits erased in the reference of a prepared
+       start at d = 7, each with an error that the prepared type sees, once with one of them
+       flagged again in round 0, for both bases. The prepared type must correct them
+   * - ``prepared_resync_first_window``
+     - a gap in the first window of a prepared stream, after 3, 2d - 1 and 0 window rounds. The
+       packet after the gap must be a measured reference, and a basis written before the gap must
+       stay pending through it, come into force at the new stream's first close and be taken after
+       the next final round
 
 Prepared start
 ~~~~~~~~~~~~~~
@@ -356,6 +377,18 @@ the model's own, because the specification does not settle them:
 
 No test reaches the first. The second is checked by the counters at the end of
 ``prepared_starts_d3`` and ``prepared_starts_d7``.
+
+A basis write that meets a window close is placed like any tracked write (see Testbench above). At
+a close in mid-stream the copies differ in PATCH_ACTIVE, which shows the basis after the window's
+first update word only when the closing window took the write, so the testbench reads PATCH_CFG
+and PATCH_ACTIVE there and charges a mismatch to the copy that expects other values. Either way the
+next start must take the basis. At a final round whose next reference follows back to back, the
+copy that takes the write first lets that reference take the basis, and the other leaves it armed
+for the start after. Which one is stated depends on L of the reference (Streams and round order in
+the interface specification), not on the bounds of Writes near a close. Behind a fast close the
+reference's TLAST is at T2 = T + 8 and L = T + 10, so the reference takes the basis for H <= T + 6,
+and for H = T + 7 when the write response came at H + 4. Behind a slow close only H <= T + 5 is
+stated. The copies are told apart by PATCH_CFG and PATCH_ACTIVE after the new stream's first close.
 
 At a prepared start the plant clears the errors that the prepared type sees, and flips on the
 reference's outcomes of that type stand for measurement noise that the block must ignore. The frame
@@ -1086,6 +1119,11 @@ ports (syndrome stream, frame updates, host bus and resets) are covergroups and 
      - ``irq_cause_cg`` (one bin per IRQ_STATUS bit, read by the host with the interrupt high),
        ``c_event_*`` for every counter event, the overflow counters (dropped packets, ring overflows,
        lost rounds) among them
+   * - prepared start
+     - ``prepared_start_cg`` (the start cause, enable, final round or distance change, with the basis
+       taken, none, X or Z, as the model judges each reference), ``c_prepared_reference_erasures``
+       (a prepared start whose reference flags erased qubits), ``c_basis_write_meets_close`` (a
+       PATCH_CFG write of a basis with H from T - 8 to T + 14 of a close of its patch)
    * - host, ports and resets
      - ``c_host_write_at_window_close``, ``frame_header_cg`` (status, flush, lane),
        ``c_syn_gap``, ``c_syn_late_or_duplicate``, ``c_syn_short_packet``, ``c_syn_long_packet``,

@@ -334,9 +334,9 @@
       for (int p = 0; p < NUM_PATCHES; p++) begin
         if (model.starts[p] < cover_starts[p]) cover_starts[p] = model.starts[p];
         if (model.starts[p] != cover_starts[p] && model.start_basis[p] >= 0) begin
-          int cause = cover_marked[p] ? COVER_START_DISTANCE :
-              cover_after_final[p] ? COVER_START_FINAL : COVER_START_ENABLE;
-          prepared_start_cov.sample(3 * cause + model.start_basis[p]);
+          prepared_start_cov.sample(3 * (cover_marked[p] ? COVER_START_DISTANCE :
+                                         cover_after_final[p] ? COVER_START_FINAL :
+                                         COVER_START_ENABLE) + model.start_basis[p]);
           erasures |= model.start_basis[p] != BASIS_NONE && model.reference_erasures[p] != 0;
         end
         cover_starts[p] = model.starts[p];

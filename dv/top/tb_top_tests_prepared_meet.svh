@@ -47,6 +47,11 @@ function automatic bit prepared_flip_from(int p, int basis, int d, qubit_bits_t 
   return flipped;
 endfunction
 
+// String literals of a ?: are padded to the longer one, so names are chosen here.
+function automatic string text_if(bit condition, string chosen, string otherwise = "");
+  return condition ? chosen : otherwise;
+endfunction
+
 function automatic int alternate_basis(int index);
   return (index % 2 == 0) ? BASIS_Z : BASIS_X;
 endfunction
@@ -179,8 +184,12 @@ task automatic basis_meets_window_close(int p, int basis, int offset, bit quiet,
       (offset == OFFSET_AFTER_HEADER) ? "the first update word" : offset_text(
           offset
       ),
-      quiet ? ", fast" : "",
-      busy ? ", busy" : ""
+      text_if(
+          quiet, ", fast"
+      ),
+      text_if(
+          busy, ", busy"
+      )
   );
   rk_syn_packet pkt;
   rk_syn_packet reference;
@@ -235,7 +244,9 @@ task automatic basis_meets_final(int p, int basis, int offset, bit busy);
       offset_text(
           offset
       ),
-      busy ? ", busy" : ", fast"
+      text_if(
+          busy, ", busy", ", fast"
+      )
   );
   rk_syn_packet final_round;
   rk_syn_packet reference;
@@ -416,8 +427,12 @@ task automatic test_prepared_last_window_back_to_back();
         basis_name(
             bases[k]
         ),
-        late_write[k] ? "just before the final round" : "in the last window",
-        single_error[k] ? "one reference measurement error" : "random reference noise and faults"
+        text_if(
+            late_write[k], "just before the final round", "in the last window"
+        ),
+        text_if(
+            single_error[k], "one reference measurement error", "random reference noise and faults"
+        )
     );
     $display("[%0d] last window: %s", cycle, what);
     send_rounds(p, late_write[k] ? 3 * d - 1 : 2 * d + 2);
@@ -498,7 +513,9 @@ task automatic test_prepared_reference_erasures();
         count_bits(
             erased[k]
         ),
-        (again[k] >= 0) ? ", one flagged again in round 0" : ""
+        text_if(
+            again[k] >= 0, ", one flagged again in round 0"
+        )
     );
     bit [15:0] key = plants[p].round;
     $display("[%0d] reference erasures: %s", cycle, what);

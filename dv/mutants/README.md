@@ -12,6 +12,10 @@ draws and leave the table only when they no longer build or their line is gone. 
 `enabled_units.txt`, whose own tests pass, run in CI. Survivors are either given a new test or waived
 in `waivers.txt` with a reason, at most two in all.
 
+Row 38 was not drawn. Its line is the ingress's basis-taken pulse, chosen so that the prepared start
+has a planted fault, and it takes the first operator of the list as a drawn line would. Its test is a
+top-level one, so it builds the top testbench.
+
 | Draw | Units | Rows | Seed |
 | --- | --- | --- | --- |
 | 1 | ingress 5, window 6, host 5, frame 3, power 2 | 1 to 21 | unit name |
@@ -20,3 +24,4 @@ in `waivers.txt` with a reason, at most two in all.
 | 4 | predecoder 4 | 32 to 35 | predecoder |
 | 5 | power 1, replacing row 21, whose line the budget rewrite removed | 36 | power-redraw |
 | 6 | window 1, replacing row 8, whose line went with the queued count | 37 | window-redraw |
+| 7 | ingress 1, placed on the prepared start, not drawn | 38 | none |
