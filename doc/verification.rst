@@ -326,7 +326,7 @@ The figures of the full run are given under Threshold run below.
      - the two d = 7 fault sets of the threshold run that failed at a stream's first window, each
        under a prepared start of the failing type, which must correct them
    * - ``prepared_first_window_random``
-     - 96 prepared streams at each of d = 5, 7 and 9 on four patches, the basis alternating, with 1
+     - 192 prepared streams at each of d = 5, 7 and 9 on four patches, the basis alternating, with 1
        to (d - 1)/2 random faults in the first window. No stream may end with a syndrome or a
        logical flip of its prepared type
    * - ``prepared_rmw_distance``
@@ -375,8 +375,14 @@ the model's own, because the specification does not settle them:
 - the events of the reference after a distance-change flush, which the defect counters count, are
   taken against zero outcomes for a prepared type.
 
-No test reaches the first. The second is checked by the counters at the end of
-``prepared_starts_d3`` and ``prepared_starts_d7``.
+No test reaches the first. The second is checked by the defect counters after every case of
+``prepared_starts_d3`` and ``prepared_starts_d7``, and the design differs there. It counts the
+events of that reference against the packet's measured outcomes for the prepared type (at d = 3
+with basis X, 7 X events where the model counts 3), so both tests fail on the counters and are
+listed as known issues. Every window and every register read of both tests matches the model. The model does not place a distance change
+against the round that becomes the new reference, so it does not model a reference that had left
+the round buffer before the change came into force and takes no basis. The tests write every change
+hundreds of cycles before that round.
 
 A basis write that meets a window close is placed like any tracked write (see Testbench above). At
 a close in mid-stream the copies differ in PATCH_ACTIVE, which shows the basis after the window's
@@ -402,6 +408,15 @@ erasure once.
 The two d = 7 sets of ``prepared_fault_sets_d7`` are those of Threshold run below, with the same
 round numbers. With a measured start both leave the model's frame with a syndrome on the failing
 type after the final round, and with the prepared start the model corrects both.
+
+The six tests ran on the top testbench built with ``COVERAGE=0`` from the RTL of commit 7a0b6fc.
+``prepared_fault_sets_d7``, ``prepared_first_window_random``, ``prepared_rmw_distance`` and
+``prepared_single_round_d5`` pass. In ``prepared_first_window_random`` none of the 576 prepared
+streams (192 at each distance) ended with a syndrome or a flip of its prepared type, and none of
+their measured types flipped after a readout decode either, which the test counts but does not
+require. ``prepared_starts_d3`` and ``prepared_starts_d7`` fail on the defect counters alone, as
+given above. The rest of the top-level suite passed on the same build, the four first-window tests
+of a measured start failing as listed.
 
 Budget cases
 ~~~~~~~~~~~~
