@@ -13,13 +13,15 @@ function automatic stab_bits_t corner_reference_error(int basis);
 endfunction
 
 // Reference of the next stream on qubits prepared for a basis, built but not offered. The prepared
-// type's outcomes carry the given measurement noise, random noise when none is given.
+// type's outcomes carry the given measurement noise, random noise when none is given, and none at
+// all for a noiseless reference.
 function automatic rk_syn_packet prepared_reference(int p, int basis, int pattern,
-                                                    stab_bits_t noise = '0);
+                                                    stab_bits_t noise = '0, bit noiseless = 0);
   int d = model.cfg_active[p].distance;
   bit [15:0] key = plants[p].round;
   plants[p].set_distance(d);
-  if (basis != BASIS_NONE && noise == 0) noise = random_outcomes(test_rng, prepared_type(basis), d);
+  if (basis != BASIS_NONE && noise == 0 && !noiseless)
+    noise = random_outcomes(test_rng, prepared_type(basis), d);
   plants[p].prepare(basis, noise);
   place_first_window(p, d, basis, pattern, key);
   return plants[p].next_round(1, 0);
@@ -561,16 +563,21 @@ task automatic gap_reference(int p, int skipped, int stype, stab_bits_t measurem
     error($sformatf("%s: the model prepared the stream after the gap", what));
 endtask
 
-// A prepared stream of the first basis resynchronises in its first window. A basis written before
-// the gap must stay pending through it, come into force at the new stream's first close and be
-// taken after the next final round.
-task automatic resync_case(int p, int basis, int pattern, int before_gap, int skipped, int written,
-                           qubit_bits_t flags);
-  int d = model.cfg_active[p].distance;
+// A prepared stream of the first basis resynchronises in its first window. The stream starts after
+// an enable, a final round or a distance change from another distance. A basis written before the
+// gap must stay pending through it, come into force at the new stream's first close and be taken
+// after the next final round. The reference after a distance change is noiseless, because the
+// defect counters count it and the specification leaves its prepared type's events open.
+task automatic resync_case(int p, int d, int basis, start_cause_e cause, int pattern,
+                           int before_gap, int skipped, int written, qubit_bits_t flags);
+  int other = (d == 5) ? 7 : 5;
   string what = $sformatf(
-      "prepared %s, gap after %0d window rounds, basis %s written",
+      "prepared %s after %s, gap after %0d window rounds, basis %s written",
       basis_name(
           basis
+      ),
+      cause_name(
+          cause
       ),
       before_gap,
       basis_name(
@@ -580,8 +587,26 @@ task automatic resync_case(int p, int basis, int pattern, int before_gap, int sk
   rk_syn_packet reference;
   rk_syn_packet pkt;
   $display("[%0d] resynchronisation: %s", cycle, what);
-  configure(p, 1, 0, d, 0, 0, basis);
-  start_stream(p, basis, pattern, reference);
+  case (cause)
+    CAUSE_ENABLE: begin
+      configure(p, 0, 0, d);
+      configure(p, 1, 0, d, 0, 0, basis);
+    end
+    CAUSE_DISTANCE: begin
+      configure(p, 1, 0, other);
+      start_stream(p, BASIS_NONE, 0, reference);
+      check_start(p, BASIS_NONE, reference, {what, ", measured stream before"});
+      wait_cycles(ROUND_CYCLES);
+      send_rounds(p, 2);
+      wait_quiet();
+      configure(p, 1, 0, d, 0, 0, basis);
+      check_cfg_reads(p, {what, ", distance pending"});
+      rounds_until_flush(p);
+    end
+    default: configure(p, 1, 0, d, 0, 0, basis);
+  endcase
+  reference = prepared_reference(p, basis, pattern, '0, cause == CAUSE_DISTANCE);
+  offer(reference);
   check_start(p, basis, reference, what);
   if (written != BASIS_NONE) begin
     write_reg(REG_PATCH_CFG + 12'(4 * p), cfg_word(1, 0, d, predecoder_patches[p], 0, written));
@@ -628,10 +653,14 @@ task automatic test_prepared_resync_first_window();
   configure(p, 1, 0, d);
   wait_ready();
   set_noise(p, 0, 0);
-  resync_case(p, BASIS_Z, PATTERN_BOUNDARY | PATTERN_ERASURE, 3, 3, BASIS_X, 256'(1) << qubit(2, 2
+  resync_case(p, d, BASIS_Z, CAUSE_ENABLE, PATTERN_BOUNDARY | PATTERN_ERASURE, 3, 3, BASIS_X,
+              256'(1) << qubit(2, 2));
+  resync_case(p, d, BASIS_X, CAUSE_ENABLE, PATTERN_BOUNDARY | PATTERN_ERASURE, 2 * d - 1, 2,
+              BASIS_NONE, '0);
+  resync_case(p, d, BASIS_Z, CAUSE_FINAL, PATTERN_ERASURE, 0, 2, BASIS_Z, 256'(1) << qubit(1, 1));
+  resync_case(p, d, BASIS_Z, CAUSE_DISTANCE, PATTERN_BOUNDARY, 2, 1, BASIS_X, '0);
+  resync_case(p, d, BASIS_X, CAUSE_DISTANCE, PATTERN_BOUNDARY, 0, 4, BASIS_Z, 256'(1) << qubit(3, 1
               ));
-  resync_case(p, BASIS_X, PATTERN_BOUNDARY | PATTERN_ERASURE, 2 * d - 1, 2, BASIS_NONE, '0);
-  resync_case(p, BASIS_Z, PATTERN_ERASURE, 0, 2, BASIS_Z, 256'(1) << qubit(1, 1));
   drain();
   if (prepared_flips != 0) error($sformatf("%0d prepared streams flipped", prepared_flips));
 endtask
