@@ -352,10 +352,11 @@ The figures of the full run are given under Threshold run below.
        start at d = 7, each with an error that the prepared type sees, once with one of them
        flagged again in round 0, for both bases. The prepared type must correct them
    * - ``prepared_resync_first_window``
-     - a gap in the first window of a prepared stream, after 3, 2d - 1 and 0 window rounds. The
-       packet after the gap must be a measured reference, and a basis written before the gap must
-       stay pending through it, come into force at the new stream's first close and be taken after
-       the next final round
+     - a gap in the first window of five prepared streams at d = 5, started after an enable, a
+       final round and a distance change, after 0 to 2d - 1 window rounds. The packet after the gap
+       must be a measured reference whose measurement error and erasure flags count as measured,
+       and a basis written before the gap must stay pending through it, come into force at the new
+       stream's first close and be taken after the next final round
 
 Prepared start
 ~~~~~~~~~~~~~~

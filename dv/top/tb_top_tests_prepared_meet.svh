@@ -13,15 +13,13 @@ function automatic stab_bits_t corner_reference_error(int basis);
 endfunction
 
 // Reference of the next stream on qubits prepared for a basis, built but not offered. The prepared
-// type's outcomes carry the given measurement noise, random noise when none is given, and none at
-// all for a noiseless reference.
+// type's outcomes carry the given measurement noise, random noise when none is given.
 function automatic rk_syn_packet prepared_reference(int p, int basis, int pattern,
-                                                    stab_bits_t noise = '0, bit noiseless = 0);
+                                                    stab_bits_t noise = '0);
   int d = model.cfg_active[p].distance;
   bit [15:0] key = plants[p].round;
   plants[p].set_distance(d);
-  if (basis != BASIS_NONE && noise == 0 && !noiseless)
-    noise = random_outcomes(test_rng, prepared_type(basis), d);
+  if (basis != BASIS_NONE && noise == 0) noise = random_outcomes(test_rng, prepared_type(basis), d);
   plants[p].prepare(basis, noise);
   place_first_window(p, d, basis, pattern, key);
   return plants[p].next_round(1, 0);
@@ -566,8 +564,8 @@ endtask
 // A prepared stream of the first basis resynchronises in its first window. The stream starts after
 // an enable, a final round or a distance change from another distance. A basis written before the
 // gap must stay pending through it, come into force at the new stream's first close and be taken
-// after the next final round. The reference after a distance change is noiseless, because the
-// defect counters count it and the specification leaves its prepared type's events open.
+// after the next final round. The reference after a distance change carries measurement noise on
+// the prepared type, which the defect counters count from its measured outcomes.
 task automatic resync_case(int p, int d, int basis, start_cause_e cause, int pattern,
                            int before_gap, int skipped, int written, qubit_bits_t flags);
   int other = (d == 5) ? 7 : 5;
@@ -605,7 +603,7 @@ task automatic resync_case(int p, int d, int basis, start_cause_e cause, int pat
     end
     default: configure(p, 1, 0, d, 0, 0, basis);
   endcase
-  reference = prepared_reference(p, basis, pattern, '0, cause == CAUSE_DISTANCE);
+  reference = prepared_reference(p, basis, pattern);
   offer(reference);
   check_start(p, basis, reference, what);
   if (written != BASIS_NONE) begin
