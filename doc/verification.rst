@@ -419,6 +419,20 @@ require. ``prepared_starts_d3`` and ``prepared_starts_d7`` fail on the defect co
 given above. The rest of the top-level suite passed on the same build, the four first-window tests
 of a measured start failing as listed.
 
+The four tests of meetings, back-to-back references, reference erasures and gaps
+(``prepared_basis_meets_close``, ``prepared_last_window_back_to_back``,
+``prepared_reference_erasures_d7`` and ``prepared_resync_first_window``) ran on the top testbench
+built with coverage from the RTL of commit 61ab017, and all four pass. Every one of the 31 basis
+writes of ``prepared_basis_meets_close`` was told apart by the two copies, 7 of them in a band
+where the order is free. The write response came at H + 5 in every case, so the weight unit woke
+for each write, and the write at T + 7 behind a fast close left the basis to the start after. A
+write at T + 7 with the weight unit awake was not reached. On the same build the six earlier
+prepared-start tests, ``write_meets_close``, ``smoke_d3``, ``distance_change``,
+``gap_late_short`` and ``reset_traffic`` passed. ``make test`` and ``make coverage`` were not run
+on it. In the data of those runs every bin of ``prepared_start_cg``, ``c_prepared_reference_erasures``
+and ``c_basis_write_meets_close`` was hit, and the new tests alone hit every bin but a distance
+change with basis none, which ``prepared_rmw_distance`` hits.
+
 Budget cases
 ~~~~~~~~~~~~
 
