@@ -88,11 +88,12 @@ long: $(LONG_TESTS:%=top-%)
 
 # Stratified logical failure rate of use case 3, also kept out of CI. An entry is
 # d:first k:last k:experiments[:seed], and every stratum k runs as its own simulation, longest first.
-# The strata up to (d - 1)/2 faults count as never failing on the decoder's guarantee and run only to
-# back it. The rest go where the weight is, at and just above (d + 1)/2 faults, because there the
-# d = 7 strata set the upper bound and the d = 5 strata the lower one. The seed 2 entries were planned
-# after the seed 1 runs. A stratum that runs again must take another seed, or it repeats the same
-# experiments.
+# Half of the experiments are Z-basis and half X-basis memory experiments with a prepared start. The
+# strata up to (d - 1)/2 faults count as never failing on the decoder's guarantee and run only to
+# back it. The rest go where the weight is, at and just above (d + 1)/2 faults. The strata were
+# planned for the measured start, the seed 2 entries after the seed 1 runs. A stratum that runs
+# again must take another seed, or it repeats the same experiments. TOP_BUILT=1 takes the testbench
+# already built, and the figures come from a build with COVERAGE=0.
 THRESHOLD_STRATA ?= 7:4:4:50000 7:5:5:40000 5:3:3:40000 7:4:4:50000:2 7:6:6:27000 5:4:4:25000 \
                     7:7:7:18000 7:8:8:11000 5:5:5:10000 9:5:9:8000:2 7:9:9:5000 5:6:6:5000 \
                     9:4:4:5000:2 7:3:3:5000:2 5:2:2:5000:2 7:10:10:3000 5:7:7:3000 \
@@ -100,7 +101,7 @@ THRESHOLD_STRATA ?= 7:4:4:50000 7:5:5:40000 5:3:3:40000 7:4:4:50000:2 7:6:6:2700
                     5:1:2:500 7:1:3:500 9:1:4:500
 THRESHOLD_P ?= 0.001
 
-threshold: build-tb_top
+threshold: $(if $(TOP_BUILT),,build-tb_top)
 	@rm -f $(BUILD)/tb_top/threshold_d*_k*.log
 	@for entry in $(THRESHOLD_STRATA); do \
 	  IFS=: read d first last runs seed <<< "$$entry"; \

@@ -8,9 +8,10 @@ import sys
 import numpy as np
 
 STRATUM = re.compile(
-    r"^STRATUM d (\d+) k (\d+) locations (\d+) rounds (\d+) experiments (\d+) rtl (\d+) model (\d+)"
+    r"^STRATUM d (\d+) k (\d+) basis ([XZ]) locations (\d+) rounds (\d+) experiments (\d+) "
+    r"rtl (\d+) model (\d+) measured rtl (\d+) model (\d+)"
 )
-FAILED = re.compile(r"^FAILED d (\d+) k \d+ patch \d+ first round \d+:(.*)")
+FAILED = re.compile(r"^FAILED d (\d+) k \d+ basis ([XZ]) patch \d+ experiment \d+ first round \d+:(.*)")
 
 
 def binomial(n, k, p):
@@ -20,6 +21,9 @@ def binomial(n, k, p):
     return math.exp(log + k * math.log(p) + (n - k) * math.log1p(-p))
 
 
+# Per distance and k, summed over both bases: experiments, failures of the prepared type in the
+# design and the model, flips of the measured type in the design and the model. The same per basis
+# under "basis".
 def read_logs(paths):
     strata = {}
     problems = []
@@ -29,28 +33,36 @@ def read_logs(paths):
             text = log.read()
         if not re.search(r"^TEST PASSED", text, re.M):
             problems.append(f"{path}: the run did not pass")
+        if not re.search(r"^STRATUM ", text, re.M):
+            problems.append(f"{path}: no stratum")
         for line in text.splitlines():
             if FAILED.match(line):
                 failed.append(line)
             match = STRATUM.match(line)
             if not match:
                 continue
-            d, k, n, rounds, runs, rtl, model = map(int, match.groups())
-            entry = strata.setdefault(d, {"locations": n, "rounds": rounds, "k": {}})
-            old_runs, old_rtl, old_model = entry["k"].get(k, (0, 0, 0))
-            entry["k"][k] = (old_runs + runs, old_rtl + rtl, old_model + model)
+            d, k = int(match.group(1)), int(match.group(2))
+            basis = match.group(3)
+            n, rounds = int(match.group(4)), int(match.group(5))
+            counts = [int(x) for x in match.groups()[5:]]
+            entry = strata.setdefault(d, {"locations": n, "rounds": rounds, "k": {},
+                                          "basis": {"Z": {}, "X": {}}})
+            for table in (entry["k"], entry["basis"][basis]):
+                old = table.get(k, [0] * 5)
+                table[k] = [a + b for a, b in zip(old, counts)]
     return strata, problems, failed
 
 
 # A Z flip and an outcome flip of an X plaquette (type 0) lie on one graph, an X flip and a type 1
-# outcome flip on the other. A failure with at most (d - 1)/2 faults on each graph breaks the guarantee.
+# outcome flip on the other. Basis Z prepares the Z plaquettes, basis X the X plaquettes. A failure
+# with at most (d - 1)/2 faults on the prepared type's graph breaks the guarantee.
 def small_failures(failed):
     small = []
     for line in failed:
         match = FAILED.match(line)
-        d, faults = int(match.group(1)), match.group(2).split()
-        z = sum(":Z(" in f or ":M(0," in f for f in faults)
-        if max(z, len(faults) - z) <= (d - 1) // 2:
+        d, basis, faults = int(match.group(1)), match.group(2), match.group(3).split()
+        marks = (":X(", ":M(1,") if basis == "Z" else (":Z(", ":M(0,")
+        if sum(any(m in f for m in marks) for f in faults) <= (d - 1) // 2:
             small.append(line)
     return small
 
@@ -62,38 +74,31 @@ def small_failures(failed):
 # because the rate's upper bound is set by those strata, and their worst-case draws put it about 1.5
 # times higher than needed for 95% coverage. Strata not run count as always failing in the upper bound.
 # Strata up to entry["zero"] are taken as never failing, on the decoder's guarantee.
-def draws(entry, p, samples, rng, scale=1.0):
+def draws(entry, p, samples, rng):
     n = entry["locations"]
     zero = entry.get("zero", 0)
-    ks = sorted(k for k in entry["k"] if k > zero)
+    run = {k for k, counts in entry["k"].items() if counts[0] > 0}
+    ks = sorted(k for k in run if k > zero)
     weights = np.array([binomial(n, k, p) for k in ks])
-    runs = np.array([entry["k"][k][0] for k in ks], dtype=float) * scale
-    fails = np.array([entry["k"][k][1] for k in ks], dtype=float) * scale
+    runs = np.array([entry["k"][k][0] for k in ks], dtype=float)
+    fails = np.array([entry["k"][k][1] for k in ks], dtype=float)
     point = float(np.sum(weights * fails / runs))
     fraction = rng.beta((fails + 0.5)[:, None], (runs - fails + 0.5)[:, None], (len(ks), samples))
     lower = np.where(fails[:, None] > 0, fraction, 0.0)
     last = ks[-1] if ks else zero
-    missing = [k for k in range(zero + 1, last) if k not in entry["k"]]
+    missing = [k for k in range(zero + 1, last) if k not in run]
     tail = 1.0 - sum(binomial(n, k, p) for k in range(last + 1))
     tail += sum(binomial(n, k, p) for k in missing)
     return point, weights @ lower, weights @ fraction + max(tail, 0.0), missing
 
 
-def combine(entry, p, samples, rng, scale=1.0):
-    point, lower, upper, missing = draws(entry, p, samples, rng, scale)
+def combine(entry, p, samples, rng):
+    point, lower, upper, missing = draws(entry, p, samples, rng)
     return point, float(np.percentile(lower, 2.5)), float(np.percentile(upper, 97.5)), missing
 
 
-# Experiments that would separate two distances, if every stratum of both ran `scale` times as often
-# and kept its failure fraction. Returns the smallest power-of-two-halves scale that separates them.
-def separating_scale(low_entry, high_entry, p, samples, rng):
-    for step in range(0, 41):
-        scale = 2.0 ** (step / 2)
-        _, low, _, _ = combine(low_entry, p, samples, rng, scale)
-        _, _, high, _ = combine(high_entry, p, samples, rng, scale)
-        if low / low_entry["rounds"] > high / high_entry["rounds"]:
-            return scale
-    return None
+def overlap(a, b):
+    return a[1] <= b[2] and b[1] <= a[2]
 
 
 def main():
@@ -106,24 +111,29 @@ def main():
     args = parser.parse_args()
 
     strata, problems, failed = read_logs(args.logs)
+    for line in small_failures(failed):
+        problems.append("at most (d - 1)/2 faults on the prepared type's graph: " + line)
     if args.guarantee:
         for d in strata:
             strata[d]["zero"] = (d - 1) // 2
-        for line in small_failures(failed):
-            problems.append("at most (d - 1)/2 faults of each type: " + line)
     rng = np.random.default_rng(1)
     results = {}
     for d in sorted(strata):
         entry = strata[d]
         n, rounds, zero = entry["locations"], entry["rounds"], entry.get("zero", 0)
         print(f"d = {d}: {rounds} rounds, {n} fault locations, {n * args.p:.2f} faults expected")
-        print("  k  weight      experiments  rtl  model  failure fraction")
+        print("  k  weight      experiments  Z      X      rtl  model  failure fraction"
+              "  measured flips rtl  model")
         for k in sorted(entry["k"]):
-            runs, rtl, model = entry["k"][k]
-            print(f"  {k:<2} {binomial(n, k, args.p):.4e}  {runs:>11}  {rtl:>3}  {model:>5}  {rtl / runs:.4f}")
-            if rtl != model:
-                problems.append(f"d = {d} k = {k}: {rtl} failures in the design, {model} in the model")
-            if k <= zero and (rtl or model):
+            runs, rtl, model, flips_rtl, flips_model = entry["k"][k]
+            z_runs = entry["basis"]["Z"].get(k, [0])[0]
+            x_runs = entry["basis"]["X"].get(k, [0])[0]
+            print(f"  {k:<2} {binomial(n, k, args.p):.4e}  {runs:>11}  {z_runs:>5}  {x_runs:>5}  "
+                  f"{rtl:>3}  {model:>5}  {rtl / max(runs, 1):<16.4f}  {flips_rtl:>18}  {flips_model:>5}")
+            if rtl != model or flips_rtl != flips_model:
+                problems.append(f"d = {d} k = {k}: {rtl} failures and {flips_rtl} measured flips in "
+                                f"the design, {model} and {flips_model} in the model")
+            if k <= (d - 1) // 2 and (rtl or model):
                 problems.append(f"d = {d} k = {k}: a failure at or below (d - 1)/2 faults")
         if zero:
             print(f"  strata 1 to {zero} taken as 0 on the decoder's guarantee")
@@ -132,35 +142,41 @@ def main():
             print(f"  strata {missing} not run, counted as always failing")
         results[d] = (point / rounds, low / rounds, high / rounds)
         print(f"  per round: {point / rounds:.3e} (95% interval {low / rounds:.3e} to {high / rounds:.3e})")
+        for basis in ("Z", "X"):
+            part = {"locations": n, "rounds": rounds, "zero": zero, "k": entry["basis"][basis]}
+            if part["k"]:
+                print(f"  basis {basis} alone: {combine(part, args.p, 1000, rng)[0] / rounds:.3e} per round")
 
+        # Flips of the measured type, whose first window keeps the open bottom and has no guarantee
+        flips = {"locations": n, "rounds": rounds,
+                 "k": {k: [c[0], c[3]] for k, c in entry["k"].items()}}
+        point, low, high, _ = combine(flips, args.p, args.samples, rng)
+        print(f"  beside the rate, flips of the measured type: {sum(c[3] for c in entry['k'].values())}, "
+              f"{point / rounds:.3e} per round (95% interval {low / rounds:.3e} to {high / rounds:.3e}, "
+              "no stratum taken as 0)")
+
+    # Equal point estimates, such as two distances without a failure, are not an error.
     distances = sorted(results)
-    falling = all(results[a][0] > results[b][0] for a, b in zip(distances, distances[1:]))
-    separated = all(results[a][1] > results[b][2] for a, b in zip(distances, distances[1:]))
+    pairs = list(zip(distances, distances[1:]))
+    rising = [(a, b) for a, b in pairs if results[b][0] > results[a][0]]
+    falling = all(results[a][0] > results[b][0] for a, b in pairs)
     print("point estimates fall with distance: " + ("yes" if falling else "no"))
-    print("intervals separate the distances: " + ("yes" if separated else "no"))
-    for a, b in zip(distances, distances[1:]):
+    for i, a in enumerate(distances):
+        for b in distances[i + 1:]:
+            state = "overlap" if overlap(results[a], results[b]) else "do not overlap"
+            print(f"intervals of d = {a} and d = {b}: {state}")
+    for a, b in pairs:
         _, _, sums_a, _ = draws(strata[a], args.p, args.samples, rng)
         _, _, sums_b, _ = draws(strata[b], args.p, args.samples, rng)
         order = float(np.mean(sums_a / strata[a]["rounds"] > sums_b / strata[b]["rounds"]))
         print(f"d = {a} above d = {b} with posterior probability {order:.4f}")
-        if results[a][1] > results[b][2]:
-            continue
-        scale = separating_scale(strata[a], strata[b], args.p, args.samples // 10, rng)
-        runs = {d: sum(r for k, (r, _, _) in strata[d]["k"].items() if k > strata[d].get("zero", 0))
-                for d in (a, b)}
-        if scale is None:
-            print(f"d = {a} and {b}: not separated by 10^6 times the experiments, or no failure seen")
-        else:
-            print(f"d = {a} and {b}: separated at about {scale:.1f} times the experiments, "
-                  f"{scale * runs[a]:.0f} at d = {a} and {scale * runs[b]:.0f} at d = {b}, "
-                  "if the failure fractions hold")
     if args.guarantee:
         print("the rates rest on the guarantee that every fault set of weight up to (d - 1)/2 in a "
-              "window is corrected")
+              "window is corrected, the first window of the prepared type included")
+    for a, b in rising:
+        problems.append(f"the point estimate rises from d = {a} to d = {b}")
     for problem in problems:
         print("ERROR " + problem)
-    if not falling:
-        problems.append("point estimates do not fall with distance")
     return 1 if problems else 0
 
 

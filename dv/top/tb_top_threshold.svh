@@ -93,30 +93,98 @@ function automatic void threshold_parity(int p, int d, qubit_bits_t frame[2], ou
   end
 endfunction
 
-// A failure is a change of either logical parity over the experiment, in the design's frame and in
-// the model's.
-task automatic threshold_experiment(int p, int d, int k, rk_rng rng, int plaquettes[$],
-                                    output bit failed_rtl, output bit failed_model);
+// Experiment e is a Z-basis experiment when e + e / 4 is even, so that every patch alternates
+// between the bases and two of the four patches run each basis at a time.
+function automatic int threshold_basis(int e);
+  return ((e + e / NUM_PATCHES) % 2 == 0) ? BASIS_Z : BASIS_X;
+endfunction
+
+// Plaquette type whose graph holds a fault. An X flip and a type 1 outcome flip lie on the graph of
+// the Z plaquettes, a Z flip and a type 0 outcome flip on that of the X plaquettes.
+function automatic int threshold_graph(int d, int loc, int plaquettes[$]);
+  int data_locations = 2 * threshold_rounds(d) * d * d;
+  if (loc < data_locations) return ((loc % (2 * d * d)) < d * d) ? 1 : 0;
+  return plaquettes[(loc-data_locations)%(d*d-1)] >> 7;
+endfunction
+
+function automatic void threshold_draw(rk_rng rng, int d, int k, ref bit picked[int]);
+  picked.delete();
+  while (picked.size() < k) picked[rng.below(threshold_locations(d))] = 1;
+endfunction
+
+// Frame of each patch and type at the last start that prepared the type, in the design's frame and
+// the model's. The plant cleared that type's errors there, so the net error of a type is its plant
+// errors times the frame times this base.
+qubit_bits_t threshold_base_rtl[NUM_PATCHES][NUM_TYPES];
+qubit_bits_t threshold_base_model[NUM_PATCHES][NUM_TYPES];
+
+// Per patch and basis (Z, then X): experiments, failures of the prepared type in the design and the
+// model, flips of the measured type in the design and the model
+localparam int THRESHOLD_RUNS = 0;
+localparam int THRESHOLD_FAILED_RTL = 1;
+localparam int THRESHOLD_FAILED_MODEL = 2;
+localparam int THRESHOLD_FLIPPED_RTL = 3;
+localparam int THRESHOLD_FLIPPED_MODEL = 4;
+int threshold_counts[NUM_PATCHES][2][5];
+
+function automatic void threshold_frames(int p, output qubit_bits_t rtl[2],
+                                         output qubit_bits_t ref_model[2]);
+  for (int s = 0; s < NUM_TYPES; s++) begin
+    rtl[s] = frame_check.frame[p][s] ^ threshold_base_rtl[p][s];
+    ref_model[s] = model.frame[p][s] ^ threshold_base_model[p][s];
+  end
+endfunction
+
+// One memory experiment in the basis of experiment e. The host arms the basis on the idle patch, the
+// plant prepares the qubits, and the prepared type's reference outcomes are random, because the block
+// must ignore them. The experiment fails when the logical of its basis flips, in the design's frame or
+// the model's. A flip of the other type's logical is counted apart. +MEASURED_START arms no basis,
+// which gives back the measured start as a control of the guarantee check.
+task automatic threshold_experiment(int p, int d, int k, int e, bit picked[int], bit predecoder,
+                                    bit measured, stab_bits_t reference_noise, int plaquettes[$]);
   int rounds = threshold_rounds(d);
+  int basis = threshold_basis(e);
+  int armed = measured ? BASIS_NONE : basis;
+  int s = prepared_type(basis);
+  int b = (basis == BASIS_Z) ? 0 : 1;
+  int graph_faults = 0;
   bit [15:0] base = plants[p].round;
-  bit picked[int];
   rk_syn_packet pkt;
-  qubit_bits_t frame[2];
+  qubit_bits_t frame_rtl[2];
+  qubit_bits_t frame_model[2];
+  qubit_bits_t readout_rtl[2];
+  qubit_bits_t readout_model[2];
   bit before_rtl[2];
   bit before_model[2];
   bit after_rtl[2];
   bit after_model[2];
-  qubit_bits_t readout[2];
+  bit failed_rtl;
+  bit failed_model;
+  bit flipped_rtl;
+  bit flipped_model;
+  string what;
 
-  frame = frame_check.frame[p];
-  threshold_parity(p, d, frame, before_rtl, readout);
-  if (readout[0] != 0 || readout[1] != 0)
+  host_lock();
+  configure(p, 1, 0, d, predecoder, 0, armed);
+  host_unlock();
+  if (model.cfg_active[p].basis != armed)
+    error($sformatf("patch %0d experiment %0d: basis %0d not in force", p, e, armed));
+
+  // Preparation
+  plants[p].set_distance(d);
+  plants[p].prepare(basis, measured ? '0 : reference_noise);
+  threshold_base_rtl[p][s]   = frame_check.frame[p][s];
+  threshold_base_model[p][s] = model.frame[p][s];
+  threshold_frames(p, frame_rtl, frame_model);
+  threshold_parity(p, d, frame_rtl, before_rtl, readout_rtl);
+  if (readout_rtl[0] != 0 || readout_rtl[1] != 0)
     error($sformatf("patch %0d: experiment starts with a syndrome", p));
-  frame = model.frame[p];
-  threshold_parity(p, d, frame, before_model, readout);
+  threshold_parity(p, d, frame_model, before_model, readout_model);
 
-  while (picked.size() < k) picked[rng.below(threshold_locations(d))] = 1;
-  foreach (picked[loc]) threshold_place(p, d, base, loc, plaquettes);
+  foreach (picked[loc]) begin
+    threshold_place(p, d, base, loc, plaquettes);
+    graph_faults += threshold_graph(d, loc, plaquettes) == s;
+  end
 
   for (int r = 0; r <= rounds; r++) begin
     plants[p].set_distance(d);
@@ -129,20 +197,47 @@ task automatic threshold_experiment(int p, int d, int k, rk_rng rng, int plaquet
   // the model's queue.
   while (pkt.accept_cycle == 0) @(negedge clk);
   while (model.has_job(p, 0) || model.has_job(p, 1)) @(negedge clk);
+  if (model.start_basis[p] != armed)
+    error($sformatf("patch %0d experiment %0d: the start took basis %0d", p, e, model.start_basis[p]
+          ));
 
-  frame = model.frame[p];
-  threshold_parity(p, d, frame, after_model, readout);
-  frame = frame_check.frame[p];
-  threshold_parity(p, d, frame, after_rtl, readout);
-  plants[p].error_z ^= readout[0];
-  plants[p].error_x ^= readout[1];
-  failed_rtl   = after_rtl != before_rtl;
-  failed_model = after_model != before_model;
-  if (failed_rtl && $test$plusargs("SHOW_FAILURES")) begin
-    string text = "";
-    foreach (picked[loc]) text = {text, " ", threshold_location_text(d, loc, plaquettes)};
-    $display("FAILED d %0d k %0d patch %0d first round %0d:%s", d, k, p, base + 16'd1, text);
+  // Readout decode and logical parities
+  threshold_frames(p, frame_rtl, frame_model);
+  threshold_parity(p, d, frame_model, after_model, readout_model);
+  threshold_parity(p, d, frame_rtl, after_rtl, readout_rtl);
+  plants[p].error_z ^= readout_rtl[0];
+  plants[p].error_x ^= readout_rtl[1];
+  failed_rtl = after_rtl[s] != before_rtl[s];
+  failed_model = after_model[s] != before_model[s];
+  flipped_rtl = after_rtl[1-s] != before_rtl[1-s];
+  flipped_model = after_model[1-s] != before_model[1-s];
+
+  what = $sformatf(
+      "d %0d k %0d basis %s patch %0d experiment %0d first round %0d:",
+      d,
+      k,
+      basis_name(
+          basis
+      ),
+      p,
+      e,
+      base + 16'd1
+  );
+  foreach (picked[loc]) what = {what, " ", threshold_location_text(d, loc, plaquettes)};
+  if (!measured && (readout_rtl[s] != 0 || readout_model[s] != 0))
+    error({"the prepared type ends the stream with a syndrome, ", what});
+  if ((failed_rtl || failed_model) && graph_faults <= (d - 1) / 2)
+    error($sformatf("%0d faults on the prepared type's graph fail, %s", graph_faults, what));
+  if ($test$plusargs("SHOW_FAILURES")) begin
+    if (failed_rtl) $display("FAILED %s", what);
+    if (flipped_rtl) $display("FLIPPED %s", what);
   end
+
+  threshold_counts[p][b][THRESHOLD_RUNS]++;
+  threshold_counts[p][b][THRESHOLD_FAILED_RTL] += failed_rtl;
+  threshold_counts[p][b][THRESHOLD_FAILED_MODEL] += failed_model;
+  threshold_counts[p][b][THRESHOLD_FLIPPED_RTL] += flipped_rtl;
+  threshold_counts[p][b][THRESHOLD_FLIPPED_MODEL] += flipped_model;
 
   for (int r = 0; r <= rounds; r++) begin
     int key = int'(base + 16'(r));
@@ -153,29 +248,34 @@ task automatic threshold_experiment(int p, int d, int k, rk_rng rng, int plaquet
   end
 endtask
 
-// Experiments p, p + 4, p + 8 and so on of a stratum, on patch p
-task automatic threshold_patch(int p, int d, int k, int experiments, int plaquettes[$],
-                               output int failures_rtl, output int failures_model);
+// Experiments p, p + 4, p + 8 and so on of a stratum, on patch p. Those below +FROM only draw their
+// faults and reference outcomes, so that a single experiment of a long stratum can run again alone.
+task automatic threshold_patch(int p, int d, int k, int experiments, int first, bit predecoder,
+                               bit measured, int plaquettes[$]);
   rk_rng rng = new(seed * 1_000_003 + d * 10_007 + k * 101 + p);
-  failures_rtl   = 0;
-  failures_model = 0;
+  rk_rng noise = new(seed * 1_000_003 + d * 10_007 + k * 101 + p + 50);
+  threshold_counts[p] = '{default: 0};
   wait_cycles(p * ROUND_CYCLES / 4);
   for (int e = p; e < experiments; e += NUM_PATCHES) begin
-    bit failed_rtl;
-    bit failed_model;
-    threshold_experiment(p, d, k, rng, plaquettes, failed_rtl, failed_model);
-    failures_rtl += failed_rtl;
-    failures_model += failed_model;
+    bit picked[int];
+    stab_bits_t reference_noise;
+    threshold_draw(rng, d, k, picked);
+    reference_noise = random_outcomes(noise, prepared_type(threshold_basis(e)), d);
+    if (e < first) continue;
+    threshold_experiment(p, d, k, e, picked, predecoder, measured, reference_noise, plaquettes);
   end
 endtask
 
-// One stratum per k from +K to +KMAX, +EXPERIMENTS each, spread over the four patches.
+// One stratum per k from +K to +KMAX, +EXPERIMENTS each, spread over the four patches. Every
+// stratum prints one line per basis.
 task automatic test_threshold();
   int d = 5;
   int k_first = 3;
   int k_last;
   int experiments = 20;
+  int first = 0;
   int predecoder = 0;
+  bit measured = $test$plusargs("MEASURED_START");
   int plaquettes[$];
   longint needed;
 
@@ -184,6 +284,7 @@ task automatic test_threshold();
   k_last = k_first;
   void'($value$plusargs("KMAX=%d", k_last));
   void'($value$plusargs("EXPERIMENTS=%d", experiments));
+  void'($value$plusargs("FROM=%d", first));
   void'($value$plusargs("PREDECODER=%d", predecoder));
 
   // Four round times of slack per experiment for the last commit
@@ -200,29 +301,46 @@ task automatic test_threshold();
   wait_ready();
 
   for (int k = k_first; k <= k_last; k++) begin
-    int rtl[NUM_PATCHES];
-    int ref_model[NUM_PATCHES];
-    int total_rtl = 0;
-    int total_model = 0;
+    int prepared_windows = frame_check.prepared_windows;
+    int runs = 0;
     fork
-      threshold_patch(0, d, k, experiments, plaquettes, rtl[0], ref_model[0]);
-      threshold_patch(1, d, k, experiments, plaquettes, rtl[1], ref_model[1]);
-      threshold_patch(2, d, k, experiments, plaquettes, rtl[2], ref_model[2]);
-      threshold_patch(3, d, k, experiments, plaquettes, rtl[3], ref_model[3]);
+      threshold_patch(0, d, k, experiments, first, predecoder[0], measured, plaquettes);
+      threshold_patch(1, d, k, experiments, first, predecoder[0], measured, plaquettes);
+      threshold_patch(2, d, k, experiments, first, predecoder[0], measured, plaquettes);
+      threshold_patch(3, d, k, experiments, first, predecoder[0], measured, plaquettes);
     join
-    for (int p = 0; p < NUM_PATCHES; p++) begin
-      total_rtl += rtl[p];
-      total_model += ref_model[p];
+    for (int b = 0; b < 2; b++) begin
+      int total[5] = '{default: 0};
+      for (int p = 0; p < NUM_PATCHES; p++)
+      for (int c = 0; c < 5; c++) total[c] += threshold_counts[p][b][c];
+      runs += total[THRESHOLD_RUNS];
+      $display(
+          "STRATUM d %0d k %0d basis %s locations %0d rounds %0d experiments %0d rtl %0d model %0d measured rtl %0d model %0d",
+          d, k, (b == 0) ? "Z" : "X", threshold_locations(d), threshold_rounds(d),
+          total[THRESHOLD_RUNS], total[THRESHOLD_FAILED_RTL], total[THRESHOLD_FAILED_MODEL],
+          total[THRESHOLD_FLIPPED_RTL], total[THRESHOLD_FLIPPED_MODEL]);
+      if (total[THRESHOLD_FAILED_RTL] != total[THRESHOLD_FAILED_MODEL] ||
+          total[THRESHOLD_FLIPPED_RTL] != total[THRESHOLD_FLIPPED_MODEL])
+        error($sformatf(
+              "d %0d k %0d basis %s: %0d failures and %0d measured flips in the design, %0d and %0d in the model",
+              d,
+              k,
+              (b == 0) ? "Z" : "X",
+              total[THRESHOLD_FAILED_RTL],
+              total[THRESHOLD_FLIPPED_RTL],
+              total[THRESHOLD_FAILED_MODEL],
+              total[THRESHOLD_FLIPPED_MODEL]
+              ));
     end
-    $display("STRATUM d %0d k %0d locations %0d rounds %0d experiments %0d rtl %0d model %0d", d,
-             k, threshold_locations(d), threshold_rounds(d), experiments, total_rtl, total_model);
-    if (total_rtl != total_model)
+
+    // The model's first windows of a prepared type, one per experiment
+    if (frame_check.prepared_windows - prepared_windows != (measured ? 0 : runs))
       error($sformatf(
-            "d %0d k %0d: %0d logical failures in the design, %0d in the model",
+            "d %0d k %0d: %0d prepared first windows for %0d experiments",
             d,
             k,
-            total_rtl,
-            total_model
+            frame_check.prepared_windows - prepared_windows,
+            runs
             ));
   end
   drain();
