@@ -110,10 +110,10 @@ and one process that called every test grew into a C++ function that took over h
 compile.
 
 The stratified threshold run (``make threshold``, ``dv/top/tb_top_threshold.svh`` and
-``dv/scripts/threshold.py``) runs experiments with exactly k faults per stratum on fixed seeds,
-compares the RTL's failure count with the model's per stratum, and weights the strata by their
-binomial probability at p = 0.1%. A short d = 5 set (``threshold_d5``) runs in ``make test``.
-The figures of the full run are given under Threshold run below.
+``dv/scripts/threshold.py``) runs memory experiments in a prepared basis with exactly k faults per
+stratum on fixed seeds, compares the RTL's counts with the model's per stratum and basis, and
+weights the strata by their binomial probability at p = 0.1%. A short d = 5 set (``threshold_d5``)
+runs in ``make test``. The figures are given under Threshold run below.
 
 .. list-table::
    :header-rows: 1
@@ -323,8 +323,8 @@ The figures of the full run are given under Threshold run below.
        gap's reference and be taken after the next final round. PATCH_CFG and PATCH_ACTIVE are read
        when the basis is armed, pending, in force and taken, and a basis of 3 is refused
    * - ``prepared_fault_sets_d7``
-     - the two d = 7 fault sets of the threshold run that failed at a stream's first window, each
-       under a prepared start of the failing type, which must correct them
+     - the two d = 7 fault sets that failed at a stream's first window in the threshold run with a
+       measured start, each under a prepared start of the failing type, which must correct them
    * - ``prepared_first_window_random``
      - 96 prepared streams at each of d = 5, 7 and 9 on four patches, the basis alternating, with 1
        to (d - 1)/2 random faults in the first window. No stream may end with a syndrome or a
@@ -747,37 +747,71 @@ Threshold run
 -------------
 
 ``make threshold`` estimates the logical failure rate per round of use case 3 at p = 0.1% for
-d = 5, 7 and 9, with the predecoder off. An experiment is one stream of 3d rounds on a patch after a
-quiet reference round, closed by a final round that the plant measures perfectly. Its fault
-locations are an X and a Z flip of every data qubit in every round and a flip of every plaquette
-outcome in every round but the final one, 1,086 at d = 5, 3,018 at d = 7 and 6,454 at d = 9.
-Stratum k places exactly k faults on locations drawn at random. An experiment fails when either
-logical parity has changed after a perfect single-round decode of the syndrome left at the end, and
-the failures are counted in the frame the testbench builds from the update packets and in the
-model's frame. The rate is the sum over the strata of the binomial weight of k faults times the
-stratum's failure fraction, divided by 3d. The 95% interval comes from Jeffreys draws per stratum
-(``dv/scripts/threshold.py``), and a stratum that was not run counts as always failing in the upper
-bound.
+d = 5, 7 and 9, with the predecoder off. An experiment is a memory experiment in a prepared basis,
+one stream of 3d rounds on a patch after a quiet reference round, closed by a final round that the
+plant measures perfectly. Before the reference the host arms the basis in PATCH_CFG on the idle
+patch, and the plant clears the errors that the prepared type sees (X errors for basis Z, Z errors
+for basis X). The prepared type's reference outcomes are random, because the block must ignore them.
+Experiment e is a Z-basis experiment when e + floor(e/4) is even and an X-basis experiment
+otherwise, so every patch alternates between the bases. The basis follows from the index alone, and
+the reference outcomes come from a generator of their own, so a seed places the same faults as it
+did before the prepared start.
+
+The fault locations are an X and a Z flip of every data qubit in every round and a flip of every
+plaquette outcome in every round but the final one, 1,086 at d = 5, 3,018 at d = 7 and 6,454 at
+d = 9. Stratum k places exactly k faults on locations drawn at random. A Z-basis experiment fails
+when logical Z has flipped and an X-basis experiment when logical X has, after a perfect
+single-round decode of the syndrome left at the end. The prepared type must end without a syndrome,
+because its stream has a closed bottom and a closed top. The other type keeps a measured reference
+and the open bottom, and its logical flips are counted and reported beside the rate, not in it.
+
+The frame is not cleared between experiments. The testbench keeps, per patch and type, the frame at
+that type's last prepared start and takes each parity from the plant's errors times the frame times
+that base. Failures and flips are counted in the frame that the testbench builds from the update
+packets and in the model's frame, and the two counts must be equal per stratum and basis. The model
+must also have opened one prepared first window per experiment.
+
+The rate pools both bases. It is the sum over the strata of the binomial weight of k faults times
+the stratum's failure fraction, divided by 3d. The 95% interval comes from Jeffreys draws per
+stratum (``dv/scripts/threshold.py``), and a stratum that was not run counts as always failing in
+the upper bound. The script also gives each basis's point rate, the measured type's flips per round
+by the same sum with no stratum taken as 0, and which of the three intervals overlap. A point rate
+that rises with the distance is an error, while two distances without a failure are not.
 
 The strata of 1 to (d - 1)/2 faults hold 57% of the weight at d = 5, 59% at d = 7 and 23% at d = 9.
 No simulation can bound their failure fraction low enough, so the rates rest on the decoder's
-guarantee that every fault set of weight up to (d - 1)/2 in a window is corrected. With
-``--guarantee``, which ``make threshold`` passes, the script takes those strata as never failing in
-the rate and in both bounds. It still reports them, and a failure in one of them is an error, as is
-a failing experiment with at most (d - 1)/2 faults on each of the two graphs. The guarantee is
-tested, not proved, and is backed by:
+guarantee that every fault set of weight up to (d - 1)/2 in a window is corrected. With the prepared
+start it covers the prepared type's first window too. With ``--guarantee``, which ``make threshold``
+passes, the script takes those strata as never failing in the rate and in both bounds. A failure of
+the prepared type with at most (d - 1)/2 faults on its graph is an error in the testbench and in the
+script. An X flip and a Z-plaquette outcome flip lie on the graph of the Z plaquettes, a Z flip and
+an X-plaquette outcome flip on that of the X plaquettes. The guarantee is tested, not proved, and is
+backed by:
 
 - ``single_round_d5_exhaustive``, every X and Z error of weight 1 and 2 at d = 5 in single-round
   mode,
 - ``weight7_d15``, random weight-7 errors at d = 15,
+- ``prepared_fault_sets_d7``, the two d = 7 sets of the measured start below under a prepared start,
+- ``prepared_first_window_random``, 1 to (d - 1)/2 random faults in the first window of a prepared
+  start,
 - the strata of this run below (d + 1)/2 faults, with data and measurement faults anywhere in the
-  stream, 6,000 experiments at d = 5, 6,500 at d = 7 and 7,000 at d = 9, none of which failed in the
-  RTL or the model.
+  stream. With the measured start 6,000 experiments at d = 5, 6,500 at d = 7 and 7,000 at d = 9 did
+  not fail, and none failed in the smoke of the prepared basis below.
 
-The run contradicts the guarantee at the start of a stream. Both d = 7 experiments that failed
-with 4 faults come from seed 1 (experiment 16,237 on patch 1 and 8,619 on patch 3) and have three
-faults on one graph in the first round of the stream. A run of the first 16,240 experiments of that
-stratum prints both again, with rounds counted from 0 at the first round after the reference.
+Two plusargs of the testbench serve to check the run itself. ``+FROM=<e>`` starts a stratum at
+experiment e and only draws the faults of the experiments before it, so a failure of a long stratum
+can run again alone. ``+MEASURED_START`` arms no basis and so gives back the measured start, as a
+control of the guarantee check.
+
+Measured start
+~~~~~~~~~~~~~~
+
+Until the prepared start, every experiment started from a measured reference of both types and
+failed when either logical parity changed. That run contradicted the guarantee at the start of a
+stream, which is the reason for the prepared basis. Both d = 7 experiments that failed with 4 faults
+come from seed 1 (experiment 16,237 on patch 1 and 8,619 on patch 3) and have three faults on one
+graph in the first round of the stream. A run of the first 16,240 experiments of that stratum prints
+both again, with rounds counted from 0 at the first round after the reference.
 
 - X flips on data qubits (2,1), (4,3) and (6,3) in round 0, and a Z flip on (0,3) in round 16
 - Z flips on (0,2), (0,4) and (1,5) in round 0, and a Z flip on (1,0) in round 8
@@ -840,82 +874,32 @@ measured start.
      - ``first_window_min_d9``
 
 ``make first-window-search`` decodes every fault set of one size on one graph in the first rounds of
-a stream with the model alone, each closed as an experiment of this run. Over the data and outcome
-flips of rounds 0 to 2 (0 and 1 at d = 9) no single fault fails at d = 5 and no pair fails at d = 7
-or 9. At d = 5, 12 of the 6,105 pairs on the graph of Z flips and 16 of the 6,105 on the graph of X
-flips fail, all of them data flips in round 0. At d = 7, 457 and 638 of the 62,196 triples of round
-0 fail on the two graphs. The rates below take the strata up to (d - 1)/2 faults as 0 and so leave
-these sets out. The 28 pairs at d = 5 alone would add about 6e-7 per round, a fifth of the d = 5
-figure, and the triples at d = 7 about 3e-9. The three tests in the table and ``first_window_z3_d7``
-fail on their logical check and are listed as known issues.
+a stream with the model alone, each closed as an experiment of the measured start. Over the data and
+outcome flips of rounds 0 to 2 (0 and 1 at d = 9) no single fault fails at d = 5 and no pair fails
+at d = 7 or 9. At d = 5, 12 of the 6,105 pairs on the graph of Z flips and 16 of the 6,105 on the
+graph of X flips fail, all of them data flips in round 0. At d = 7, 457 and 638 of the 62,196
+triples of round 0 fail on the two graphs. The rates of the measured start took the strata up to (d
+- 1)/2 faults as 0 and so left these sets out. The 28 pairs at d = 5 alone would have added about
+6e-7 per round, a fifth of its d = 5 figure, and the triples at d = 7 about 3e-9. The three tests in
+the table and ``first_window_z3_d7`` fail on their logical check and are listed as known issues.
 
-The figures come from the top testbench built with ``COVERAGE=0`` from commit 834df6e, whose RTL is
-that of the release. Every entry of ``THRESHOLD_STRATA`` was run with the command line of ``make
-threshold``, three at a time, in 2.5 hours of wall time and 6.8 hours of simulation. The seed 1
-entries were planned from timing runs (0.05 s, 0.07 s and 0.08 s per experiment at d = 5, 7 and 9)
-and ran first. The seed 2 entries were the second allocation, made after them. The six longest seed
-1 strata ran before ``+SHOW_FAILURES`` was added to the command line, which only prints the faults
-of a failing experiment, and the d = 7 stratum with 4 faults was run again with it to give the fault
-sets above. Every stratum has the same failure count in the RTL and in the model.
+A prepared start closes the bottom of the prepared type's first window, and the memory experiment in
+the prepared basis is the experiment that the field quotes, so ``make threshold`` now runs it.
+``prepared_fault_sets_d7`` runs both d = 7 sets under a prepared start of their failing type, which
+corrects them. In the prepared-basis run experiment 16,237 is a Z-basis experiment and 8,619 an
+X-basis one, so both sets lie on the graph of the prepared type.
 
-=  ==  =======  ===========  ============  ==============
-d  k   Weight   Experiments  RTL failures  Model failures
-=  ==  =======  ===========  ============  ==============
-5  1   3.67e-1  500          0             0
-5  2   1.99e-1  5,500        0             0
-5  3   7.20e-2  40,000       4             4
-5  4   1.95e-2  25,000       26            26
-5  5   4.23e-3  10,000       24            24
-5  6   7.63e-4  5,000        31            31
-5  7   1.18e-4  3,000        26            26
-5  8   1.59e-5  2,000        28            28
-5  9   1.91e-6  1,000        20            20
-5  10  2.06e-7  1,000        23            23
-7  1   1.48e-1  500          0             0
-7  2   2.23e-1  500          0             0
-7  3   2.24e-1  5,500        0             0
-7  4   1.69e-1  100,000      2             2
-7  5   1.02e-1  40,000       1             1
-7  6   5.13e-2  27,000       0             0
-7  7   2.21e-2  18,000       1             1
-7  8   8.32e-3  11,000       0             0
-7  9   2.79e-3  5,000        1             1
-7  10  8.39e-4  3,000        0             0
-7  11  2.30e-4  2,000        1             1
-7  12  5.76e-5  2,000        1             1
-7  13  1.33e-5  2,000        3             3
-7  14  2.87e-6  2,000        0             0
-7  15  5.75e-7  2,000        3             3
-7  16  1.08e-7  2,000        3             3
-9  1   1.01e-2  500          0             0
-9  2   3.27e-2  500          0             0
-9  3   7.05e-2  500          0             0
-9  4   1.14e-1  5,500        0             0
-9  5   1.47e-1  9,000        0             0
-9  6   1.58e-1  9,000        0             0
-9  7   1.46e-1  9,000        0             0
-9  8   1.18e-1  9,000        0             0
-9  9   8.43e-2  9,000        0             0
-9  10  5.44e-2  1,000        0             0
-9  11  3.19e-2  1,000        0             0
-9  12  1.71e-2  1,000        0             0
-9  13  8.50e-3  500          0             0
-9  14  3.92e-3  500          0             0
-9  15  1.68e-3  500          0             0
-9  16  6.78e-4  500          0             0
-9  17  2.57e-4  500          0             0
-9  18  9.20e-5  500          0             0
-9  19  3.12e-5  500          0             0
-9  20  1.00e-5  500          0             0
-9  21  3.08e-6  500          0             0
-9  22  9.02e-7  500          0             0
-=  ==  =======  ===========  ============  ==============
+The measured start was run in full on the top testbench built with ``COVERAGE=0`` from commit
+834df6e, whose RTL is that of the release. Every entry of ``THRESHOLD_STRATA`` ran with the command
+line of ``make threshold``, three at a time, in 2.5 hours of wall time and 6.8 hours of
+simulation, 93,000 experiments at d = 5, 222,500 at d = 7 and 60,000 at d = 9. Every stratum had the
+same failure count in the RTL and the model, 182 failures at d = 5, 16 at d = 7 and none at d = 9.
 
 .. list-table::
    :header-rows: 1
 
    * - d
-     - Failures per round
+     - Failures per round, measured start
      - 95% interval
      - Without the guarantee
    * - 5
@@ -931,12 +915,54 @@ d  k   Weight   Experiments  RTL failures  Model failures
      - 0 to 8.8e-6
      - 0 to 2.0e-5
 
-The rates fall with d. With the guarantee the intervals of d = 5 and 7 separate and those of d = 7
-and 9 do not. No d = 9 experiment failed, and its upper bound comes from the strata of 5 to 9
-faults, which hold 65% of the weight and saw no failure in 9,000 experiments each. The script puts
-the separation of d = 7 and 9 at about 32 times the experiments, 6.9 million at d = 7 and 1.7 million
-at d = 9, if the failure fractions hold, which is about 170 hours of simulation. Without the
-guarantee no two distances separate.
+With the guarantee the intervals of d = 5 and 7 separated and those of d = 7 and 9 did not.
+
+Prepared basis
+~~~~~~~~~~~~~~
+
+The prepared-basis run has been run as a smoke only, on the top testbench built with
+``COVERAGE=0``. ``make threshold`` ran with ``THRESHOLD_STRATA="9:1:22:300 7:1:16:300 5:1:10:300"``
+and ``JOBS=2``, 300 experiments in every stratum (150 per basis) on seed 1, in 9.9 minutes of wall
+time. It passed, with the same counts in the RTL and the model in every stratum and basis.
+
+.. list-table::
+   :header-rows: 1
+
+   * - d
+     - Experiments
+     - Failures
+     - Flips of the measured type
+     - Failures per round
+     - 95% interval
+   * - 5
+     - 3,000
+     - 10, in the strata of 5 to 10 faults
+     - 9
+     - 9.9e-7
+     - 1.7e-7 to 4.4e-5
+   * - 7
+     - 4,800
+     - 0
+     - 2
+     - 0
+     - 0 to 8.9e-5
+   * - 9
+     - 6,600
+     - 0
+     - 0
+     - 0
+     - 0 to 1.1e-4
+
+All three intervals overlap, as expected at this size. Both d = 7 fault sets above also ran alone
+with ``+FROM``. Under the prepared start both are corrected. With ``+MEASURED_START`` both fail
+again, and the first, with three faults on its graph, stops the run on the guarantee check.
+
+The full run has not been run. ``THRESHOLD_STRATA`` keeps the strata and seeds of the measured
+start. ``make threshold COVERAGE=0 JOBS=8`` builds the testbench and runs every entry, 375,500
+experiments. At the smoke's 0.052 s, 0.080 s and 0.095 s per experiment at d = 5, 7 and 9 that is
+about 7.9 hours of simulation, or about 2.0 hours of wall time at ``JOBS=4`` and 1.1 hours at
+``JOBS=8`` if those times hold at that load. The two d = 7 strata of 50,000 experiments with 4
+faults set the length at ``JOBS=8``. The build took 19 minutes with ``TOP_JOBS=2``.
 
 Gate-level runs
 ---------------
@@ -1396,4 +1422,4 @@ Not run yet
 -----------
 
 - ``make pnr`` to the end on the lane backend. The README gives its state.
-- The separation of d = 7 and 9 in ``make threshold``, which needs about 170 hours of simulation.
+- The full prepared-basis run of ``make threshold``, about 7.9 hours of simulation.
