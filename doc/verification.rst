@@ -844,7 +844,7 @@ backed by:
   start,
 - the strata of this run below (d + 1)/2 faults, with data and measurement faults anywhere in the
   stream. With the measured start 6,000 experiments at d = 5, 6,500 at d = 7 and 7,000 at d = 9 did
-  not fail, and none failed in the smoke of the prepared basis below.
+  not fail, and none failed in the smoke or the full run of the prepared basis below.
 
 Two plusargs of the testbench serve to check the run itself. ``+FROM=<e>`` starts a stratum at
 experiment e and only draws the faults of the experiments before it, so a failure of a long stratum
@@ -1005,12 +1005,41 @@ All three intervals overlap, as expected at this size. Both d = 7 fault sets abo
 with ``+FROM``. Under the prepared start both are corrected. With ``+MEASURED_START`` both fail
 again, and the first, with three faults on its graph, stops the run on the guarantee check.
 
-The full run has not been run. ``THRESHOLD_STRATA`` keeps the strata and seeds of the measured
-start. ``make threshold COVERAGE=0 JOBS=8`` builds the testbench and runs every entry, 375,500
-experiments. At the smoke's 0.052 s, 0.080 s and 0.095 s per experiment at d = 5, 7 and 9 that is
-about 7.9 hours of simulation, or about 2.0 hours of wall time at ``JOBS=4`` and 1.1 hours at
-``JOBS=8`` if those times hold at that load. The two d = 7 strata of 50,000 experiments with 4
-faults set the length at ``JOBS=8``. The build took 19 minutes with ``TOP_JOBS=2``.
+The full run, ``make threshold TOP_BUILT=1 COVERAGE=0 JOBS=6`` on commit 2b0ca0d, ran every entry of
+``THRESHOLD_STRATA``, 375,500 experiments with the strata and seeds of the measured start, in 88
+minutes beside other work. It passed: RTL and model counts were equal in every stratum and basis,
+and no experiment broke the guarantee.
+
+.. list-table::
+   :header-rows: 1
+
+   * - d
+     - Failures per round
+     - 95% interval
+     - Z basis alone
+     - X basis alone
+     - Measured type's flips per round
+   * - 5
+     - 1.3e-6
+     - 8.9e-7 to 2.0e-6
+     - 1.6e-6
+     - 9.2e-7
+     - 1.2e-6 (89 flips)
+   * - 7
+     - 3.6e-8
+     - 3.9e-9 to 5.9e-7
+     - 7.2e-8
+     - 2.7e-11
+     - 2.1e-7 (10 flips)
+   * - 9
+     - 0
+     - 0 to 8.7e-6
+     - 0
+     - 0
+     - 0
+
+The point rates fall from d = 5 to 7 to 9. The intervals of d = 5 and 7 do not overlap, and those of
+d = 5 and 9 and of d = 7 and 9 do.
 
 Gate-level runs
 ---------------
