@@ -352,10 +352,11 @@ runs in ``make test``. The figures are given under Threshold run below.
        start at d = 7, each with an error that the prepared type sees, once with one of them
        flagged again in round 0, for both bases. The prepared type must correct them
    * - ``prepared_resync_first_window``
-     - a gap in the first window of a prepared stream, after 3, 2d - 1 and 0 window rounds. The
-       packet after the gap must be a measured reference, and a basis written before the gap must
-       stay pending through it, come into force at the new stream's first close and be taken after
-       the next final round
+     - a gap in the first window of five prepared streams at d = 5, started after an enable, a
+       final round and a distance change, after 0 to 2d - 1 window rounds. The packet after the gap
+       must be a measured reference whose measurement error and erasure flags count as measured,
+       and a basis written before the gap must stay pending through it, come into force at the new
+       stream's first close and be taken after the next final round
 
 Prepared start
 ~~~~~~~~~~~~~~
@@ -417,6 +418,20 @@ their measured types flipped after a readout decode either, which the test count
 require. ``prepared_starts_d3`` and ``prepared_starts_d7`` fail on the defect counters alone, as
 given above. The rest of the top-level suite passed on the same build, the four first-window tests
 of a measured start failing as listed.
+
+The four tests of meetings, back-to-back references, reference erasures and gaps
+(``prepared_basis_meets_close``, ``prepared_last_window_back_to_back``,
+``prepared_reference_erasures_d7`` and ``prepared_resync_first_window``) ran on the top testbench
+built with coverage from the RTL of commit 61ab017, and all four pass. Every one of the 31 basis
+writes of ``prepared_basis_meets_close`` was told apart by the two copies, 7 of them in a band
+where the order is free. The write response came at H + 5 in every case, so the weight unit woke
+for each write, and the write at T + 7 behind a fast close left the basis to the start after. A
+write at T + 7 with the weight unit awake was not reached. On the same build the six earlier
+prepared-start tests, ``write_meets_close``, ``smoke_d3``, ``distance_change``,
+``gap_late_short`` and ``reset_traffic`` passed. ``make test`` and ``make coverage`` were not run
+on it. In the data of those runs every bin of ``prepared_start_cg``, ``c_prepared_reference_erasures``
+and ``c_basis_write_meets_close`` was hit, and the new tests alone hit every bin but a distance
+change with basis none, which ``prepared_rmw_distance`` hits.
 
 Budget cases
 ~~~~~~~~~~~~
