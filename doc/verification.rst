@@ -374,13 +374,13 @@ the model's own, because the specification does not settle them:
 - the reference after a distance-change flush that also shows a gap takes the basis, because it is
   still the reference after the distance change,
 - the events of the reference after a distance-change flush, which the defect counters count, are
-  taken against zero outcomes for a prepared type.
+  taken against its measured outcomes for a prepared type too (interface specification, Counters).
 
 No test reaches the first. The second is checked by the defect counters after every case of
-``prepared_starts_d3`` and ``prepared_starts_d7``, and the design differs there. It counts the
-events of that reference against the packet's measured outcomes for the prepared type (at d = 3
-with basis X, 7 X events where the model counts 3), so both tests fail on the counters and are
-listed as known issues. Every window and every register read of both tests matches the model. The model does not place a distance change
+``prepared_starts_d3`` and ``prepared_starts_d7``. The model first took those events against zero
+outcomes, both tests failed on the counters, and the specification now states the measured
+outcomes, which the design counts. Every window and every register read of both tests matches the
+model. The model does not place a distance change
 against the round that becomes the new reference, so it does not model a reference that had left
 the round buffer before the change came into force and takes no basis. The tests write every change
 hundreds of cycles before that round.
@@ -415,8 +415,8 @@ The six tests ran on the top testbench built with ``COVERAGE=0`` from the RTL of
 ``prepared_single_round_d5`` pass. In ``prepared_first_window_random`` none of the 576 prepared
 streams (192 at each distance) ended with a syndrome or a flip of its prepared type, and none of
 their measured types flipped after a readout decode either, which the test counts but does not
-require. ``prepared_starts_d3`` and ``prepared_starts_d7`` fail on the defect counters alone, as
-given above. The rest of the top-level suite passed on the same build, the four first-window tests
+require. ``prepared_starts_d3`` and ``prepared_starts_d7`` failed on the defect counters alone
+before that change and pass after it, on the build of the meeting tests. The rest of the top-level suite passed on the same build, the four first-window tests
 of a measured start failing as listed.
 
 The four tests of meetings, back-to-back references, reference erasures and gaps
