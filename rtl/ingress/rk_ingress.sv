@@ -391,6 +391,7 @@ module rk_ingress
   // One that left earlier was judged under the old configuration and is that reference already.
   logic [NUM_PATCHES-1:0] dist_changed;
   logic [NUM_PATCHES-1:0] restart;
+  logic head_reference;
   logic head_start;
   logic issue_first_beat;
   logic issue_reference;
@@ -406,7 +407,8 @@ module rk_ingress
 
   // Starts after a gap keep the measured reference and leave the basis armed
   assign issue_first_beat = issue && (issue_beat_r == '0);
-  assign head_start = (head_first || restart[head_patch]) && !head_desc.header.gap;
+  assign head_reference = head_first || restart[head_patch];
+  assign head_start = head_reference && !head_desc.header.gap;
 
   always_comb begin
     head_prepared = '0;
@@ -419,8 +421,7 @@ module rk_ingress
     end
   end
 
-  assign issue_reference = (issue_beat_r == '0) ? (head_first || restart[head_patch]) :
-      round_reference_r;
+  assign issue_reference = (issue_beat_r == '0) ? head_reference : round_reference_r;
   assign issue_prepared = (issue_beat_r == '0) ? head_prepared : round_prepared_r;
 
   always_ff @(posedge i_clk) begin
