@@ -113,7 +113,7 @@ in either, added DR-15 to DR-19, and a reading of the SDC's port budgets added R
    * - DR-14
      - The plan gave two rules for the reference of a new stream.
      - medium
-     - One rule, in the interface specification under Streams.
+     - One rule, in the interface specification under Streams and round order.
      - as DR-3 and DR-6
    * - R2-1
      - A measurement error in the first packet of a d = 15 stream leaves one event at round 0 with no
@@ -204,11 +204,12 @@ in either, added DR-15 to DR-19, and a reading of the SDC's port budgets added R
      - low
      - Three rows in the specification's table of requests that meet, each with the order free. The
        frame unit now wakes when the host decodes the clear, so the two FRAME_CLEAR meetings are
-       given exactly under Frame clear, and only the FRAME_ADDR meeting stays free.
+       given exactly under Frame clear. The FRAME_ADDR meeting is now given exactly under Host
+       registers as well.
      - ``frame_clear_meets_read`` (a clear at every H from A - 3 to A + 1 around a FRAME_DATA read
        at A) and ``frame_clear_meets_logical`` (a clear at every H from T - 3 to T + 2 around the
-       update packet that completes a waiting request). The FRAME_ADDR meeting needs no test beyond
-       accepting either outcome
+       update packet that completes a waiting request). ``register_rw_cycles`` checks a FRAME_DATA
+       read at H and at H + 1 after a FRAME_ADDR write
    * - R3-8
      - With every table weight at 1, growth has no half step, and union-find alone fails some weight-2
        errors at d = 5 in single-round mode (Z on (1, 1) and (2, 3)).
@@ -255,7 +256,8 @@ in either, added DR-15 to DR-19, and a reading of the SDC's port budgets added R
      - The touched list is charged at 45/16 cycles per entry on top of the count, in the limit of the
        windows behind only (R4-7). One cycle per entry was tried first and left the quiet window
        short. The peel and clear measured about 12 cycles per window plus 2.2 to 3.1 per entry, and
-       the quiet window is now left 403 of its 340.
+       at ``+HEAVY=40`` the quiet window was left 403 of its 340. R4-8 gives the figures of the test
+       as it runs now.
      - top ``quiet_after_touched_d15``, ``tb_power_ctrl`` (charged cases)
    * - R4-5
      - A window is listed when its closing round reaches the window manager. If the window ahead stops
@@ -331,7 +333,8 @@ in either, added DR-15 to DR-19, and a reading of the SDC's port budgets added R
        the engine's window cancels. Every waiting window carries a flag that it closed at or after
        the start, set at its listing from its wait and the cycles since the start. The 16-bit
        difference and that sign give the exact difference. A window that had waited 65,536 cycles
-       at the start gives a term below B (R5-3).
+       at the start gives a term below B (R5-3). The 32-bit close stamp of R6-1 has since replaced
+       the 16-bit difference and the flag.
      - ``tb_power_ctrl_long_waits`` (windows behind from 40,000 before to 35,000 after the engine
        window), top ``long_wait_far_behind_d15``, and ``tb_power_ctrl``
    * - R5-3
@@ -341,8 +344,9 @@ in either, added DR-15 to DR-19, and a reading of the SDC's port budgets added R
      - Every waiting window is marked in the cycle in which the cycle stamp comes round to its own
        stamp, when it has waited 65,536 cycles. A marked window is held to B at its engine start. A
        window listed while every waiting window of both lanes is marked is marked as well, because
-       its stamp cannot show whether it has waited as long. The cases that a 16-bit stamp cannot
-       decide are stated in the interface specification (Budget).
+       its stamp cannot show whether it has waited as long. The 32-bit close stamp of R6-1 has
+       since replaced the marks, and the specification (Budget) now states the one limit of the
+       stamps.
      - ``tb_power_ctrl_long_waits`` (ages from 65,000 to 66,000 cycles) and ``tb_power_ctrl``
    * - R6-1
      - A close listed while every waiting window of both lanes is marked is marked as well, and a
@@ -431,7 +435,9 @@ in either, added DR-15 to DR-19, and a reading of the SDC's port budgets added R
        fast corner, rounded down: 40 ps from the weight table unit (144.2 ps less 104.1 ps), where
        the compressor gives 52.5 ps and the commit unit 71.5 ps. An SDC has no input delay per
        corner, so the fast corner's figure serves both. ``sta.tcl`` reports every routed unit's tree
-       at both corners and fails a unit whose earliest flop less its skew is below the credit.
+       at both corners and fails a unit whose earliest flop less its skew is below the credit. The
+       SDC of R10-2 has since replaced the credit with a port clock taken at a reference flop of the
+       unit, and ``sta.tcl`` now checks the unit's tree against the skew allowance.
      - ``make pnr`` and ``make pnr-sta`` at 40 ps: the compressor timed again passes (hold +0.3 ps
        slow), the lane commit unit went to -36.5 ps at 50 ps and passes laid out again (+23.9 ps),
        the weight table's third layout passes (+24.5 ps), and the Pauli frame (+49.7 ps) and the host
