@@ -577,7 +577,7 @@ other than all ones gets OKAY and changes nothing.
      - WEIGHT_CMD
      - WO
      - [2:0] weight 1 to 7, [15:8] location (r * 16 + c for a space edge, i * 8 + jj for a time edge),
-       [16] 0 space 1 time, [17] type, [21:20] patch. SLVERR when the weight is 0 or the patch's
+       [16] 0 space 1 time, [17] type (0 X, 1 Z), [21:20] patch. SLVERR when the weight is 0 or the patch's
        pending buffer is full.
    * - 0x040 + 4p
      - PATCH_CFG
