@@ -212,6 +212,13 @@ module tb_front;
   int ref_events;  // erasure events of reference flags alone
   int ref_merged_events;  // erasure events of a flag in both the reference and round 0
 
+  // BASIS PULSE WATCH
+  bit watch_on;
+  int watch_patch;
+  bit watch_takes;  // the watched start takes the basis
+  int watch_due;  // cycle L of the watched reference, -1 before its TLAST handshake
+  int watch_pulses;
+
   // FIGURES
   int accepted_packets;
   int det_beats_total;
@@ -480,6 +487,28 @@ module tb_front;
     end
   endfunction
 
+  // A watched start pulses for its own patch alone, in cycle L of its reference, and nothing else
+  // pulses while it is watched. The reference finds the round buffer empty and the compressor
+  // idle, so L is the cycle after its TLAST handshake.
+  function automatic void watch_basis(bit syn_fire);
+    logic [NUM_PATCHES-1:0] want;
+    if (!watch_on) return;
+    want = '0;
+    if (cycle == watch_due) want[watch_patch] = 1'b1;
+    if (basis_taken !== want)
+      fail($sformatf(
+           "basis pulse %b, expected %b (start on patch %0d, cycle L %0d)",
+           basis_taken,
+           want,
+           watch_patch,
+           watch_due
+           ));
+    if (cycle == watch_due) watch_pulses++;
+    if (watch_takes && watch_due < 0 && syn_fire && syn_tlast &&
+        (syn_tuser[PATCH_W-1:0] == patch_t'(watch_patch)))
+      watch_due = cycle + 1;
+  endfunction
+
   function automatic void close_window();
     int p;
     if (evt.kind != EVT_ROUND_END) return;
@@ -529,6 +558,7 @@ module tb_front;
       if (syn_tvalid && !syn_fire) stall_cycles++;
       check_idle(syn_fire);
       if (syn_fire) monitor_syn();
+      watch_basis(syn_fire);
       monitor_basis();
       if (det_fire) monitor_det();
       if (evt_fire) monitor_evt();
@@ -758,6 +788,55 @@ module tb_front;
     src_next[p] = src_next[p] + 1'b1;
   endtask
 
+  task automatic start_watch(int p, bit takes);
+    watch_patch = p;
+    watch_takes = takes;
+    watch_due = -1;
+    watch_pulses = 0;
+    watch_on = 1'b1;
+  endtask
+
+  task automatic stop_watch(string name);
+    watch_on = 1'b0;
+    if (watch_takes && watch_due < 0) fail($sformatf("%s: reference never seen", name));
+    if (watch_pulses != int'(watch_takes))
+      fail($sformatf("%s: %0d basis pulses, expected %0d", name, watch_pulses, watch_takes));
+  endtask
+
+  // Prepared start after a final round or an enable, then a gap start with the basis armed again
+  task automatic watched_starts(int p, basis_e basis, bit after_enable);
+    string name;
+    name = $sformatf("patch %0d basis %s after a final round", p, basis.name());
+    if (after_enable) name = $sformatf("patch %0d basis %s after an enable", p, basis.name());
+    if (after_enable) begin
+      set_enable(p, 1'b0);
+      step(4);
+      arm_basis(p, basis);
+      set_enable(p, 1'b1);
+      step(2);
+    end else begin
+      send_round(p, 1'b1);
+      check_phase($sformatf("%s: final round", name));
+      arm_basis(p, basis);
+    end
+    start_watch(p, 1'b1);
+    send_prepared_reference(p);
+    send_round_zero(p);
+    send_round(p);
+    check_phase($sformatf("%s: pulse in cycle L", name));
+    stop_watch(name);
+
+    arm_basis(p, basis);
+    start_watch(p, 1'b0);
+    src_next[p] = src_next[p] + round_t'($urandom_range(1, 200));
+    send_round(p);
+    send_round(p);
+    check_phase($sformatf("%s: gap start", name));
+    stop_watch($sformatf("%s: gap start", name));
+    if (cfg_req[p].basis != basis) fail($sformatf("%s: a gap start took the basis", name));
+    arm_basis(p, BASIS_NONE);
+  endtask
+
   // Close of the window that ends with the patch's next round, taking a pending configuration
   task automatic pend_config(int p, patch_cfg_t cfg, round_t closing);
     cfg_change_req[p] = 1'b1;
@@ -973,6 +1052,15 @@ module tb_front;
       ready_pct = 70;
       valid_gap_pct = 30;
     end
+
+    // Basis pulse per patch
+    for (int pass = 0; pass < 2; pass++) begin
+      for (int p = 0; p < NUM_PATCHES; p++) begin
+        watched_starts(p, (pass == 0) ? BASIS_X : BASIS_Z, 1'((p + pass) % 2));
+      end
+    end
+    $display("basis pulse: %0d starts pulsed in cycle L for their own patch, %0d gap starts none",
+             2 * NUM_PATCHES, 2 * NUM_PATCHES);
 
     // Prepared starts
     begin

@@ -13,8 +13,10 @@ draws and leave the table only when they no longer build or their line is gone. 
 in `waivers.txt` with a reason, at most two in all.
 
 Row 38 was not drawn. Its line is the ingress's basis-taken pulse, chosen so that the prepared start
-has a planted fault, and it takes the first operator of the list as a drawn line would. Its test is a
-top-level one, so it builds the top testbench.
+has a planted fault, and it takes the first operator of the list as a drawn line would. Its test is the
+unit bench `tb_front`, which checks that a prepared start on each patch pulses for that patch alone in
+cycle L of its reference, and that a start after a gap does not pulse. The mutant pulses for the three
+other patches and fails that check, so no mutant builds the top testbench.
 
 | Draw | Units | Rows | Seed |
 | --- | --- | --- | --- |
