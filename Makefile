@@ -15,6 +15,11 @@ TEST_JOBS ?= $(CORES)
 
 VFLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
           -Wno-MULTIDRIVEN --x-assign unique --x-initial unique
+# Verilator joins the C++ files of a build into JOBS groups unless told otherwise. The mutant builds
+# take OUTPUT_GROUPS=0, one object per file, so that the compiler cache serves every file that the
+# mutant left unchanged.
+OUTPUT_GROUPS ?=
+VFLAGS += $(if $(OUTPUT_GROUPS),--output-groups $(OUTPUT_GROUPS))
 RUNFLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 TEST_TIMEOUT := 3000
 
@@ -34,12 +39,12 @@ UNIT_TESTS := $(basename $(notdir $(wildcard dv/unit/*/tb_*.sv)))
 TOP_TESTS := $(shell sed -n 's/^\([a-z0-9_]\+\).*/\1/p' dv/top/tests.list 2>/dev/null)
 LONG_TESTS := $(shell sed -n 's/^# \([a-z0-9_]\+\) +TEST.*/\1/p' dv/top/tests.list 2>/dev/null)
 
-.PHONY: all lint test elab unit top long threshold residual coverage mutants predecoder-compare build-compare-model first-window-search build-first-window-search clean help build-tb_top $(UNIT_TESTS:%=run-%) $(TOP_TESTS:%=top-%)
+.PHONY: all lint test elab unit top long threshold residual coverage mutants predecoder-compare build-compare-model first-window-search build-first-window-search clean help build-tb_top $(UNIT_TESTS:%=build-%) $(UNIT_TESTS:%=run-%) $(TOP_TESTS:%=top-%)
 
 all: lint elab test
 
 help:
-	@echo "targets: lint elab test coverage unit top long threshold residual mutants predecoder-compare first-window-search formal synth pnr pnr-sta run-<unit test> top-<top test> clean"
+	@echo "targets: lint elab test coverage unit top long threshold residual mutants predecoder-compare first-window-search formal synth pnr pnr-sta build-<unit test> run-<unit test> top-<top test> clean"
 
 # LINT
 lint:
@@ -211,8 +216,10 @@ define run_cmd
 endef
 
 define unit_rule
-run-$(1):
+build-$(1):
 $(call build_cmd,$(1),$(2),$(1))
+
+run-$(1): build-$(1)
 $(call run_cmd,$(1),$(2),$(1),)
 endef
 

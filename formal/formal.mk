@@ -18,8 +18,8 @@ FORMAL_TASKS := $(foreach proof,$(FORMAL_PROOFS),$(FORMAL_TASKS_$(proof):%=$(pro
 FORMAL_RESULTS := $(FORMAL_TASKS) $(FORMAL_SIMS:%=%.sim)
 
 # The longest tasks start first, so that the last free slot does not wait on one of them
-FORMAL_LONG := window_order.one_patch predecoder.full_array predecoder.four_slots uf_merge.three_rounds \
-               window_order.cover ingress.prove
+FORMAL_LONG := window_order.one_patch uf_merge.one_round window_order.two_patches window_order.cover \
+               ingress.cover uf_merge.three_rounds ingress.prove predecoder.full_array predecoder.four_slots
 FORMAL_ORDER := $(addprefix formal-,$(FORMAL_LONG) $(filter-out $(FORMAL_LONG),$(FORMAL_RESULTS)))
 
 .PHONY: formal formal-sim $(FORMAL_TASKS:%=formal-%) $(FORMAL_SIMS:%=formal-%.sim) \

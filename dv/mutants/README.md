@@ -5,6 +5,13 @@ tests catch them. They are never switches in the design. `run.sh` applies each o
 under the build folder and runs the test named in its row there. A mutant is killed when that test
 fails by a check, an assertion or its cycle watchdog. A build error or a wall-clock time-out is not a
 kill. Mutants run one per core, those of the slowest tests first, and each copy keeps only its logs.
+The result line of a mutant gives its time.
+
+When `ccache` is installed, the builds share a compiler cache under the output folder, and Verilator
+writes one object per C++ file (`OUTPUT_GROUPS=0`). Every test of the table is first built once
+unmutated, so a mutant build compiles only the one or two files that its line changes. A
+`tb_decode_lane` mutant then builds in about 9 s instead of 90 s. A test that fails to build
+unmutated is named, and its mutants then count as build errors.
 
 `draw.sh` draws the lines with `shuf` from a fixed seed, half from control lines and half from the
 rest, and gives each line the first operator of its fixed list that applies. Rows are added by later
