@@ -135,9 +135,12 @@ owes:
 Ports are timed against the propagated clock at a reference flop of the unit, so a neighbour is
 clocked at the unit's own insertion delay at each corner. Each side of a port charges half of the
 skew, so a path that passes through a unit from an input to an output counts it once. The SDC stops
-on a row whose shares do not fit in a cycle or that names a missing port, and `sta.tcl` fails a
-routed unit with a flop further than 50 ps from its reference at either corner. `make pnr-sta` times
-routed units again against the SDC of the working tree.
+on a row whose shares do not fit in a cycle or that names a missing port. Every port path is timed
+to or from its own flop on the unit's propagated tree, so the spread of a unit's tree is paid in its
+own slack, and only the reference flops need to be balanced at the top. `sta.tcl` reports each
+routed unit's tree and its reference's insertion delay, which the layout table gives for the
+integrator, and fails a unit whose reference has no clock arrival. `make pnr-sta` times routed units
+again against the SDC of the working tree.
 
 No unit has been routed on this SDC yet (known issues). The lane backend reached detailed routing
 on it, with 14 µm channels between its macros, four macros to a clock leaf and a tree buffer every
