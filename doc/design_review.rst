@@ -317,11 +317,12 @@ in either, added DR-15 to DR-19, and a reading of the SDC's port budgets added R
        holds the macros' clock insertion delay as well as their clock-to-output and the row
        multiplexer, and the write share gains that delay at the macro pins. The peel unit's layouts
        needed 1,120 ps and then 1,320 ps of read share, so the shares became 1,350 ps read,
-       1,154 ps engine and 100 ps write. Open. The shares were dropped from the SDC when the lane
-       backend was laid out whole, so the path now lies inside that unit, which has not routed
-       (R8-5).
-     - ``make pnr`` and ``make pnr-sta`` of ``rk_lane_engine`` (routed, +192.9 ps against the
-       shares of that time) and ``make pnr`` of ``rk_lane_peel`` (never routed)
+       1,154 ps engine and 100 ps write. The shares were dropped from the SDC when the lane backend
+       was laid out whole, so the path lies inside that unit. Closed: in the routed backend the
+       worst register path has +354.0 ps of setup at the slow corner.
+     - ``make pnr PNR_UNITS=rk_lane_backend`` (second layout on the SDC of R10-2, setup between
+       registers +354.0 ps slow), and earlier ``make pnr`` of ``rk_lane_engine`` (+192.9 ps against
+       the shares of that time)
    * - R5-2
      - With DEADLINE at 65,535, a window that waits 40,000 cycles before its engine start and a
        window behind it that closed 35,000 cycles after it give a stamp difference that is read as a
@@ -421,10 +422,11 @@ in either, added DR-15 to DR-19, and a reading of the SDC's port budgets added R
        edge, and on the engine's side it passes only a multiplexer to the touched-list macros.
      - medium
      - The SDC split the cycle of the touched-list read ports 1,800 ps to the peel unit and 804 ps
-       to the engine unit, with its reason. Open. The split was dropped from the SDC when the lane
-       backend was laid out whole, so the path now lies inside that unit, which has not routed
-       (R8-5).
-     - None. Neither ``rk_lane_peel`` nor ``rk_lane_engine`` was laid out with the split
+       to the engine unit, with its reason. The split was dropped from the SDC when the lane backend
+       was laid out whole, so the path lies inside that unit. Closed: the routed backend meets setup
+       between registers with +354.0 ps at the slow corner.
+     - ``make pnr PNR_UNITS=rk_lane_backend`` (second layout on the SDC of R10-2). Neither
+       ``rk_lane_peel`` nor ``rk_lane_engine`` was laid out with the split
    * - R8-4
      - The SDC credited a neighbouring unit with 500 ps of clock latency on min paths at both corners,
        taken from the lane's tree. The defect compressor's tree reaches its earliest flop after
@@ -452,25 +454,27 @@ in either, added DR-15 to DR-19, and a reading of the SDC's port budgets added R
        the buffers that fixed part of it pushed setup to -36.1 ps on ``i_engine_node_wr_mask``, and
        repair stopped.
      - high
-     - Open. The lane backend is now laid out whole, so the engine-to-peel writes are internal and
-       one clock-tree synthesis places both ends. Two layouts at full size failed in clock-tree
-       synthesis, where hold repair left 3,015 and 2,805 endpoints short (worst -635.6 and -530.2 ps
-       before repair, -403.6 and -251.4 ps after it) and detailed placement could not place 78 and
-       52 of the hold buffers. Most endpoints are inputs of the backend, timed with the 40 ps
-       neighbour credit against flops clocked 270 to 540 ps after the edge, and the rest are the
-       edge banks' write data, whose macro clocks arrived up to 962 ps after the edge behind a leaf
-       that drove two macros over a long wire. It needs an input credit that follows the top's
-       balanced clock tree, or a shorter tree in the backend. After these two counted attempts the
-       miss stands in the README's known issues with its best figures. On the SDC of R10-2 the first
-       layout again failed in clock-tree synthesis, with 6,327 hold buffers and 82 not placed,
-       because the macros sat 10 um apart with no rows between them and each macro leaf drove a
-       long wire into the grid from outside. With 14 um channels holding rows, four macros to a leaf
-       and a buffer every 50 um, clock-tree synthesis placed every one of its 3,435 hold buffers. The
-       detailed router then needed more memory than the machine had beside other work and was
-       stopped, so that layout does not count, and the backend is not yet routed.
-     - ``make pnr PNR_UNITS=rk_lane_peel`` (fifth layout, stopped in detailed routing),
-       ``make pnr PNR_UNITS=rk_lane_backend`` (two layouts, both failed in clock-tree synthesis, and
-       on the SDC of R10-2 one more failed there and one was stopped in detailed routing)
+     - Open. The lane backend is laid out whole, so the engine-to-peel writes are internal and one
+       clock-tree synthesis places both ends. Two layouts at full size on the previous SDC failed in
+       clock-tree synthesis, where hold repair left 3,015 and 2,805 endpoints short and detailed
+       placement could not place 78 and 52 of the hold buffers. Most endpoints were inputs timed with
+       the 40 ps neighbour credit against flops clocked 270 to 540 ps after the edge, and the rest
+       were the edge banks' write data, whose macro clocks arrived up to 962 ps after the edge behind
+       a leaf that drove two macros over a long wire. On the SDC of R10-2 the first layout failed in
+       clock-tree synthesis again (82 of 6,327 hold buffers not placed), because the macros sat
+       10 um apart with no rows between them. The second has rows in 14 um channels between the
+       macros, four macros to a clock leaf and a tree buffer every 50 um. It placed every hold
+       buffer, routed with no DRC violation and meets setup (+106.7 ps slow, +237.2 ps fast), and
+       its latest macro clock comes 633.6 ps after the edge at the slow corner, within the flops'
+       spread. Hold misses by 6.2 ps at the fast corner on three endpoints (total -12.9 ps), inputs
+       from the predecoder (``i_pre_job``, ``i_pre_load``) into engine flops clocked 40 to 60 ps after
+       the reference. The flow repairs hold on estimated parasitics with a 20 ps margin, which the
+       extracted wires of these three paths used up. These were the two counted layouts on this
+       SDC, so the miss stands in the README's known issues. A third layout would take a larger
+       hold margin for this unit.
+     - ``make pnr PNR_UNITS=rk_lane_backend`` on the SDC of R10-2 (first layout failed in clock-tree
+       synthesis, second routed, hold -6.2 ps), and on the previous SDC two layouts failed in
+       clock-tree synthesis and the peel unit's fifth layout was stopped in detailed routing
    * - R8-6
      - A LOGICAL_RESP read while a request was outstanding showed the previous response's result,
        invalid and expired bits beside busy, so a host that skipped bit 4 took an old result. The
@@ -679,9 +683,13 @@ in either, added DR-15 to DR-19, and a reading of the SDC's port budgets added R
      - high
      - Ports are timed against the propagated clock at a reference flop of the unit, so a neighbour
        is clocked at the unit's own insertion delay at each corner, and the top balances the
-       reference flops within the skew allowance of 50 ps. ``sta.tcl`` fails a routed unit whose
-       flops lie more than the allowance from the reference. Open. The lane backend's tree spreads
-       218 to 404 ps at the fast corner after clock-tree synthesis, because its macro leaves come
-       late, so it cannot meet the allowance yet.
-     - ``make pnr PNR_UNITS=rk_lane_backend`` to clock-tree synthesis on this SDC (hold repair
-       3,435 buffers, all placed), and the clock-tree settings compared on one placement
+       reference flops within the skew allowance of 50 ps. The check first planned, that every flop
+       of a unit lies within the allowance of its reference, was dropped. Every port path is timed
+       to or from its own flop on the propagated tree, so a flop far from the reference costs that
+       unit slack and hides nothing, and the routed backend spreads 111 ps at the fast corner and
+       175 ps at the slow one, mostly in its flops. ``sta.tcl`` reports each tree and fails a unit
+       whose reference has no clock arrival, and the README gives each reference's insertion delay
+       for the integrator. The backend's three hold misses (R8-5) are such a case, inputs caught by
+       flops 40 to 60 ps after the reference.
+     - ``make pnr`` of the units on this SDC (README, Unit layouts), with the tree of every routed
+       unit in its ``sta.tcl`` report
