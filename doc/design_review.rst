@@ -650,9 +650,10 @@ in either, added DR-15 to DR-19, and a reading of the SDC's port budgets added R
      - medium
      - The block is delivered as RTL, so the integrator's flops hang on the same balanced tree. The
        interface specification (Ports), the SDC and the README say so, with 1,000 ps outside the
-       block on every block port. Open until the units with block ports are laid out on this SDC.
-     - The SDC's block-port rule. ``make pnr`` of the ingress, the Pauli frame and the host
-       registers has not been run on this SDC
+       block on every block port. Open. The host registers (AXI4-Lite, the interrupt) are routed
+       on this SDC and meet, and the ingress and the Pauli frame are not yet routed on it.
+     - The SDC's block-port rule, ``make pnr`` of ``rk_host_regs`` on this SDC (setup +261.9 ps,
+       hold +18.2 ps)
    * - DR-19
      - A combinational ready that passes through a unit gets the cycle less both neighbours' shares,
        negative by construction under an even split. A plain register on a ready loses the beat sent
@@ -661,9 +662,12 @@ in either, added DR-15 to DR-19, and a reading of the SDC's port budgets added R
      - A path from an input to an output of one unit is timed as one path, each side charging half
        the skew, so the skew counts once. Such connections carry rows with their reasons in the
        SDC, and the reset terms that made several readies pass through were moved out of the units.
-       Open until the units are laid out on this SDC.
-     - Port timing of every unit before placement against the SDC (not a make target). ``make pnr``
-       has not been run on this SDC except for the lane backend, which did not reach signoff
+       Open until the units with such paths are routed on this SDC. The lane backend's pass-through
+       paths (its engine wake and the readies it passes to the predecoder) meet setup in its routed
+       layout.
+     - Port timing of every unit before placement against the SDC (not a make target), and
+       ``make pnr`` of ``rk_lane_backend``, ``rk_defect_compressor`` and ``rk_host_regs`` on this
+       SDC
    * - R10-1
      - The SDC gave every input 1,000 ps and every output 1,000 ps outside the unit. A unit could
        spend 1,604 ps from its flops to an output and the next unit 1,604 ps from its input to its
@@ -673,8 +677,11 @@ in either, added DR-15 to DR-19, and a reading of the SDC's port budgets added R
      - For every connection the sender's share, a 150 ps top route and the receiver's share add up to
        one cycle, split evenly unless a row of the SDC names another split with its reason. A port
        named by several rows meets every row, and the SDC stops on a row that does not fit or names
-       a missing port. Open until the units are laid out on this SDC.
-     - The SDC's read check. ``make pnr`` of the units on this SDC has not been run
+       a missing port. Open. The defect compressor and the host registers are routed on this SDC and
+       meet every port share, and the lane backend meets setup on every share and misses hold on
+       three inputs (R8-5). The other six units are not yet routed on it.
+     - The SDC's read check, ``make pnr`` of ``rk_defect_compressor``, ``rk_host_regs`` and
+       ``rk_lane_backend`` on this SDC (README, Unit layouts)
    * - R10-2
      - Inputs and outputs were timed from the ideal edge while the unit's own flops see the
        propagated tree, so max input paths were optimistic by the unit's insertion delay (270 to
@@ -690,6 +697,7 @@ in either, added DR-15 to DR-19, and a reading of the SDC's port budgets added R
        175 ps at the slow one, mostly in its flops. ``sta.tcl`` reports each tree and fails a unit
        whose reference has no clock arrival, and the README gives each reference's insertion delay
        for the integrator. The backend's three hold misses (R8-5) are such a case, inputs caught by
-       flops 40 to 60 ps after the reference.
-     - ``make pnr`` of the units on this SDC (README, Unit layouts), with the tree of every routed
-       unit in its ``sta.tcl`` report
+       flops 40 to 60 ps after the reference. Closed for the port clock, which three routed units
+       use. Their timing is in R10-1.
+     - ``make pnr`` of ``rk_lane_backend``, ``rk_defect_compressor`` and ``rk_host_regs`` on this
+       SDC (README, Unit layouts), with the tree of each in its ``sta.tcl`` report

@@ -89,9 +89,9 @@ without coverage.
 | Logical failures per round at p = 0.1%, d = 5, 7, 9 | falling with d, RTL equal to the model | memory experiments in a prepared basis, half X and half Z: 1.3e-6, 3.6e-8 and 0 (95% intervals 8.9e-7 to 2.0e-6, 3.9e-9 to 5.9e-7 and 0 to 8.7e-6), RTL equal to the model in every stratum and basis, predecoder off, 375,500 experiments in 88 minutes at 6 jobs on commit 2b0ca0d, whose decoding RTL is this one's (the later port-budget changes move no port cycle). The point rates fall with d. The intervals of d = 5 and 7 do not overlap, those of d = 5 and 9 and of d = 7 and 9 overlap. The rates rest on the decoder's guarantee of (d - 1)/2 faults, now including the prepared type's first window, and no experiment broke it. Flips of the measured type are reported beside the rate (verification document, Threshold run) | `make threshold` |
 | Lane window time at d = 15, p = 0.1%, mean | <= 150 cycles | 181 (X), 182 (Z), in the CI run of the paragraph below | `make run-tb_lane_targets` |
 | Lane window time, 99.9th percentile | <= 340 cycles | 429 (X), 460 (Z), same run | `make run-tb_lane_targets` |
-| Line and branch coverage of the shipped RTL | >= 90% each | 99.0% of lines (3,150 of 3,183), 97.2% of branches (5,049 of 5,196), every file above 90% but `rk_engine_ports` (see known issues) | `make coverage` |
-| Cover points of the test plan hit | all | 79 of 79 | `make coverage` |
-| Planted faults killed | all, at most 2 waived | 32 of 34 killed, 2 waived as equivalent (lane, row 22, and power, row 36), in the CI run of the paragraph below | `make mutants` |
+| Line and branch coverage of the shipped RTL | >= 90% each | 99.0% of lines (3,261 of 3,294), 96.2% of branches (5,223 of 5,430), in the CI run of the paragraph below. Every file is above 90% but `rk_engine_ports`, `rk_host_stats` (86.7% of branches) and `rk_host_regs` (81.2% of branches) (see known issues) | `make coverage` |
+| Cover points of the test plan hit | all | 90 of 90 | `make coverage` |
+| Planted faults killed | all, at most 2 waived | 33 of 35 killed, 2 waived as equivalent (lane, row 22, and power, row 36), in the CI run of the paragraph below | `make mutants` |
 | Window order, union-find roots and merges, ingress order and drop counts, predecoder leave order and pairs | proved | every proof, cover and harness simulation passes, bounded at the depths given in `formal/README.rst` and `formal/predecoder/README.rst`, in the run of the paragraph below | `make formal` |
 | Cells and area of the full design, ASAP7 | | 253,837 cells, 72,391 µm² of which macros 38,802 µm², 141 macros, 36,214 flops, 17 clock gates, commit a851bce | `make synth` |
 | Setup slack at 384 MHz, slow corner, before placement | >= 0 | +122.1 ps (to `o_syn_tready`), +410.6 ps between registers, commit a851bce | `make synth` |
@@ -100,16 +100,14 @@ without coverage.
 | Top-level tests on the netlist (Verilator), self-checking against the model | pass | `gap_late_short` passes (31,473 cycles, both lanes, the predecoder, egress stalls and a logical readout, 139 s with its dump), `four_patch_d15` passes (60,134 cycles, four d = 15 patches at p = 0.1%, 72 windows, p99.9 latency 495 cycles, engine duty 9.6% (X) and 10.4% (Z), 267 s with its dump), netlist build 1,779 s and 4.9 GB, netlist of commit a851bce | `make gls-top`, `make power-quiet` |
 | Power at the slow corner before placement, `gap_late_short` on the netlist, 31,471 cycles | | 36.50 mW (internal 17.52, switching 0.20, leakage 18.79), macros 33.79 mW (92.6%), clock-gated units 35.20 mW (96.4%), logic shared with free-running flops 0.004 mW, netlist of commit a851bce | `make power` |
 | Quiet-chip power, same corner, four d = 15 patches at p = 0.1% (`four_patch_d15`), 60,134 cycles | | 48.61 mW (internal 29.48, switching 0.36, leakage 18.77), macros 45.33 mW (93.3%), clock-gated units 47.31 mW (97.3%), logic shared with free-running flops 0.004 mW, netlist of commit a851bce | `make power-quiet` |
-| Unit layouts on the current SDC | routed, no DRC, slack >= 0 | none routed yet; the lane backend passed clock-tree synthesis and was stopped in detailed routing (table and notes below) | `make pnr`, `make pnr-sta` |
+| Unit layouts on the current SDC | routed, no DRC, slack >= 0 | the defect compressor and the host registers met; the lane backend routed with no DRC and +106.7 ps of setup but missed hold by 6.2 ps at the fast corner; six units not yet routed (table and notes below) | `make pnr` |
 
 The lint, test, coverage, residual, formal and planted-fault figures come from one `.ci/run` on a
-clean clone of commit f224633 with an empty HOME and the default job counts, on the 8-core machine
-beside three threshold simulations and one testbench build. It passed in 1,942 s: lint 12 s, elab
-9 s, `make test` 796 s (104 tests passing, `tb_lane_targets` failing as listed), coverage 4 s,
-residual 0 s, formal 210 s at 8 jobs and mutants 909 s. Later commits change documents, the
-threshold script and the threshold strata of the Makefile, and add `frame_clear_meets_read` and
-`frame_clear_meets_logical`, which pass on their own build of the same testbench and were not part of
-that run.
+clean clone of commit 0870d4e with an empty HOME and the default job counts, on the 8-core machine
+with four stopped layouts held in swap. It passed in about 1,400 s: lint 12 s, elab 9 s, `make test`
+971 s (116 tests passing, `tb_lane_targets` and the four `first_window_*` tests failing as listed),
+coverage 6 s, residual 0 s and mutants 378 s, with formal (497 s at 2 jobs) running beside lint, elab
+and the tests. Later commits change documents only.
 
 The full design is over 40,000 cells, so `make pnr` lays it out unit by unit from one config and
 SDC (`syn/flow/config.mk`, `syn/constraints.sdc`), and the top is timed whole by `make synth` only.
@@ -142,26 +140,29 @@ routed unit's tree and its reference's insertion delay, which the layout table g
 integrator, and fails a unit whose reference has no clock arrival. `make pnr-sta` times routed units
 again against the SDC of the working tree.
 
-No unit has been routed on this SDC yet (known issues). The lane backend reached detailed routing
-on it, with 14 µm channels between its macros, four macros to a clock leaf and a tree buffer every
-50 µm (`syn/flow/config.mk`): clock-tree synthesis placed all of its 3,435 hold buffers, its tree
-spread 218 ps at the fast corner, and the router, which needs about 18 GB, was stopped beside other
-work. The table below gives the last layouts on the previous SDC, which timed ports from the ideal
-edge with a 40 ps neighbour credit on hold (R8-4 and R10-2 in the design review), so it does not
-show timing on this SDC. Setup at the slow corner, hold at the worse corner, signoff STA of `make
-pnr` on the routed design with extracted parasitics.
+The table gives the layouts on this SDC, all from the RTL of commit 9ae91a7 (the RTL of this
+commit) and `syn/flow/config.mk` as committed. Setup is the worse of the two corners' worst slack,
+hold the worse of the two, both from the signoff STA of `make pnr` on the routed design with
+extracted parasitics. The reference delay is the clock arrival at the unit's reference flop at the
+slow and the fast corner, which the top must balance across units, and the spread is that of every
+flop and macro clock pin of the unit at the fast corner.
 
-| Unit | Cells | Area (µm²) | Utilization | Setup WNS | Hold WNS | Router DRC | Routed |
-| --- | --- | --- | --- | --- | --- | --- | --- |
-| Defect compressor | 1,842 | 251 | 46% | +602.7 ps | +24.6 ps (slow) | 0 | yes |
-| Host registers and statistics | 9,361 | 1,259 | 43% | +170.0 ps | +38.4 ps (slow) | 0 | yes |
-| Ingress | 22,050 (1 macro) | 3,395 (macros 275) | 42% | +28.1 ps | +9.8 ps (fast) | 0 | yes |
-| Local predecoder | 24,642 (4 macros) | 4,302 (macros 1,101) | 26% | +539.8 ps | +20.9 ps (fast) | 0 | yes |
-| Lane backend | 29,920 after synthesis (58 macros) | 19,960 after synthesis | 31% | | -251.4 ps after repair, placement estimate | | failed in clock-tree synthesis twice (R8-5) |
-| Power and deadline controller | 24,913 | 3,234 | 41% | +139.7 ps | +51.2 ps (fast) | 0 | yes |
-| Pauli frame | 29,709 | 4,147 | 40% | +255.0 ps | +49.7 ps (fast) | 0 | yes |
-| Window manager | 41,164 (12 macros) | 9,122 (macros 3,302) | 42% | +21.0 ps | +33.4 ps (fast) | 0 | yes |
-| Weight table and configuration | 36,386 (4 macros) | 5,969 (macros 1,101) | 43% | +199.3 ps | +24.5 ps (fast) | 0 | yes |
+| Unit | Cells | Area (µm²) | Utilization | Setup WNS | Hold WNS | Router DRC | Reference delay, slow / fast | Spread, fast | Result |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| Lane backend | 40,251 (58 macros) | 21,064 (macros 15,961) | 27% | +106.7 ps (slow) | -6.2 ps (fast) | 0 | 537.4 to 567.1 / 296.2 to 313.3 ps | 111.3 ps | hold missed on three inputs (R8-5) |
+| Defect compressor | 3,189 | 414 | 44% | +324.5 ps (slow) | +15.6 ps (fast) | 0 | 132.1 to 146.5 / 72.0 to 78.3 ps | 12.0 ps | met |
+| Host registers and statistics | 9,328 | 1,251 | 43% | +261.9 ps (slow) | +18.2 ps (fast) | 0 | 126.0 to 137.4 / 76.5 to 82.8 ps | 14.0 ps | met |
+| Ingress | | | | | | | | | not yet laid out on this SDC |
+| Local predecoder | | | | | | | | | not yet routed on this SDC |
+| Window manager | | | | | | | | | not yet routed on this SDC |
+| Pauli frame | | | | | | | | | not yet routed on this SDC |
+| Weight table and configuration | | | | | | | | | not yet routed on this SDC |
+| Power and deadline controller | | | | | | | | | not yet laid out on this SDC |
+
+The lane backend's detailed router takes 1 h 17 min with four threads and a peak of 24.2 GB, more
+than the 23 GB of the machine it ran on, so it needs a machine of its own with swap or more memory.
+Four units after it reached detailed routing side by side but did not finish, because their routers
+together outgrew the machine as well.
 
 The gate-level runs take the flattened netlist of `make synth`, of the commits that the results
 table names. Icarus runs the reset from X (`make gls-reset`) with the installed ASAP7 cell models,
@@ -212,15 +213,16 @@ The rest of the list is here.
   Results are bit-exact, so only the schedule is affected, and the block-level latency target is met
   with room. What is left: the peeler's scan still spends a cycle on every visited entry, the next
   frontier is not prefetched during the fuse, and a union takes 3 cycles on the one node-RAM read port.
-- `make pnr` does not pass. No unit has been routed on the current SDC, whose port budgets add up
-  at the top (R10-1 and R10-2 in the design review). Every unit must be laid out again on it. The
-  lane backend failed once more in clock-tree synthesis on it (82 hold buffers not placed), and then,
-  with rows in channels between its macros, passed clock-tree synthesis with all 3,435 hold buffers
-  placed, but its detailed router needs about 18 GB and was stopped beside other work, so it must
-  run alone on the machine. Its tree still spreads 218 ps at the fast corner and 264 ps at the slow
-  corner after clock-tree synthesis, against the 50 ps that the SDC's skew allowance and `sta.tcl`
-  allow, because the clock leaves of its macros come late, so even a routed backend fails signoff
-  until its macro leaves are fixed.
+- `make pnr` does not pass. On the current SDC, whose port budgets add up at the top (R10-1 and
+  R10-2 in the design review), the defect compressor and the host registers meet timing. The lane
+  backend, in the second of its two counted layouts on this SDC, routed with no DRC violation and
+  meets setup, but misses hold by 6.2 ps at the fast corner on three inputs from the predecoder
+  (`i_pre_job`, `i_pre_load`, total -12.9 ps), whose flops are clocked 40 to 60 ps after its reference
+  flop. Hold was repaired on estimated parasitics with the flow's 20 ps margin, which the extracted
+  wires of these paths used up (R8-5). The ingress, local predecoder, window manager, Pauli frame,
+  weight unit and power controller are not yet routed on this SDC.
+- The branch coverage of `rk_host_regs` (81.2%) and `rk_host_stats` (86.7%) is below 90% in the last
+  CI run, while the total is 96.2%. The missed branches have not been examined.
 - The weight unit stays clocked while a start basis is armed, from the write until the stream start
   that takes it, because the basis-taken pulse from the ingress would otherwise be lost while its
   clock is gated. A stream that runs with the next start's basis armed keeps the weight unit and its
