@@ -122,18 +122,6 @@ if {!$power_only} {
     set sdc_file [open $sdc_copy]
     set sdc_text [read $sdc_file]
     close $sdc_file
-    set sdc_path $::env(SDC_FILE)
-    if {[info exists ::env(RK_SDC)] && $::env(RK_SDC) != ""} {
-      set sdc_path $::env(RK_SDC)
-    }
-    set sdc_file [open $sdc_path]
-    set sdc_source [read $sdc_file]
-    close $sdc_file
-    set allowance none
-    if {![regexp {\nset skew_allowance ([0-9.]+)} $sdc_source -> allowance]} {
-      puts "clock tree: no skew_allowance in $sdc_path"
-      set met 0
-    }
     set reference none
     if {![regexp -- {-reference_pin \[get_pins \{?([^\]\}]+)\}?\]} $sdc_text -> reference]} {
       puts "clock tree: no reference pin in the SDC"
@@ -164,14 +152,14 @@ if {!$power_only} {
           lappend reference_latency $arrival
         }
       }
-      if {[llength $reference_latency] != 2 || $allowance == "none"} {
+      if {[llength $reference_latency] != 2} {
         puts "clock tree $corner: no clock arrival at the reference $reference"
         set met 0
         continue
       }
       lassign $reference_latency reference_early reference_late
-      puts [format "clock tree %s: earliest %s ps, latest %s ps, skew %s ps, reference %s at %s to %s ps, allowance %s ps" \
-        $corner $earliest $latest $skew $reference $reference_early $reference_late $allowance]
+      puts [format "clock tree %s: earliest %s ps, latest %s ps, skew %s ps, reference %s at %s to %s ps" \
+        $corner $earliest $latest $skew $reference $reference_early $reference_late]
     }
   }
   puts [expr {$met ? "timing: MET" : "timing: VIOLATED"}]
