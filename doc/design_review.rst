@@ -664,10 +664,10 @@ in either, added DR-15 to DR-19, and a reading of the SDC's port budgets added R
        SDC, and the reset terms that made several readies pass through were moved out of the units.
        Open until the units with such paths are routed on this SDC. The lane backend's pass-through
        paths (its engine wake and the readies it passes to the predecoder) meet setup in its routed
-       layout.
+       layout, and so do the predecoder's.
      - Port timing of every unit before placement against the SDC (not a make target), and
-       ``make pnr`` of ``rk_lane_backend``, ``rk_defect_compressor`` and ``rk_host_regs`` on this
-       SDC
+       ``make pnr`` of ``rk_lane_backend``, ``rk_predecoder``, ``rk_defect_compressor`` and
+       ``rk_host_regs`` on this SDC
    * - R10-1
      - The SDC gave every input 1,000 ps and every output 1,000 ps outside the unit. A unit could
        spend 1,604 ps from its flops to an output and the next unit 1,604 ps from its input to its
@@ -677,11 +677,11 @@ in either, added DR-15 to DR-19, and a reading of the SDC's port budgets added R
      - For every connection the sender's share, a 150 ps top route and the receiver's share add up to
        one cycle, split evenly unless a row of the SDC names another split with its reason. A port
        named by several rows meets every row, and the SDC stops on a row that does not fit or names
-       a missing port. Open. The defect compressor and the host registers are routed on this SDC and
-       meet every port share, and the lane backend meets setup on every share and misses hold on
-       three inputs (R8-5). The other six units are not yet routed on it.
-     - The SDC's read check, ``make pnr`` of ``rk_defect_compressor``, ``rk_host_regs`` and
-       ``rk_lane_backend`` on this SDC (README, Unit layouts)
+       a missing port. Open. The defect compressor, the host registers and the local predecoder are
+       routed on this SDC and meet every port share, and the lane backend meets setup on every share
+       and misses hold on three inputs (R8-5). The other five units are not yet routed on it.
+     - The SDC's read check, ``make pnr`` of ``rk_defect_compressor``, ``rk_host_regs``,
+       ``rk_predecoder`` and ``rk_lane_backend`` on this SDC (README, Unit layouts)
    * - R10-2
      - Inputs and outputs were timed from the ideal edge while the unit's own flops see the
        propagated tree, so max input paths were optimistic by the unit's insertion delay (270 to
@@ -697,7 +697,8 @@ in either, added DR-15 to DR-19, and a reading of the SDC's port budgets added R
        175 ps at the slow one, mostly in its flops. ``sta.tcl`` reports each tree and fails a unit
        whose reference has no clock arrival, and the README gives each reference's insertion delay
        for the integrator. The backend's three hold misses (R8-5) are such a case, inputs caught by
-       flops 40 to 60 ps after the reference. Closed for the port clock, which three routed units
+       flops 40 to 60 ps after the reference. Closed for the port clock, which four routed units
        use. Their timing is in R10-1.
-     - ``make pnr`` of ``rk_lane_backend``, ``rk_defect_compressor`` and ``rk_host_regs`` on this
-       SDC (README, Unit layouts), with the tree of each in its ``sta.tcl`` report
+     - ``make pnr`` of ``rk_lane_backend``, ``rk_predecoder``, ``rk_defect_compressor`` and
+       ``rk_host_regs`` on this SDC (README, Unit layouts), with the tree of each in its ``sta.tcl``
+       report
