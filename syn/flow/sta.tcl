@@ -123,10 +123,13 @@ if {!$power_only} {
     set sdc_text [read $sdc_file]
     close $sdc_file
     set reference none
-    if {![regexp -- {-reference_pin \[get_pins \{?([^\]\}]+)\}?\]} $sdc_text -> reference]} {
+    # A pin name with brackets is written in braces
+    if {![regexp -- {-reference_pin \[get_pins \{([^\}]+)\}\]} $sdc_text -> reference] &&
+        ![regexp -- {-reference_pin \[get_pins ([^\]\s]+)\]} $sdc_text -> reference]} {
       puts "clock tree: no reference pin in the SDC"
       set met 0
     }
+    regsub -all {[^A-Za-z0-9_]} $reference {\\&} reference_pattern
     set launch_ports [delete_from_list [all_inputs] [get_ports i_clk]]
     foreach corner {slow fast} {
       sta::redirect_string_begin
@@ -147,7 +150,7 @@ if {!$power_only} {
         report_checks -scenes $corner -path_delay $check -from $launch_ports -format full_clock -digits 1
         set path [sta::redirect_string_end]
         if {$reference != "none" &&
-            [regexp "\n\\s*\[-0-9.\]+\\s+(\[-0-9.\]+) \\S+ [string map {[ \[ ] \]} $reference]" \
+            [regexp "\n\\s*\[-0-9.\]+\\s+(\[-0-9.\]+) \\S+ $reference_pattern" \
               $path -> arrival]} {
           lappend reference_latency $arrival
         }
