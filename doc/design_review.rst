@@ -650,10 +650,11 @@ in either, added DR-15 to DR-19, and a reading of the SDC's port budgets added R
      - medium
      - The block is delivered as RTL, so the integrator's flops hang on the same balanced tree. The
        interface specification (Ports), the SDC and the README say so, with 1,000 ps outside the
-       block on every block port. Open. The host registers (AXI4-Lite, the interrupt) are routed
-       on this SDC and meet, and the ingress and the Pauli frame are not yet routed on it.
-     - The SDC's block-port rule, ``make pnr`` of ``rk_host_regs`` on this SDC (setup +261.9 ps,
-       hold +18.2 ps)
+       block on every block port. Open. The host registers (AXI4-Lite, the interrupt) and the Pauli
+       frame (the frame stream) are routed on this SDC and meet, and the ingress is not yet routed on
+       it.
+     - The SDC's block-port rule, ``make pnr`` of ``rk_host_regs`` (setup +261.9 ps, hold
+       +18.2 ps) and ``rk_pauli_frame`` (+204.2 ps, +17.9 ps) on this SDC
    * - DR-19
      - A combinational ready that passes through a unit gets the cycle less both neighbours' shares,
        negative by construction under an even split. A plain register on a ready loses the beat sent
@@ -677,11 +678,13 @@ in either, added DR-15 to DR-19, and a reading of the SDC's port budgets added R
      - For every connection the sender's share, a 150 ps top route and the receiver's share add up to
        one cycle, split evenly unless a row of the SDC names another split with its reason. A port
        named by several rows meets every row, and the SDC stops on a row that does not fit or names
-       a missing port. Open. The defect compressor, the host registers and the local predecoder are
-       routed on this SDC and meet every port share, and the lane backend meets setup on every share
-       and misses hold on three inputs (R8-5). The other five units are not yet routed on it.
+       a missing port. Open. The defect compressor, the host registers, the local predecoder and
+       the Pauli frame are routed on this SDC and meet every port share, and the lane backend meets
+       setup on every share and misses hold on three inputs (R8-5). The other four units are not
+       yet routed on it.
      - The SDC's read check, ``make pnr`` of ``rk_defect_compressor``, ``rk_host_regs``,
-       ``rk_predecoder`` and ``rk_lane_backend`` on this SDC (README, Unit layouts)
+       ``rk_predecoder``, ``rk_pauli_frame`` and ``rk_lane_backend`` on this SDC (README, Unit
+       layouts)
    * - R10-2
      - Inputs and outputs were timed from the ideal edge while the unit's own flops see the
        propagated tree, so max input paths were optimistic by the unit's insertion delay (270 to
