@@ -700,8 +700,8 @@ in either, added DR-15 to DR-19, and a reading of the SDC's port budgets added R
        175 ps at the slow one, mostly in its flops. ``sta.tcl`` reports each tree and fails a unit
        whose reference has no clock arrival, and the README gives each reference's insertion delay
        for the integrator. The backend's three hold misses (R8-5) are such a case, inputs caught by
-       flops 40 to 60 ps after the reference. Closed for the port clock, which four routed units
+       flops 40 to 60 ps after the reference. Closed for the port clock, which five routed units
        use. Their timing is in R10-1.
-     - ``make pnr`` of ``rk_lane_backend``, ``rk_predecoder``, ``rk_defect_compressor`` and
-       ``rk_host_regs`` on this SDC (README, Unit layouts), with the tree of each in its ``sta.tcl``
-       report
+     - ``make pnr`` of ``rk_lane_backend``, ``rk_predecoder``, ``rk_pauli_frame``,
+       ``rk_defect_compressor`` and ``rk_host_regs`` on this SDC (README, Unit layouts), with the
+       tree of each in its ``sta.tcl`` report
