@@ -107,7 +107,7 @@ clean clone of commit 0870d4e with an empty HOME and the default job counts, on 
 with four stopped layouts held in swap. It passed in about 1,400 s: lint 12 s, elab 9 s, `make test`
 971 s (116 tests passing, `tb_lane_targets` and the four `first_window_*` tests failing as listed),
 coverage 6 s, residual 0 s and mutants 378 s, with formal (497 s at 2 jobs) running beside lint, elab
-and the tests. Later commits change documents only.
+and the tests. Later commits change documents and the STA script of the layouts only.
 
 The full design is over 40,000 cells, so `make pnr` lays it out unit by unit from one config and
 SDC (`syn/flow/config.mk`, `syn/constraints.sdc`), and the top is timed whole by `make synth` only.
