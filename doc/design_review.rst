@@ -89,7 +89,7 @@ in either, added DR-15 to DR-19, and a reading of the SDC's port budgets added R
      - Direct sampling at p = 0.1% needs days of simulation to see a failure at d = 7 or 9.
      - high
      - Stratified sampling by fault count on fixed seeds, weighted at p = 0.1%.
-     - ``make threshold``, and a short d = 5 stratum set in ``make test``
+     - ``make threshold``, and top ``threshold_d5``, a short d = 5 stratum set in ``make test``
    * - DR-11
      - With a one-port node RAM a find and its root state take two accesses per frontier node, and a
        union five to eight.
@@ -415,7 +415,8 @@ in either, added DR-15 to DR-19, and a reading of the SDC's port budgets added R
        every rule that places it against a clear or an update packet is unchanged.
      - ``tb_pauli_frame``, ``tb_host_regs``, ``register_rw_cycles``, ``frame_read_race``,
        ``frame_readout``, ``make pnr`` of ``rk_pauli_frame`` (third layout, routed clean, +255.0 ps
-       setup, +49.7 ps hold at the credit of R8-4)
+       setup, +49.7 ps hold at the credit of R8-4), and ``make pnr`` and ``make pnr-sta`` of
+       ``rk_pauli_frame`` on the SDC of R10-2 (+204.2 ps, +17.9 ps)
    * - R8-3
      - In the peel unit's fourth layout ``o_touched_rd_en`` missed the generic 1,000 ps output
        budget by 11.5 ps after global routing. The peeler's scan drives it about 1,620 ps after the
@@ -439,13 +440,13 @@ in either, added DR-15 to DR-19, and a reading of the SDC's port budgets added R
        corner, so the fast corner's figure serves both. ``sta.tcl`` reports every routed unit's tree
        at both corners and fails a unit whose earliest flop less its skew is below the credit. The
        SDC of R10-2 has since replaced the credit with a port clock taken at a reference flop of the
-       unit, and ``sta.tcl`` now checks the unit's tree against the skew allowance.
+       unit, and ``sta.tcl`` now reports the unit's tree and fails a unit whose reference has no
+       clock arrival (R10-2).
      - ``make pnr`` and ``make pnr-sta`` at 40 ps: the compressor timed again passes (hold +0.3 ps
        slow), the lane commit unit went to -36.5 ps at 50 ps and passes laid out again (+23.9 ps),
        the weight table's third layout passes (+24.5 ps), and the Pauli frame (+49.7 ps) and the host
        registers (+38.4 ps) laid out again pass. Every other unit but the lane backend has since
-       routed clean at 40 ps (README, Measured results), and the lane backend failed in clock-tree
-       synthesis (R8-5)
+       routed clean at 40 ps, and the lane backend failed in clock-tree synthesis (R8-5)
    * - R8-5
      - With the credit of R8-4 the peel unit's fifth layout cannot close hold on the lane RAM write
        ports. The engine's writes reach the RAM wrappers' write registers with at most 100 ps left
@@ -592,11 +593,12 @@ in either, added DR-15 to DR-19, and a reading of the SDC's port budgets added R
        is busy, so each stamp is listed once and never late. The specification lists a close in the
        cycle after it is taken (Budget), and the port bound of Failures under backpressure is
        unchanged. ``o_seal_valid`` and ``o_round_taken`` still follow the configuration in the same
-       cycle, as the architecture's timing table states. Closed by the fifth layout below.
+       cycle, as the architecture's timing table states. Closed by the fifth layout, on the SDC of
+       R8-4. The window manager is not yet routed on the SDC of R10-2 (R10-1).
      - Assertions ``a_stamp_after_insert``, ``a_stamp_one_cycle`` and ``a_busy_at_insert``,
        ``tb_window_manager``, the ``window_order`` proofs and every top test.
-       ``make pnr PNR_UNITS=rk_window_manager`` (fifth layout, routed with no router DRC
-       violation): worst setup slack +21.0 ps at ``o_round_taken``, +22.9 ps at
+       ``make pnr PNR_UNITS=rk_window_manager`` (fifth layout, on the SDC of R8-4, routed with no
+       router DRC violation): worst setup slack +21.0 ps at ``o_round_taken``, +22.9 ps at
        ``o_seal_valid``, worst hold +33.4 ps at the fast corner, timing met at both corners
    * - R9-1
      - A window that waits more than 2^32 cycles, past the stamp limit, makes the compare of the
@@ -654,7 +656,8 @@ in either, added DR-15 to DR-19, and a reading of the SDC's port budgets added R
        frame (the frame stream) are routed on this SDC and meet, and the ingress is not yet routed on
        it.
      - The SDC's block-port rule, ``make pnr`` of ``rk_host_regs`` (setup +261.9 ps, hold
-       +18.2 ps) and ``rk_pauli_frame`` (+204.2 ps, +17.9 ps) on this SDC
+       +18.2 ps) and ``rk_pauli_frame`` (+204.2 ps, +17.9 ps, timed by ``make pnr-sta``) on this
+       SDC
    * - DR-19
      - A combinational ready that passes through a unit gets the cycle less both neighbours' shares,
        negative by construction under an even split. A plain register on a ready loses the beat sent
@@ -683,8 +686,8 @@ in either, added DR-15 to DR-19, and a reading of the SDC's port budgets added R
        setup on every share and misses hold on three inputs (R8-5). The other four units are not
        yet routed on it.
      - The SDC's read check, ``make pnr`` of ``rk_defect_compressor``, ``rk_host_regs``,
-       ``rk_predecoder``, ``rk_pauli_frame`` and ``rk_lane_backend`` on this SDC (README, Unit
-       layouts)
+       ``rk_predecoder``, ``rk_pauli_frame`` and ``rk_lane_backend`` on this SDC, the Pauli frame
+       timed by ``make pnr-sta`` (README, Measured results)
    * - R10-2
      - Inputs and outputs were timed from the ideal edge while the unit's own flops see the
        propagated tree, so max input paths were optimistic by the unit's insertion delay (270 to
@@ -703,5 +706,5 @@ in either, added DR-15 to DR-19, and a reading of the SDC's port budgets added R
        flops 40 to 60 ps after the reference. Closed for the port clock, which five routed units
        use. Their timing is in R10-1.
      - ``make pnr`` of ``rk_lane_backend``, ``rk_predecoder``, ``rk_pauli_frame``,
-       ``rk_defect_compressor`` and ``rk_host_regs`` on this SDC (README, Unit layouts), with the
-       tree of each in its ``sta.tcl`` report
+       ``rk_defect_compressor`` and ``rk_host_regs`` on this SDC (README, Measured results), with
+       the tree of each in its ``sta.tcl`` report, that of the Pauli frame from ``make pnr-sta``
