@@ -140,12 +140,13 @@ pass over the fusion list until no cluster is odd without boundary contact.
 
 Nothing sweeps the node RAM or the edge banks except the scrub after reset, which takes 2,048 cycles.
 
-For layout the lane backend is three units: the engine unit (``rk_lane_engine``) with the growth
+The lane backend holds three units: the engine unit (``rk_lane_engine``) with the growth
 engine, the tracker and the touched list, the peel unit (``rk_lane_peel``) with the peeler, the
 clear, the node RAM and the edge banks, and the commit unit (``rk_lane_commit``) with the merge, the
 commit start for the budget and the lane ready. The node RAM and the edge banks sit with the peeler because its
 walk goes from the RAM output to the next read address through more logic in one cycle than the
-engine's root lookups do. ``rk_lane_backend`` only connects the three.
+engine's root lookups do. ``rk_lane_backend`` only connects the three, and it is laid out whole, so
+that one clock-tree synthesis balances the engine's flops against the peel unit's RAM registers.
 
 Predecoder
 ----------

@@ -983,7 +983,7 @@ With the guarantee the intervals of d = 5 and 7 separated and those of d = 7 and
 Prepared basis
 ~~~~~~~~~~~~~~
 
-The prepared-basis run has been run as a smoke only, on the top testbench built with
+The prepared-basis run was first run as a smoke, on the top testbench built with
 ``COVERAGE=0``. ``make threshold`` ran with ``THRESHOLD_STRATA="9:1:22:300 7:1:16:300 5:1:10:300"``
 and ``JOBS=2``, 300 experiments in every stratum (150 per basis) on seed 1, in 9.9 minutes of wall
 time. It passed, with the same counts in the RTL and the model in every stratum and basis.
@@ -1518,5 +1518,5 @@ in the suite as a failing test listed in ``dv/known_issues.txt``.
 Not run yet
 -----------
 
-- ``make pnr`` to the end on the lane backend. The README gives its state.
-- The full prepared-basis run of ``make threshold``, about 7.9 hours of simulation.
+- ``make pnr`` of the ingress, the window manager, the weight unit and the power controller on the
+  current SDC. The README gives the state of every unit.
