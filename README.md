@@ -263,7 +263,8 @@ The rest of the list is here.
   them.
 - Hold before clock-tree synthesis misses by 2.3 ps at macro write-enable pins in `make synth`
   (results table). The layouts repair hold after clock-tree synthesis, and every unit that routed
-  reached positive hold with the flow's 20 ps margin.
+  on the current SDC but the lane backend (hold -6.2 ps, above) reached positive hold with the
+  flow's 20 ps margin.
 - The lane budget gives every window behind the engine its own deadline (interface specification,
   Budget). A window counts from the cycle the window manager lists its close, so a window whose
   closing round is still in the round buffer when the count of the window ahead stops is not
