@@ -67,8 +67,9 @@ The register header for software is `sw/include/rk_scd_regs.h`. The specificatio
 Every figure below names the make target that measured it. The targets are the requirements' figures.
 The long run and the top-level figures were measured with the predecoder on, as a user would run it.
 The long runs, the burst beside quiet patches, both predecoder comparisons and the predecoder
-throughput were run on commit 834df6e, whose RTL is this release's, with the top testbench built
-without coverage.
+throughput were run on commit 834df6e, with the top testbench built without coverage. The prepared
+start and the port-budget changes have since changed the RTL of every unit but the lanes and the
+predecoder, and these runs have not been made again on the present RTL.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -86,7 +87,7 @@ without coverage.
 | Predecoder adds no logical failure, same errors on and off | none added | none added: 320 of 320 runs pass (d = 7 and 9 at p = 0.5% and 0.1%, 40 seeds each, one patch per run with and without the predecoder). Over 1,920 paired stream ends 0 added, 0 removed, failures with and without 39 and 39, 10 and 10, 13 and 13, 1 and 1. Left out are 96 stream ends with a residual syndrome, 1 with a failed window and 2 with a discard. Seed 26 at d = 9, p = 0.5% with the predecoder failed two X windows in a row past the bound (counts 1,272 and 1,268 against 1,265 and 1,258) and resynchronised, and the new stream matched the model. Same figures as on the lane before the budget change | `make predecoder-compare` |
 | Same, on the reference model alone, also counting windows that decode differently | none added | 1,920 stream ends, 0 added, 0 removed, the same failure counts, no window decoded differently | `make predecoder-compare COMPARE_MODEL=1` |
 | Predecoder throughput, heavy d = 15 windows (p = 0.3%) | <= 2 cycles per defect | 1.68 (X), 1.62 (Z) | `make run-tb_predecoder` |
-| Logical failures per round at p = 0.1%, d = 5, 7, 9 | falling with d, RTL equal to the model | memory experiments in a prepared basis, half X and half Z: 1.3e-6, 3.6e-8 and 0 (95% intervals 8.9e-7 to 2.0e-6, 3.9e-9 to 5.9e-7 and 0 to 8.7e-6), RTL equal to the model in every stratum and basis, predecoder off, 375,500 experiments in 88 minutes at 6 jobs on commit 2b0ca0d, whose decoding RTL is this one's (the later port-budget changes move no port cycle). The point rates fall with d. The intervals of d = 5 and 7 do not overlap, those of d = 5 and 9 and of d = 7 and 9 overlap. The rates rest on the decoder's guarantee of (d - 1)/2 faults, now including the prepared type's first window, and no experiment broke it. Flips of the measured type are reported beside the rate (verification document, Threshold run) | `make threshold` |
+| Logical failures per round at p = 0.1%, d = 5, 7, 9 | falling with d, RTL equal to the model | memory experiments in a prepared basis, half X and half Z: 1.3e-6, 3.6e-8 and 0 (95% intervals 8.9e-7 to 2.0e-6, 3.9e-9 to 5.9e-7 and 0 to 8.7e-6), RTL equal to the model in every stratum and basis, predecoder off, 375,500 experiments in 88 minutes at 6 jobs on commit 2b0ca0d. The lanes, the predecoder and the window manager are unchanged since, while the ingress, the weight unit, the power controller, the Pauli frame, the host registers and the top have changed for the port budgets, and the run has not been made again. The point rates fall with d. The intervals of d = 5 and 7 do not overlap, those of d = 5 and 9 and of d = 7 and 9 overlap. The rates rest on the decoder's guarantee of (d - 1)/2 faults, now including the prepared type's first window, and no experiment broke it. Flips of the measured type are reported beside the rate (verification document, Threshold run) | `make threshold` |
 | Lane window time at d = 15, p = 0.1%, mean | <= 150 cycles | 181 (X), 182 (Z), in the CI run of the paragraph below | `make run-tb_lane_targets` |
 | Lane window time, 99.9th percentile | <= 340 cycles | 429 (X), 460 (Z), same run | `make run-tb_lane_targets` |
 | Line and branch coverage of the shipped RTL | >= 90% each | 99.0% of lines (3,261 of 3,294), 96.2% of branches (5,223 of 5,430), in the CI run of the paragraph below. Every file is above 90% but `rk_engine_ports`, `rk_host_stats` (86.7% of branches) and `rk_host_regs` (81.2% of branches) (see known issues) | `make coverage` |
