@@ -594,7 +594,8 @@ in either, added DR-15 to DR-19, and a reading of the SDC's port budgets added R
        cycle after it is taken (Budget), and the port bound of Failures under backpressure is
        unchanged. ``o_seal_valid`` and ``o_round_taken`` still follow the configuration in the same
        cycle, as the architecture's timing table states. Closed by the fifth layout, on the SDC of
-       R8-4. The window manager is not yet routed on the SDC of R10-2 (R10-1).
+       R8-4. On the SDC of R10-2 the window manager routed and met (+200.2 ps setup, +19.5 ps hold,
+       R10-1).
      - Assertions ``a_stamp_after_insert``, ``a_stamp_one_cycle`` and ``a_busy_at_insert``,
        ``tb_window_manager``, the ``window_order`` proofs and every top test.
        ``make pnr PNR_UNITS=rk_window_manager`` (fifth layout, on the SDC of R8-4, routed with no
@@ -652,12 +653,13 @@ in either, added DR-15 to DR-19, and a reading of the SDC's port budgets added R
      - medium
      - The block is delivered as RTL, so the integrator's flops hang on the same balanced tree. The
        interface specification (Ports), the SDC and the README say so, with 1,000 ps outside the
-       block on every block port. Open. The host registers (AXI4-Lite, the interrupt) and the Pauli
-       frame (the frame stream) are routed on this SDC and meet, and the ingress is not yet routed on
-       it.
+       block on every block port. Closed for the ports. The host registers (AXI4-Lite, the
+       interrupt), the Pauli frame (the frame stream) and the ingress (the syndrome stream) are
+       routed on this SDC and meet at every block port. The ingress misses setup on an internal
+       output (DR-19).
      - The SDC's block-port rule, ``make pnr`` of ``rk_host_regs`` (setup +261.9 ps, hold
-       +18.2 ps) and ``rk_pauli_frame`` (+204.2 ps, +17.9 ps, timed by ``make pnr-sta``) on this
-       SDC
+       +18.2 ps), ``rk_pauli_frame`` (+204.2 ps, +17.9 ps, timed by ``make pnr-sta``) and
+       ``rk_ingress`` (worst block-port paths met, hold +12.7 ps) on this SDC
    * - DR-19
      - A combinational ready that passes through a unit gets the cycle less both neighbours' shares,
        negative by construction under an even split. A plain register on a ready loses the beat sent
@@ -666,12 +668,14 @@ in either, added DR-15 to DR-19, and a reading of the SDC's port budgets added R
      - A path from an input to an output of one unit is timed as one path, each side charging half
        the skew, so the skew counts once. Such connections carry rows with their reasons in the
        SDC, and the reset terms that made several readies pass through were moved out of the units.
-       Open until the units with such paths are routed on this SDC. The lane backend's pass-through
-       paths (its engine wake and the readies it passes to the predecoder) meet setup in its routed
-       layout, and so do the predecoder's.
+       Open. The lane backend's pass-through paths (its engine wake and the readies it passes to
+       the predecoder) meet setup in its routed layout, and so do the predecoder's. The ingress
+       fails. Its ``o_basis_taken`` comes out of the round choice through about 1,600 ps of logic,
+       also from ``i_cfg_change``, and misses by 986.9 ps at the slow corner. It must be registered,
+       which moves the cycle in which a start clears the basis, and the ingress laid out again.
      - Port timing of every unit before placement against the SDC (not a make target), and
-       ``make pnr`` of ``rk_lane_backend``, ``rk_predecoder``, ``rk_defect_compressor`` and
-       ``rk_host_regs`` on this SDC
+       ``make pnr`` of ``rk_lane_backend``, ``rk_predecoder``, ``rk_defect_compressor``,
+       ``rk_host_regs`` and ``rk_ingress`` on this SDC
    * - R10-1
      - The SDC gave every input 1,000 ps and every output 1,000 ps outside the unit. A unit could
        spend 1,604 ps from its flops to an output and the next unit 1,604 ps from its input to its
@@ -681,13 +685,13 @@ in either, added DR-15 to DR-19, and a reading of the SDC's port budgets added R
      - For every connection the sender's share, a 150 ps top route and the receiver's share add up to
        one cycle, split evenly unless a row of the SDC names another split with its reason. A port
        named by several rows meets every row, and the SDC stops on a row that does not fit or names
-       a missing port. Open. The defect compressor, the host registers, the local predecoder and
-       the Pauli frame are routed on this SDC and meet every port share, and the lane backend meets
-       setup on every share and misses hold on three inputs (R8-5). The other four units are not
-       yet routed on it.
-     - The SDC's read check, ``make pnr`` of ``rk_defect_compressor``, ``rk_host_regs``,
-       ``rk_predecoder``, ``rk_pauli_frame`` and ``rk_lane_backend`` on this SDC, the Pauli frame
-       timed by ``make pnr-sta`` (README, Measured results)
+       a missing port. Open. Every unit is routed on this SDC, on the RTL of commit 9ae91a7. The
+       defect compressor, the host registers, the local predecoder, the Pauli frame, the window
+       manager, the weight unit and the power controller meet every port share. The lane backend
+       meets setup on every share and misses hold on three inputs (R8-5), and the ingress misses
+       setup on ``o_basis_taken`` (DR-19).
+     - The SDC's read check, ``make pnr`` of every unit on this SDC, the Pauli frame timed by
+       ``make pnr-sta`` (README, Measured results)
    * - R10-2
      - Inputs and outputs were timed from the ideal edge while the unit's own flops see the
        propagated tree, so max input paths were optimistic by the unit's insertion delay (270 to
@@ -703,8 +707,7 @@ in either, added DR-15 to DR-19, and a reading of the SDC's port budgets added R
        175 ps at the slow one, mostly in its flops. ``sta.tcl`` reports each tree and fails a unit
        whose reference has no clock arrival, and the README gives each reference's insertion delay
        for the integrator. The backend's three hold misses (R8-5) are such a case, inputs caught by
-       flops 40 to 60 ps after the reference. Closed for the port clock, which five routed units
-       use. Their timing is in R10-1.
-     - ``make pnr`` of ``rk_lane_backend``, ``rk_predecoder``, ``rk_pauli_frame``,
-       ``rk_defect_compressor`` and ``rk_host_regs`` on this SDC (README, Measured results), with
-       the tree of each in its ``sta.tcl`` report, that of the Pauli frame from ``make pnr-sta``
+       flops 40 to 60 ps after the reference. Closed for the port clock, which every routed unit
+       uses. Their timing is in R10-1.
+     - ``make pnr`` of every unit on this SDC (README, Measured results), with the tree of each in
+       its ``sta.tcl`` report, that of the Pauli frame from ``make pnr-sta``

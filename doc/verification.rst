@@ -1518,5 +1518,5 @@ in the suite as a failing test listed in ``dv/known_issues.txt``.
 Not run yet
 -----------
 
-- ``make pnr`` of the ingress, the window manager, the weight unit and the power controller on the
-  current SDC. The README gives the state of every unit.
+- A second layout of the ingress on the current SDC, after its ``o_basis_taken`` is registered. The
+  README gives the state of every unit.

@@ -101,7 +101,7 @@ predecoder, and these runs have not been made again on the present RTL.
 | Top-level tests on the netlist (Verilator), self-checking against the model | pass | `gap_late_short` passes (31,473 cycles, both lanes, the predecoder, egress stalls and a logical readout, 139 s with its dump), `four_patch_d15` passes (60,134 cycles, four d = 15 patches at p = 0.1%, 72 windows, p99.9 latency 495 cycles, engine duty 9.6% (X) and 10.4% (Z), 267 s with its dump), netlist build 1,779 s and 4.9 GB, netlist of commit a851bce | `make gls-top`, `make power-quiet` |
 | Power at the slow corner before placement, `gap_late_short` on the netlist, 31,471 cycles | | 36.50 mW (internal 17.52, switching 0.20, leakage 18.79), macros 33.79 mW (92.6%), clock-gated units 35.20 mW (96.4%), logic shared with free-running flops 0.004 mW, netlist of commit a851bce | `make power` |
 | Quiet-chip power, same corner, four d = 15 patches at p = 0.1% (`four_patch_d15`), 60,134 cycles | | 48.61 mW (internal 29.48, switching 0.36, leakage 18.77), macros 45.33 mW (93.3%), clock-gated units 47.31 mW (97.3%), logic shared with free-running flops 0.004 mW, netlist of commit a851bce | `make power-quiet` |
-| Unit layouts on the current SDC | routed, no DRC, slack >= 0 | the defect compressor, the host registers, the local predecoder and the Pauli frame met; the lane backend routed with no DRC and +106.7 ps of setup but missed hold by 6.2 ps at the fast corner; four units not yet routed (table and notes below) | `make pnr`, `make pnr-sta` |
+| Unit layouts on the current SDC | routed, no DRC, slack >= 0 | all nine units routed with no DRC on the RTL of commit 9ae91a7. Seven met. The lane backend missed hold by 6.2 ps at the fast corner, and the ingress missed setup by 986.9 ps at the slow corner on `o_basis_taken` (table and notes below) | `make pnr`, `make pnr-sta` |
 
 The lint, test, coverage, residual, formal and planted-fault figures come from one `.ci/run` on a
 clean clone of commit 0870d4e with an empty HOME and the default job counts, on the 8-core machine
@@ -153,17 +153,20 @@ flop and macro clock pin of the unit at the fast corner.
 | Lane backend | 40,251 (58 macros) | 21,064 (macros 15,961) | 27% | +106.7 ps (slow) | -6.2 ps (fast) | 0 | 537.4 to 567.1 / 296.2 to 313.3 ps | 111.3 ps | hold missed on three inputs (R8-5) |
 | Defect compressor | 3,189 | 414 | 44% | +324.5 ps (slow) | +15.6 ps (fast) | 0 | 132.1 to 146.5 / 72.0 to 78.3 ps | 12.0 ps | met |
 | Host registers and statistics | 9,328 | 1,251 | 43% | +261.9 ps (slow) | +18.2 ps (fast) | 0 | 126.0 to 137.4 / 76.5 to 82.8 ps | 14.0 ps | met |
-| Ingress | | | | | | | | | not yet laid out on this SDC |
+| Ingress | 28,345 (1 macro) | 4,354 (macros 275) | 42% | -986.9 ps (slow) | +12.7 ps (fast) | 0 | 243.3 to 257.7 / 149.8 to 158.6 ps | 29.8 ps | setup missed on `o_basis_taken` (known issues) |
 | Local predecoder | 23,969 (4 macros) | 4,252 (macros 1,101) | 26% | +234.2 ps (slow) | +11.8 ps (fast) | 0 | 222.7 to 238.6 / 146.1 to 157.2 ps | 56.8 ps | met |
-| Window manager | | | | | | | | | not yet routed on this SDC |
+| Window manager | 41,028 (12 macros) | 9,122 (macros 3,302) | 41% | +200.2 ps (slow) | +19.5 ps (fast) | 0 | 275.9 to 291.9 / 173.6 to 183.4 ps | 62.6 ps | met |
 | Pauli frame | 28,524 | 4,057 | 40% | +204.2 ps (slow) | +17.9 ps (fast) | 0 | 205.4 to 218.0 / 128.0 to 136.1 ps | 29.3 ps | met (`make pnr-sta`, see below) |
-| Weight table and configuration | | | | | | | | | not yet routed on this SDC |
-| Power and deadline controller | | | | | | | | | not yet laid out on this SDC |
+| Weight table and configuration | 34,108 (4 macros) | 5,818 (macros 1,101) | 42% | +105.2 ps (slow) | +21.8 ps (fast) | 0 | 271.6 to 286.2 / 164.3 to 173.9 ps | 37.9 ps | met |
+| Power and deadline controller | 22,390 | 3,024 | 41% | +97.2 ps (slow) | +15.3 ps (fast) | 0 | 176.8 to 187.9 / 109.2 to 115.7 ps | 17.4 ps | met |
 
 The lane backend's detailed router takes 1 h 17 min with four threads and a peak of 24.2 GB, more
 than the 23 GB of the machine it ran on, so it needs a machine of its own with swap or more memory.
-Four units after it reached detailed routing side by side, and their routers together outgrew the
-machine as well, so two of them were stopped while the other two finished. The Pauli frame's
+The window manager's router peaked at 15.0 GB with three threads, and the weight unit's at about
+11 GB, so two such routers beside a testbench build outgrew the machine, and the weight unit's was
+stopped while the window manager's finished. The window manager and the weight unit were taken up
+again from their global routes of an earlier start on the same RTL and SDC, which `make pnr` resumes
+from. The Pauli frame's
 figures come from `make pnr-sta` on its routed design, because the STA at the end of its `make pnr`
 stopped on its reference pin, whose name has brackets, before `sta.tcl` read such names whole.
 
@@ -217,14 +220,18 @@ The rest of the list is here.
   with room. What is left: the peeler's scan still spends a cycle on every visited entry, the next
   frontier is not prefetched during the fuse, and a union takes 3 cycles on the one node-RAM read port.
 - `make pnr` does not pass. On the current SDC, whose port budgets add up at the top (R10-1 and
-  R10-2 in the design review), the defect compressor, the host registers, the local predecoder
-  and the Pauli frame meet timing. The lane
-  backend, in the second of its two counted layouts on this SDC, routed with no DRC violation and
+  R10-2 in the design review), every unit is routed with no DRC violation and seven of the nine
+  meet timing at both corners. The lane backend, in the second of its two counted layouts on this SDC, routed with no DRC violation and
   meets setup, but misses hold by 6.2 ps at the fast corner on three inputs from the predecoder
   (`i_pre_job`, `i_pre_load`, total -12.9 ps), whose flops are clocked 40 to 60 ps after its reference
   flop. Hold was repaired on estimated parasitics with the flow's 20 ps margin, which the extracted
-  wires of these paths used up (R8-5). The ingress, window manager, weight unit and power controller
-  are not yet routed on this SDC.
+  wires of these paths used up (R8-5). The ingress, in its first layout on this SDC, routed with
+  no DRC violation and meets hold and every register-to-register path (+253.1 ps), but misses setup
+  on `o_basis_taken`, by 986.9 ps at the slow corner and 154.6 ps at the fast one (total -3,924.5 ps).
+  The pulse comes out of the round choice through about 1,600 ps of logic, from the unit's flops and
+  from `i_cfg_change`, so the path also passes through from an input (DR-19). It must be registered
+  in the RTL, which moves the cycle in which a start clears the basis (interface specification,
+  Start basis), and the ingress laid out a second time. Neither has been done.
 - The branch coverage of `rk_host_regs` (81.2%) and `rk_host_stats` (86.7%) is below 90% in the last
   CI run, while the total is 96.2%. The missed branches have not been examined.
 - The weight unit stays clocked while a start basis is armed, from the write until the stream start
