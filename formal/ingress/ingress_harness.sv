@@ -98,7 +98,8 @@ module ingress_harness
       .o_ev_lost_count  (ev_lost_count),
       .o_ev_outside_bits(ev_outside_bits),
       .o_busy           (busy),
-      .o_basis_taken    ()
+      .o_basis_taken    (),
+      .o_passed_ahead   ()
   );
 
   // SYNDROME SOURCE

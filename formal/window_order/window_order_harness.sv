@@ -95,6 +95,7 @@ module window_order_harness
       .i_active_cfg      (active_cfg),
       .i_pending_cfg     (pending_cfg),
       .i_cfg_structural  (cfg_structural),
+      .i_passed_ahead    ('0),
       .o_seal_valid      (seal_valid),
       .i_seal_ready      (i_seal_ready),
       .o_seal_patch      (seal_patch),

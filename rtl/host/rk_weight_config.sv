@@ -17,6 +17,8 @@ module rk_weight_config
     input  seq_t                                         i_seal_seq,
     // Patches with no open stream anywhere in the block
     input  logic       [NUM_PATCHES-1:0]                 i_patch_idle,
+    // Two or more rounds past the round buffer after the closing round
+    input  logic       [NUM_PATCHES-1:0]                 i_passed_ahead,
     output patch_cfg_t [NUM_PATCHES-1:0]                 o_active_cfg,
     output patch_cfg_t [NUM_PATCHES-1:0]                 o_pending_cfg,
     output logic       [NUM_PATCHES-1:0]                 o_cfg_structural,
@@ -273,6 +275,7 @@ module rk_weight_config
   logic       [NUM_PATCHES-1:0] cfg_differs;
   logic       [NUM_PATCHES-1:0] cfg_write;
   logic       [NUM_PATCHES-1:0] cfg_promote;
+  logic       [NUM_PATCHES-1:0] cfg_deferred;
   patch_cfg_t [NUM_PATCHES-1:0] pending_kept;
   patch_cfg_t [NUM_PATCHES-1:0] active_kept;
   patch_cfg_t [NUM_PATCHES-1:0] active_nxt;
@@ -304,7 +307,12 @@ module rk_weight_config
     for (int p = 0; p < NUM_PATCHES; p++) begin
       cfg_differs[p] = (pending_r[p] != active_r[p]);
       cfg_write[p] = cmd_fire && cmd_config && (i_wcmd.patch == patch_t'(p));
-      cfg_promote[p] = (seal_fire && (i_seal_patch == patch_t'(p))) ||
+
+      // A structural change stays pending at a close that finds two later rounds past the round
+      // buffer, because they were judged at the old configuration. The window manager makes the
+      // same choice from the same inputs, so that window is not a flush window.
+      cfg_deferred[p] = structural_r[p] && i_passed_ahead[p];
+      cfg_promote[p] = (seal_fire && (i_seal_patch == patch_t'(p)) && !cfg_deferred[p]) ||
           (i_patch_idle[p] && write_pending_r[p]);
 
       // A start that takes the basis clears it in the pending value too when nothing was written
@@ -466,6 +474,10 @@ module rk_weight_config
         i_basis_taken[p] && write_pending_r[p] && !cfg_write[p] |=> $stable(
         pending_r[p]
     ));
+    a_deferred_stays_pending :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        seal_fire && (i_seal_patch == patch_t'(p)) && cfg_deferred[p] && !i_patch_idle[p] |=>
+        write_pending_r[p]);
     a_write_wins_over_taken :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         cfg_write[p] |=> (pending_r[p] == $past(

@@ -19,6 +19,7 @@ module rk_ingress
     input  logic       [NUM_PATCHES-1:0] i_round_taken,
     output logic       [NUM_PATCHES-1:0] o_patch_idle,
     output logic       [NUM_PATCHES-1:0] o_basis_taken,
+    output logic       [NUM_PATCHES-1:0] o_passed_ahead,
     // Detection beats
     output logic                         o_det_valid,
     input  logic                         i_det_ready,
@@ -655,6 +656,14 @@ module rk_ingress
     end
   end
 
+  // A close takes its round's end while passed_r still counts that round, so a count above two
+  // means that two or more later rounds left the buffer under the configuration before the close.
+  always_comb begin
+    for (int p = 0; p < NUM_PATCHES; p++) begin
+      o_passed_ahead[p] = (passed_r[p] > SLOT_COUNT_W'(2));
+    end
+  end
+
   // STATISTICS
   logic [DROP_OWED_W-1:0] drops_due;
 
@@ -723,6 +732,10 @@ module rk_ingress
     a_taken_was_passed :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_round_taken[p] |-> (passed_r[p] != '0));
+    // A close that brings a distance change into force leaves at most one round past the buffer
+    a_distance_change_one_passed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        dist_changed[p] |-> (passed_r[p] <= SLOT_COUNT_W'(1)));
   end
 
   always_ff @(posedge i_clk) begin

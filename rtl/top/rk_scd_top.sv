@@ -94,6 +94,7 @@ module rk_scd_top
   logic [NUM_PATCHES-1:0] stream_idle;
   logic [NUM_PATCHES-1:0] round_taken;
   logic [NUM_PATCHES-1:0] cfg_waiting;
+  logic [NUM_PATCHES-1:0] passed_ahead;
   stamp_t now;
 
   // INGRESS
@@ -120,6 +121,7 @@ module rk_scd_top
       .i_round_taken    (round_taken & {NUM_PATCHES{unit_en[UNIT_WINDOW]}}),
       .o_patch_idle     (ingress_idle),
       .o_basis_taken    (basis_taken),
+      .o_passed_ahead   (passed_ahead),
       .o_det_valid      (det_valid),
       .i_det_ready      (det_ready_raw && unit_en[UNIT_COMPRESSOR]),
       .o_det_beat       (det_beat),
@@ -182,6 +184,7 @@ module rk_scd_top
       .i_active_cfg      (active_cfg),
       .i_pending_cfg     (pending_cfg),
       .i_cfg_structural  (cfg_structural),
+      .i_passed_ahead    (passed_ahead),
       .o_seal_valid      (seal_valid),
       .i_seal_ready      (seal_ready_raw && unit_en[UNIT_WEIGHT]),
       .o_seal_patch      (seal_patch),
@@ -356,6 +359,7 @@ module rk_scd_top
       .i_seal_patch    (seal_patch),
       .i_seal_seq      (seal_seq),
       .i_patch_idle    (ingress_idle & stream_idle),
+      .i_passed_ahead  (passed_ahead),
       .o_cfg_waiting   (cfg_waiting),
       .o_active_cfg    (active_cfg),
       .o_pending_cfg   (pending_cfg),
@@ -533,6 +537,17 @@ module rk_scd_top
   a_weight_awake_for_basis :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (|(basis_taken & {NUM_PATCHES{unit_en[UNIT_INGRESS]}})) |-> unit_en[UNIT_WEIGHT]);
+
+  // Flush decision of the window manager and promotion of the weight unit at a close
+  logic seal_taken;
+
+  assign seal_taken = seal_valid && seal_ready_raw && unit_en[UNIT_WEIGHT] && unit_en[UNIT_WINDOW];
+
+  a_close_promotion_agree :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      seal_taken |-> u_window.u_intake.o_close_valid &&
+      (u_window.u_intake.close_structural ==
+       (cfg_structural[seal_patch] && u_weight.cfg_promote[seal_patch])));
 `endif
 
 endmodule

@@ -13,6 +13,7 @@ module rk_window_intake
     input  patch_cfg_t [NUM_PATCHES-1:0] i_active_cfg,
     input  patch_cfg_t [NUM_PATCHES-1:0] i_pending_cfg,
     input  logic       [NUM_PATCHES-1:0] i_cfg_structural,
+    input  logic       [NUM_PATCHES-1:0] i_passed_ahead,
     output logic                         o_seal_valid,
     input  logic                         i_seal_ready,
     output patch_t                       o_seal_patch,
@@ -233,6 +234,7 @@ module rk_window_intake
   // CLOSE
   logic   close_single;
   logic   close_final;
+  logic   close_deferred;
   logic   close_structural;
   logic   close_restart;
   logic   close_flush;
@@ -242,7 +244,10 @@ module rk_window_intake
 
   assign close_single = evt_active.single_round;
   assign close_final = i_evt.final_round;
-  assign close_structural = i_cfg_structural[evt_patch];
+  // A structural change that finds two later rounds past the round buffer waits for a later close,
+  // as in the weight unit, and this window closes at the configuration in force.
+  assign close_deferred = i_cfg_structural[evt_patch] && i_passed_ahead[evt_patch];
+  assign close_structural = i_cfg_structural[evt_patch] && !close_deferred;
   assign close_restart = (evt_pending.distance != evt_active.distance) ||
       (evt_pending.enable != evt_active.enable);
   assign close_flush = close_final || close_structural;
@@ -270,8 +275,9 @@ module rk_window_intake
     close_entry.job.discard = 1'b0;
     close_entry.job.distance = evt_active.distance;
     close_entry.job.single_round = evt_active.single_round;
-    close_entry.job.predecoder_en = evt_pending.predecoder_en;
-    close_entry.job.radius = evt_pending.radius;
+    close_entry.job.predecoder_en = close_deferred ? evt_active.predecoder_en :
+        evt_pending.predecoder_en;
+    close_entry.job.radius = close_deferred ? evt_active.radius : evt_pending.radius;
     close_entry.job.erasure_rounds = erasure_all;
     close_entry.job.close_time = i_evt.stamp;
     close_entry.epoch = i_epoch[evt_patch];
