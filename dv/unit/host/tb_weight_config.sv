@@ -19,6 +19,7 @@ module tb_weight_config;
   patch_t seal_patch;
   seq_t seal_seq;
   logic [NUM_PATCHES-1:0] patch_idle;
+  logic [NUM_PATCHES-1:0] passed_ahead;
   patch_cfg_t [NUM_PATCHES-1:0] active_cfg, pending_cfg;
   logic [NUM_PATCHES-1:0] cfg_structural;
   logic [NUM_PATCHES-1:0] cfg_hold;
@@ -71,6 +72,7 @@ module tb_weight_config;
       .i_seal_patch    (seal_patch),
       .i_seal_seq      (seal_seq),
       .i_patch_idle    (patch_idle),
+      .i_passed_ahead  (passed_ahead),
       .o_active_cfg    (active_cfg),
       .o_pending_cfg   (pending_cfg),
       .o_cfg_structural(cfg_structural),
@@ -288,8 +290,17 @@ module tb_weight_config;
         exp_pending[patch][n].seq = seq;
       end
     end
-    model_in_force(patch);
+    if (!(exp_structural(patch) && passed_ahead[patch])) model_in_force(patch);
     for (int lane = 0; lane < NUM_TYPES; lane++) sealed_seqs[lane][patch].push_back(seq);
+  endfunction
+
+  // A close takes a change of enable, distance or mode only when at most one round after the
+  // closing round has left the round buffer (passed_ahead low). Otherwise the whole written value
+  // stays pending for a later close.
+  function automatic bit exp_structural(input int patch);
+    return (exp_active[patch].enable != exp_pending_cfg[patch].enable) ||
+        (exp_active[patch].distance != exp_pending_cfg[patch].distance) ||
+        (exp_active[patch].single_round != exp_pending_cfg[patch].single_round);
   endfunction
 
   function automatic void model_in_force(input int patch);
@@ -530,12 +541,10 @@ module tb_weight_config;
             exp_active[p],
             exp_pending_cfg[p]
             ));
-      check(
-          cfg_structural[p] === ((exp_active[p].enable != exp_pending_cfg[p].enable) ||
-                                   (exp_active[p].distance != exp_pending_cfg[p].distance) ||
-                                   (exp_active[p].single_round !=
-                                    exp_pending_cfg[p].single_round)),
-          $sformatf("%s: structural flag of patch %0d", what, p));
+      check(cfg_structural[p] === exp_structural(p), $sformatf(
+            "%s: structural flag of patch %0d", what, p));
+      check(cfg_waiting[p] === exp_written[p], $sformatf(
+            "%s: waiting flag of patch %0d is %0b", what, p, cfg_waiting[p]));
       check(cfg_hold[p] === exp_hold(p), $sformatf(
             "%s: hold flag of patch %0d is %0b", what, p, cfg_hold[p]));
     end
@@ -1086,6 +1095,101 @@ module tb_weight_config;
     wait_idle("idle basis end");
   endtask
 
+  // LATE CHANGE AT A CLOSE
+  // A change of enable, distance or mode that meets a close with two rounds past the round buffer
+  // stays pending whole, basis and predecoder fields included, and the weights are sealed as usual.
+  // One round past is the case just below, where the close takes the change.
+  task automatic late_change_close(input int patch, input patch_cfg_t cfg, input string what);
+    patch_cfg_t kept_cfg;
+    kept_cfg = active_cfg[patch];
+    send_command(weight_command(patch, 0, 0, 8'h24, 6), {what, ": weight x"});
+    send_command(weight_command(patch, 1, 1, 8'h12, 5), {what, ": weight z"});
+    send_command(config_command(patch, cfg), {what, ": write"});
+    wait_cycles(2);
+    check(cfg_structural[patch] && cfg_hold[patch], {what, ": structural and hold"});
+    @(negedge clk);
+    passed_ahead[patch] = 1'b1;
+    send_seal(patch, {what, ": close with two rounds past"});
+    check(active_cfg[patch] === kept_cfg, {what, ": configuration in force kept"});
+    check(pending_cfg[patch] === cfg && cfg_waiting[patch], {what, ": write still pending"});
+    check(cfg_structural[patch] && cfg_hold[patch], {what, ": hold stays for the next close"});
+    check_config({what, ": after the late close"});
+    fork
+      run_apply(0, patch, {what, ": apply x of the late close"});
+      run_apply(1, patch, {what, ": apply z of the late close"});
+    join
+    check_tables({what, ": weights sealed to the late close"});
+
+    // The next close finds one round past at most and takes the change
+    send_seal(patch, {what, ": close with rounds still past"});
+    check_config({what, ": rounds still past, still deferred"});
+    check(active_cfg[patch] === kept_cfg, {what, ": still not in force"});
+    passed_ahead[patch] = 1'b0;
+    send_seal(patch, {what, ": close with one round past"});
+    check(active_cfg[patch] === cfg && !cfg_waiting[patch], {what, ": change in force"});
+    check(!cfg_structural[patch] && !cfg_hold[patch], {what, ": no hold after the change"});
+    check_config({what, ": after the taking close"});
+    if (cfg.basis != BASIS_NONE) pulse_basis_taken(patch, {what, ": basis taken"});
+    drain_applies(patch, {what, ": drain"});
+  endtask
+
+  task automatic test_late_change();
+    int patch;
+    patch_cfg_t cfg;
+    patch = 2;
+    cfg = make_cfg(1'b1, 5, 1'b0, BASIS_NONE);
+    cfg.radius = 4'd1;
+    send_command(config_command(patch, cfg), "late base");
+    send_seal(patch, "late base close");
+    drain_applies(patch, "late base drain");
+    check_config("late base in force");
+
+    // Distance, with a basis and predecoder fields in the same write
+    cfg = make_cfg(1'b1, 3, 1'b0, BASIS_X);
+    cfg.predecoder_en = 1'b1;
+    cfg.radius = 4'd5;
+    late_change_close(patch, cfg, "late distance");
+
+    // Mode, then enable
+    cfg = make_cfg(1'b1, 3, 1'b1, BASIS_NONE);
+    late_change_close(patch, cfg, "late mode");
+    cfg = make_cfg(1'b0, 3, 1'b1, BASIS_NONE);
+    late_change_close(patch, cfg, "late disable");
+
+    // Exactly one round past: the close takes the distance change
+    cfg = make_cfg(1'b1, 9, 1'b0, BASIS_NONE);
+    send_command(config_command(patch, cfg), "one round past write");
+    passed_ahead[patch] = 1'b0;
+    send_seal(patch, "one round past close");
+    check(active_cfg[patch] === cfg && !cfg_structural[patch], "one round past takes the change");
+    check_config("one round past");
+
+    // A write that changes none of enable, distance and mode is taken with rounds past
+    cfg.predecoder_en = 1'b1;
+    cfg.radius = 4'd3;
+    cfg.basis = BASIS_Z;
+    send_command(config_command(patch, cfg), "predecoder and basis with rounds past");
+    @(negedge clk);
+    passed_ahead[patch] = 1'b1;
+    send_seal(patch, "predecoder and basis close");
+    check(active_cfg[patch] === cfg, "predecoder and basis taken with rounds past");
+    check_config("predecoder and basis");
+    passed_ahead[patch] = 1'b0;
+    pulse_basis_taken(patch, "late z taken");
+
+    // Two rounds past on another patch change nothing here
+    cfg = make_cfg(1'b1, 11, 1'b0, BASIS_NONE);
+    send_command(config_command(patch, cfg), "other patch past");
+    passed_ahead = '1;
+    passed_ahead[patch] = 1'b0;
+    send_seal(patch, "other patch past close");
+    passed_ahead = '0;
+    check(active_cfg[patch] === cfg, "rounds past on other patches do not defer");
+    check_config("other patch past");
+    drain_applies(patch, "late change drain");
+    wait_idle("late change");
+  endtask
+
   // A taken basis shows as none in reads whose AR handshake is in the start's cycle or later.
   task automatic test_basis_read_timing();
     localparam int START = 4;
@@ -1175,7 +1279,9 @@ module tb_weight_config;
       end else if (choice < 62) begin
         send_command(config_command(patch, random_cfg()), "random config");
       end else if (choice < 75) begin
+        passed_ahead[patch] = ($urandom_range(0, 3) == 0);
         send_seal(patch, "random seal");
+        passed_ahead[patch] = 1'b0;
       end else if (choice < 78) begin
         pulse_basis_taken(patch, "random start");
       end else if (choice < 95) begin
@@ -1253,7 +1359,8 @@ module tb_weight_config;
   initial begin
     void'($urandom(SEED));
     idle_inputs();
-    patch_idle = '0;
+    patch_idle   = '0;
+    passed_ahead = '0;
     model_reset();
     wait_cycles(5);
     rst_n = 1'b1;
@@ -1267,6 +1374,7 @@ module tb_weight_config;
     test_basis_close();
     test_basis_same_cycle();
     test_basis_idle();
+    test_late_change();
     test_basis_read_timing();
     test_empty_apply();
     test_same_edge_twice();

@@ -58,6 +58,7 @@ module tb_front;
   logic [NUM_PATCHES-1:0] round_taken;
   logic [NUM_PATCHES-1:0] cfg_change;
   logic [NUM_PATCHES-1:0] basis_taken;
+  logic [NUM_PATCHES-1:0] passed_ahead;
   logic det_valid;
   logic det_ready_raw;
   det_beat_t det_beat;
@@ -95,6 +96,7 @@ module tb_front;
       .i_round_taken    (round_taken & {NUM_PATCHES{en_lat[UNIT_INGRESS_EN]}}),
       .o_patch_idle     (patch_idle),
       .o_basis_taken    (basis_taken),
+      .o_passed_ahead   (passed_ahead),
       .o_det_valid      (det_valid),
       .i_det_ready      (det_ready_raw && en_lat[UNIT_COMPRESSOR_EN]),
       .o_det_beat       (det_beat),
@@ -169,6 +171,12 @@ module tb_front;
   bit close_armed[NUM_PATCHES];
   round_t close_round[NUM_PATCHES];
   patch_cfg_t close_cfg[NUM_PATCHES];
+
+  // A close that finds two rounds after its own past the round buffer keeps the change pending for
+  // the close at the end of a later round, and the ingress flags it in the cycle of the take.
+  bit close_late[NUM_PATCHES];
+  round_t close_later_round[NUM_PATCHES];
+  int late_closes;
 
   // MODEL STATE
   bit m_open[NUM_PATCHES];
@@ -254,6 +262,7 @@ module tb_front;
       m_ref_keep[p] = 1'b0;
       m_restart_armed[p] = 1'b0;
       close_armed[p] = 1'b0;
+      close_late[p] = 1'b0;
     end
     dut_taken_patch.delete();
     dut_taken_cycle.delete();
@@ -514,6 +523,20 @@ module tb_front;
     if (evt.kind != EVT_ROUND_END) return;
     p = int'(evt.patch);
     if (!close_armed[p] || (evt.round != close_round[p])) return;
+    if (passed_ahead[p] !== close_late[p])
+      fail($sformatf(
+           "patch %0d: rounds-ahead flag %b at the close of round %0d, expected %b",
+           p,
+           passed_ahead[p],
+           evt.round,
+           close_late[p]
+           ));
+    if (close_late[p]) begin
+      close_late[p]  = 1'b0;
+      close_round[p] = close_later_round[p];
+      late_closes++;
+      return;
+    end
     close_armed[p] = 1'b0;
     close_cycle = cycle;
     cfg_req[p] = close_cfg[p];
@@ -838,11 +861,14 @@ module tb_front;
   endtask
 
   // Close of the window that ends with the patch's next round, taking a pending configuration
-  task automatic pend_config(int p, patch_cfg_t cfg, round_t closing);
+  task automatic pend_config(int p, patch_cfg_t cfg, round_t closing, bit late = 1'b0,
+                             round_t later = '0);
     cfg_change_req[p] = 1'b1;
     close_cfg[p] = cfg;
     close_round[p] = closing;
     close_armed[p] = 1'b1;
+    close_late[p] = late;
+    close_later_round[p] = later;
     step(2);
   endtask
 
@@ -1178,6 +1204,45 @@ module tb_front;
                exp_taken, ref_events, ref_merged_events);
       if (exp_taken != 8) fail($sformatf("%0d bases taken, expected 8", exp_taken));
       if (ref_events == 0 || ref_merged_events == 0) fail("reference erasures not exercised");
+    end
+
+    // A distance change that meets its close with two later rounds past the round buffer stays
+    // pending. Those rounds are plain rounds at the old distance, the next round waits for them,
+    // and the close at its end takes the change, so the round after it is the new reference.
+    begin
+      patch_cfg_t cfg;
+      late_closes = 0;
+      hold_out = 1'b1;
+      repeat (3) send_quiet_round(3);
+      step(80);
+      if (exp_rounds.size() != 0 || cur_round != null)
+        fail("rounds held before the detection port");
+      cfg = cfg_req[3];
+      cfg.distance = dist_t'(3);
+      pend_config(3, cfg, src_next[3] - 16'd3, 1'b1, src_next[3]);
+      m_restart_round[3] = src_next[3] + 1'b1;
+      m_restart_armed[3] = 1'b1;
+      hold_out = 1'b0;
+      repeat (4) send_round(3);
+      check_phase("distance change with two rounds past");
+      if (late_closes != 1) fail("distance change taken with two rounds past");
+      if (close_armed[3] || m_restart_armed[3]) fail("late distance change never closed");
+      if (cfg_req[3].distance != dist_t'(3)) fail("late distance change not in force");
+
+      // Exactly one round past: the close takes the change, and that round is the reference
+      hold_out = 1'b1;
+      repeat (2) send_quiet_round(3);
+      step(80);
+      if (exp_rounds.size() != 0 || cur_round != null)
+        fail("rounds held before the detection port");
+      cfg = cfg_req[3];
+      cfg.distance = dist_t'(11);
+      pend_config(3, cfg, src_next[3] - 16'd2);
+      hold_out = 1'b0;
+      repeat (3) send_round(3);
+      check_phase("distance change with one round past");
+      if (close_armed[3] || cfg_req[3].distance != dist_t'(11))
+        fail("distance change with one round past not taken");
     end
 
     // Reset in mid-traffic, then random traffic with errors

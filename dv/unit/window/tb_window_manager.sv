@@ -17,6 +17,7 @@ module tb_window_manager;
   patch_cfg_t [NUM_PATCHES-1:0] active_cfg;
   patch_cfg_t [NUM_PATCHES-1:0] pending_cfg;
   logic [NUM_PATCHES-1:0] structural;
+  logic [NUM_PATCHES-1:0] passed_ahead;
   logic seal_valid;
   logic seal_ready;
   patch_t seal_patch;
@@ -46,6 +47,7 @@ module tb_window_manager;
       .i_active_cfg      (active_cfg),
       .i_pending_cfg     (pending_cfg),
       .i_cfg_structural  (structural),
+      .i_passed_ahead    (passed_ahead),
       .o_seal_valid      (seal_valid),
       .i_seal_ready      (seal_ready),
       .o_seal_patch      (seal_patch),
@@ -84,6 +86,7 @@ module tb_window_manager;
   int checked_loads = 0;
   int discard_jobs = 0;
   int flush_jobs = 0;
+  int deferred_closes = 0;  // closes that left a change pending, two rounds past the buffer
   int folds = 0;
   int resyncs = 0;
   int overflows = 0;
@@ -272,7 +275,11 @@ module tb_window_manager;
     int d = int'(active_cfg[p].distance);
     bit single = active_cfg[p].single_round;
     bit final_round = e.final_round;
-    bit str = structural[p];
+    // Spec: a change of enable, distance or mode is taken only when at most one round after the
+    // closing round has left the round buffer. Otherwise the window closes at the configuration
+    // in force and the whole write stays pending.
+    bit deferred = structural[p] && passed_ahead[p];
+    bit str = structural[p] && !deferred;
     bit restart = (pending_cfg[p].distance != active_cfg[p].distance) ||
         (pending_cfg[p].enable != active_cfg[p].enable);
     bit windowed = !single && !final_round && !str;
@@ -291,8 +298,8 @@ module tb_window_manager;
     w.job.flush = final_round || str;
     w.job.distance = active_cfg[p].distance;
     w.job.single_round = single;
-    w.job.predecoder_en = pending_cfg[p].predecoder_en;
-    w.job.radius = pending_cfg[p].radius;
+    w.job.predecoder_en = deferred ? active_cfg[p].predecoder_en : pending_cfg[p].predecoder_en;
+    w.job.radius = deferred ? active_cfg[p].radius : pending_cfg[p].radius;
     w.job.close_time = e.stamp;
     w.epoch = m_epoch[p];
     w.end_stream = final_round || (str && restart);
@@ -330,6 +337,7 @@ module tb_window_manager;
         else w.ebuffer_count++;
       end
     end
+    if (deferred) deferred_closes++;
     m_jobs[p].push_back(w);
     m_last_closed[p] = w;
     m_seq[p]++;
@@ -677,7 +685,8 @@ module tb_window_manager;
   // SEAL RESPONDER AND CONFIGURATION
   always @(posedge clk) begin
     seal_ready <= ($urandom_range(99) < seal_ready_rate);
-    if (rst_n && seal_valid && seal_ready) begin
+    if (rst_n && seal_valid && seal_ready &&
+        !(structural[seal_patch] && passed_ahead[seal_patch])) begin
       active_cfg[seal_patch] <= pending_cfg[seal_patch];
     end
   end
@@ -899,8 +908,9 @@ module tb_window_manager;
     int prepared_lengths[] = '{1, 2, 5, 8, 13, 31};
     if (!$value$plusargs("seed=%d", seed)) seed = 7;
     void'($urandom(seed));
-    evt_valid  = 1'b0;
-    seal_ready = 1'b0;
+    evt_valid    = 1'b0;
+    seal_ready   = 1'b0;
+    passed_ahead = '0;
     for (int p = 0; p < NUM_PATCHES; p++) begin
       active_cfg[p] = make_cfg(1, 3, 0, 0, 0);
       pending_cfg[p] = make_cfg(1, 3, 0, 0, 0);
@@ -971,6 +981,65 @@ module tb_window_manager;
     for (int r = 0; r < 12; r++) send_round(0);
     finish_streams(1);
     drain("enable_again");
+
+    // A distance change that meets a close with two rounds past the round buffer stays pending,
+    // and that window closes as an ordinary one at d = 3 with the predecoder fields in force. The
+    // next close finds one round past at most and makes the flush window.
+    active_cfg[0]  = make_cfg(1, 3, 0, 1, 2);
+    pending_cfg[0] = active_cfg[0];
+    for (int r = 0; r < 4; r++) send_round(0);
+    wait_events();
+    pending_cfg[0]  = make_cfg(1, 5, 0, 0, 6);
+    passed_ahead[0] = 1'b1;
+    for (int r = 0; r < 3; r++) send_round(0);
+    wait_events();
+    wait_cycles(40);
+    if (deferred_closes != 1 || active_cfg[0].distance != 4'd3 || stream_idle[0])
+      fail("late distance change: close did not keep the change pending");
+    passed_ahead[0] = 1'b0;
+    for (int r = 0; r < 3; r++) send_round(0);
+    wait_events();
+    wait_cycles(40);
+    if (active_cfg[0] != pending_cfg[0] || !stream_idle[0])
+      fail("late distance change: next close did not take the change");
+    for (int r = 0; r < 12; r++) send_round(0);
+    drain("late_distance_change");
+
+    // The same for a mode change. The stream holds 6 rounds of a d = 5 window here.
+    pending_cfg[0]  = make_cfg(1, 5, 1, 1, 1);
+    passed_ahead[0] = 1'b1;
+    for (int r = 0; r < 4; r++) send_round(0);
+    wait_events();
+    wait_cycles(40);
+    if (active_cfg[0].single_round || stream_idle[0])
+      fail("late mode change: close did not keep the change pending");
+    passed_ahead[0] = 1'b0;
+    for (int r = 0; r < 5; r++) send_round(0);
+    wait_events();
+    wait_cycles(40);
+    if (active_cfg[0] != pending_cfg[0]) fail("late mode change: next close did not take it");
+    for (int r = 0; r < 6; r++) send_round(0);
+    drain("late_mode_change");
+
+    // and for a disable in single-round mode
+    pending_cfg[0]  = make_cfg(0, 5, 1, 0, 0);
+    passed_ahead[0] = 1'b1;
+    send_round(0);
+    wait_events();
+    wait_cycles(40);
+    if (!active_cfg[0].enable) fail("late disable: close took the disable");
+    passed_ahead[0] = 1'b0;
+    send_round(0);
+    drain("late_disable");
+    if (active_cfg[0].enable) fail("late disable: next close did not take it");
+    if (deferred_closes != 3) fail($sformatf("%0d late closes, expected 3", deferred_closes));
+    src_open[0] = 0;
+    wait_cycles(5);
+    pending_cfg[0] = make_cfg(1, 3, 0, 0, 0);
+    active_cfg[0]  = pending_cfg[0];
+    for (int r = 0; r < 7; r++) send_round(0);
+    finish_streams(1);
+    drain("enable_after_late_disable");
 
     // Ring overflow: lane X holds its jobs while one patch sends dense rounds
     lane_hold[TYPE_X] = 1;
@@ -1076,14 +1145,15 @@ module tb_window_manager;
     drain("prepared_overflow");
 
     $display(
-        "jobs %0d loads %0d discards %0d flushes %0d folds %0d resyncs %0d overflows %0d cancels %0d stamps %0d",
-        checked_jobs, checked_loads, discard_jobs, flush_jobs, folds, resyncs, overflows,
-        merges_cancelled, stamped_windows);
+        "jobs %0d loads %0d discards %0d flushes %0d late closes %0d folds %0d resyncs %0d overflows %0d cancels %0d stamps %0d",
+        checked_jobs, checked_loads, discard_jobs, flush_jobs, deferred_closes, folds, resyncs,
+        overflows, merges_cancelled, stamped_windows);
     $display(
         "prepared: closed bottoms %0d in flushes %0d (%0d with an open top), split erasure rounds %0d, one-type erasures loaded %0d skipped %0d overflowed %0d",
         prepared_bottoms, prepared_flushes, prepared_open_flushes, split_erasure_rounds,
         one_type_loads, one_type_skips, one_type_overflows);
     if (errors == 0 && discard_jobs > 0 && folds > 0 && flush_jobs > 0 && stamped_windows > 0 &&
+        deferred_closes == 3 &&
         prepared_bottoms > 0 && prepared_open_flushes > 0 && split_erasure_rounds > 0 &&
         one_type_loads > 0 && one_type_skips > 0 && one_type_overflows > 0) begin
       $display("TEST PASSED");
