@@ -16,7 +16,8 @@ stamps, the disable race and the model, and from a reading of the 32-bit stamp c
 who had not worked on the controller (R8-13 and R8-14). A reading of the close-order list of
 R8-13 and of the registered close entry of R8-15, by a reviewer who had no part in either, added
 R9-1. A reading of the prepared start and of the layout timing budget, by a reviewer who had no part
-in either, added DR-15 to DR-19, and a reading of the SDC's port budgets added R10-1 and R10-2.
+in either, added DR-15 to DR-19, and a reading of the SDC's port budgets added R10-1 and R10-2. A reading of the ingress and the window
+manager for a change of distance that comes into force late added R11-1.
 
 .. list-table::
    :header-rows: 1
@@ -711,3 +712,18 @@ in either, added DR-15 to DR-19, and a reading of the SDC's port budgets added R
        uses. Their timing is in R10-1.
      - ``make pnr`` of every unit on this SDC (README, Measured results), with the tree of each in
        its ``sta.tcl`` report, that of the Pauli frame from ``make pnr-sta``
+   * - R11-1
+     - The job list is full, so a window close of a patch comes late, and the next two rounds of the
+       patch leave the round buffer before a PATCH_CFG write that changes the distance. The close
+       still takes the change, so the second round, judged at the old distance, becomes window round
+       0 of the new stream. At a smaller distance its defects and erasures lie outside the new
+       lattice, and at a larger one the new plaquettes lose its events.
+     - high
+     - A close takes a change of enable, distance or mode only when at most one round after the
+       closing round has left the round buffer. Otherwise the write stays pending, the patch's rounds
+       stay held, and a later close takes it (interface specification, Streams and round order).
+       The ingress flags the case, and the window manager and the weight unit decide each close from
+       the same two signals, which an assertion at the top checks.
+     - ``tb_front``, ``tb_weight_config``, ``tb_window_manager``, the assertions
+       ``a_distance_change_one_passed``, ``a_deferred_stays_pending`` and
+       ``a_close_promotion_agree``, and the top tests of a late close

@@ -141,8 +141,10 @@ routed unit's tree and its reference's insertion delay, which the layout table g
 integrator, and fails a unit whose reference has no clock arrival. `make pnr-sta` times routed units
 again against the SDC of the working tree.
 
-The table gives the layouts on this SDC, all from the RTL of commit 9ae91a7 (the RTL of this
-commit) and `syn/flow/config.mk` as committed. Setup is the worse of the two corners' worst slack,
+The table gives the layouts on this SDC, all from the RTL of commit 9ae91a7 and `syn/flow/config.mk`
+as committed. Since then the ingress, the window manager, the weight unit and the top have changed,
+so that a configuration change meeting a late close waits for a later close (R11-1 in the design
+review), and those three units have not been laid out again. Setup is the worse of the two corners' worst slack,
 hold the worse of the two, both from the signoff STA of `make pnr` on the routed design with
 extracted parasitics. The reference delay is the clock arrival at the unit's reference flop at the
 slow and the fast corner, which the top must balance across units, and the spread is that of every
