@@ -217,6 +217,13 @@ for the earlier packet and takes its first beat a cycle late, which delays every
 Otherwise L can be later by the compressor's work on earlier rounds. A write that is in time for
 L = T2 + 1 is then in time too, and for a later write it is free whether the round is held.
 
+A close takes a pending PATCH_CFG write that changes the enable, distance or mode only when at most
+one round of the patch after the closing round has left the round buffer. Otherwise the write stays
+pending and a later close of the patch takes it, and the patch's rounds are held meanwhile as above.
+This can happen only when the close comes late (the third item under Writes near a close) and the
+write comes after two rounds of the patch have left the round buffer, inside the interval in which
+the order is free.
+
 A round that arrives with the first flag of a new stream while the window manager still holds the old
 stream open is handled as a gap. After a distance-change flush the patch's stream stays open for the
 round order, so its next packet is checked against the old stream's next round. A gap there counts lost
@@ -875,7 +882,9 @@ Writes near a close
       order is free.
     - The close comes later while the closing packet waits in the round buffer behind other packets,
       while the compressor passes on the round's detection events and erasures, and while the job list
-      is full. The order is free for every write from H = T + 12 until the close is taken.
+      is full. The order is free for every write from H = T + 12 until the close is taken. A change
+      of enable, distance or mode that comes after two rounds of the patch behind the closing one
+      have left the round buffer belongs to a later window (Streams and round order).
     - A write with H after the handshake of the first word of either update packet of that window
       belongs to the next window in every case.
 
