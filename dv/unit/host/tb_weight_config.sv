@@ -162,6 +162,7 @@ module tb_weight_config;
   int errors = 0;
   int checks = 0;
   int cycles = 0;
+  int cycles_since_reset = 0;
   int enabled_cycles = 0;
 
   task automatic check(input bit ok, input string what);
@@ -174,6 +175,7 @@ module tb_weight_config;
 
   always @(posedge clk) begin
     cycles++;
+    cycles_since_reset = rst_n ? cycles_since_reset + 1 : 0;
     if (unit_en) enabled_cycles++;
     if (cycles > WATCHDOG_CYCLES) begin
       $display("TEST FAILED: watchdog after %0d cycles", cycles);
@@ -1250,6 +1252,82 @@ module tb_weight_config;
     check_tables("after reset apply");
   endtask
 
+  task automatic read_register(input logic [11:0] addr, output logic [31:0] data,
+                               output logic [1:0] resp);
+    @(negedge clk);
+    ar_valid = 1'b1;
+    ar_addr  = addr;
+    #1;
+    while (!ar_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(negedge clk);
+    ar_valid = 1'b0;
+    ar_addr  = '0;
+    while (!r_valid) @(negedge clk);
+    data = r_data;
+    resp = r_resp;
+  endtask
+
+  // Every other register through the same read port. This register file has its write channel,
+  // events and neighbour handshakes tied off, so each reads its reset value, and the frame word
+  // input is tied to 0.
+  task automatic test_register_reads();
+    localparam logic [1:0] OKAY = 2'b00;
+    localparam logic [1:0] SLVERR = 2'b10;
+    logic [11:0] addr[$];
+    logic [31:0] value[$];
+    logic [11:0] holes[] = '{12'h00C, 12'h02C, 12'h078, 12'h13C, 12'h1C0, 12'h200, 12'hFFC};
+    logic [31:0] data;
+    logic [1:0] resp;
+    int earlier;
+
+    // Named registers
+    addr  = '{12'h000, 12'h004, 12'h008, 12'h010, 12'h014, 12'h018, 12'h01C, 12'h020};
+    value = '{32'h524B_5343, 32'h0001_0000, 32'd0, 32'd0, 32'd0, 32'd340, 32'd340, 32'd1440};
+    addr  = {addr, 12'h024, 12'h028, 12'h030, 12'h060, 12'h064, 12'h070, 12'h074};
+    value = {value, 32'd0, 32'd0, 32'd0, 32'd0, 32'd0, 32'd0, 32'd0};
+    foreach (addr[k]) begin
+      read_register(addr[k], data, resp);
+      check(resp === OKAY && data === value[k], $sformatf(
+            "register read 0x%03h = 0x%08h resp %0d, expected 0x%08h resp 0",
+            addr[k],
+            data,
+            resp,
+            value[k]
+            ));
+    end
+
+    // Counters and histogram bins, total cycles counting from reset
+    for (int k = 0; k < 15; k++) begin
+      earlier = cycles_since_reset;
+      read_register(12'h100 + 12'(4 * k), data, resp);
+      if (k == 13) begin
+        check(
+            resp === OKAY && longint'(data) >= earlier - 2 && longint'(data) <= cycles_since_reset,
+            $sformatf("total cycles %0d outside %0d..%0d", data, earlier - 2, cycles_since_reset));
+      end else begin
+        check(
+            resp === OKAY && data === 32'd0, $sformatf(
+            "counter 0x%03h = 0x%08h resp %0d, expected 0 resp 0", 12'h100 + 12'(4 * k), data, resp
+            ));
+      end
+    end
+    for (int b = 0; b < 16; b++) begin
+      read_register(12'h180 + 12'(4 * b), data, resp);
+      check(resp === OKAY && data === 32'd0, $sformatf(
+            "histogram bin %0d = 0x%08h resp %0d, expected 0 resp 0", b, data, resp));
+    end
+
+    // Unmapped addresses read 0 with SLVERR
+    foreach (holes[h]) begin
+      read_register(holes[h], data, resp);
+      check(resp === SLVERR && data === 32'd0, $sformatf(
+            "unmapped read 0x%03h = 0x%08h resp %0d, expected 0 resp 2", holes[h], data, resp));
+    end
+  endtask
+
   initial begin
     void'($urandom(SEED));
     idle_inputs();
@@ -1273,6 +1351,7 @@ module tb_weight_config;
     test_random(600);
     test_reset_in_traffic();
     test_random(300);
+    test_register_reads();
 
     $display("unit clock enabled in %0d of %0d cycles", enabled_cycles, cycles);
     if (errors == 0) begin
