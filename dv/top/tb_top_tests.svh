@@ -435,6 +435,8 @@ task automatic test_registers();
   write_reg(REG_ID, 32'h0);
   expect_reg(REG_ID, ID_VALUE);
   write_reg(REG_CNT_TOTAL_CYCLES, 32'h0);
+  write_reg(REG_HIST_BASE + 12'h3C, 32'hFFFF_FFFF);
+  expect_reg(REG_HIST_BASE + 12'h3C, 0);
   axil_read(REG_WEIGHT_CMD, value, resp);
   if (resp != RESP_OKAY || value != 0)
     error($sformatf("WEIGHT_CMD read: %08h resp %0d", value, resp));
