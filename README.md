@@ -224,8 +224,16 @@ The rest of the list is here.
   flop. Hold was repaired on estimated parasitics with the flow's 20 ps margin, which the extracted
   wires of these paths used up (R8-5). The ingress, window manager, weight unit and power controller
   are not yet routed on this SDC.
-- The branch coverage of `rk_host_regs` (81.2%) and `rk_host_stats` (86.7%) is below 90% in the last
-  CI run, while the total is 96.2%. The missed branches have not been examined.
+- The branch coverage of `rk_host_regs` (86.1%, 279 of 324) and `rk_host_stats` (86.7%, 26 of 30) is
+  still below 90% in `make coverage`, which counts a branch once for every instance of its file. The
+  figures come from a `make test` of commit 618f808 with `tb_weight_config` and every top test run
+  again after the test changes. `tb_host_regs` takes every branch of both files (108 of 108 and 10
+  of 10), so counted once per file both are at 100%. The branches left (45 and 4) belong to two
+  other instances and cannot be taken there. The register file of `tb_weight_config` has its write
+  channel, events and logical response tied off (42 and 3). In the top the weight unit and the
+  Pauli frame never hold off a host request (3 in `rk_host_regs`), and no counter reaches 2^32 in a
+  simulation (1 in `rk_host_stats`). No exclusion was added, because an exclusion covers every
+  instance of the file and would also hide these branches in `tb_host_regs`.
 - The weight unit stays clocked while a start basis is armed, from the write until the stream start
   that takes it, because the basis-taken pulse from the ingress would otherwise be lost while its
   clock is gated. A stream that runs with the next start's basis armed keeps the weight unit and its
