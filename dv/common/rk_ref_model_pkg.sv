@@ -26,6 +26,12 @@ package rk_ref_model_pkg;
   localparam int FAST_CLOSE_QUIET = 300;  // cycles without a packet before a fast close
   localparam int JOB_LIST_ENTRIES = 8;
 
+  // How the first packet after a distance-change flush was judged
+  localparam int REFERENCE_NONE = 0;  // no distance change before it
+  localparam int REFERENCE_HELD = 1;  // held for the change, judged under the new configuration
+  localparam int REFERENCE_PAST_HOLD = 2;  // left the round buffer before the change was pending
+  localparam int REFERENCE_FLUSH_GAP = 3;  // held, and showed a gap
+
   // LATTICE
 
   function automatic int plaq_column(int stype, int i, int jj);
@@ -130,6 +136,11 @@ package rk_ref_model_pkg;
     function bit structural_differs(rk_patch_cfg other);
       return enable != other.enable || single_round != other.single_round ||
           distance != other.distance;
+    endfunction
+
+    // A pending change of these fields holds the patch's rounds at the round buffer.
+    function bit holds_rounds(rk_patch_cfg other);
+      return structural_differs(other) || basis != other.basis;
     endfunction
   endclass
 
@@ -580,7 +591,9 @@ package rk_ref_model_pkg;
     bit first_window[NUM_PATCHES];
     bit prepared[NUM_PATCHES][NUM_TYPES];  // the stream's reference of that type is all zero
     qubit_bits_t reference_erasures[NUM_PATCHES];  // flags of a prepared reference, on the lattice
-    int start_basis[NUM_PATCHES];  // basis the last reference took, -1 after a resynchronisation
+    int start_basis[NUM_PATCHES];  // basis the last reference took, -1 for a start that takes none
+    int reference_kind[NUM_PATCHES];  // how the last reference after a distance change was judged
+    bit reference_armed[NUM_PATCHES];  // a basis was in force when that reference was judged
     int starts[NUM_PATCHES];  // references judged, resynchronisations included
     bit replaying;  // the first packet of a replay follows a resynchronisation
     bit [15:0] base_round[NUM_PATCHES];
@@ -620,6 +633,21 @@ package rk_ref_model_pkg;
     longint late_defects[NUM_PATCHES][NUM_TYPES];
     longint late_outside[NUM_PATCHES];
     int rounds_past_hold;
+
+    // A distance-change flush and the reference after it, which may have left the round buffer
+    // before the change was pending. hold_from is the H of the write that made the pending
+    // configuration differ from the one in force.
+    longint hold_from[NUM_PATCHES];
+    longint change_taken[NUM_PATCHES];  // H of the distance change, -1 once its reference is judged
+    int change_distance[NUM_PATCHES];  // distance before the change
+    rk_syn_packet change_undecided[NUM_PATCHES];  // reference whose verdict waits for the response
+    bit change_undecided_gap[NUM_PATCHES];
+    int references_past_hold;
+
+    // The specification gives two rules for the reference after a distance-change flush that shows
+    // a gap: it is the reference after a distance change, which takes an armed basis, and the start
+    // after a resynchronisation, which takes none. The model takes the basis unless this is cleared.
+    bit flush_gap_takes_basis = 1;
     longint last_accept;  // TLAST of the latest packet
     longint fast_close_at;  // TLAST of the latest fast close, -1 for none
 
@@ -686,6 +714,13 @@ package rk_ref_model_pkg;
         clone.late_undecided[p] = late_undecided[p];
         clone.late_defects[p] = late_defects[p];
         clone.late_outside[p] = late_outside[p];
+        clone.hold_from[p] = hold_from[p];
+        clone.change_taken[p] = change_taken[p];
+        clone.change_distance[p] = change_distance[p];
+        clone.change_undecided[p] = change_undecided[p];
+        clone.change_undecided_gap[p] = change_undecided_gap[p];
+        clone.reference_kind[p] = reference_kind[p];
+        clone.reference_armed[p] = reference_armed[p];
         clone.stream_open[p] = stream_open[p];
         clone.expected_round[p] = expected_round[p];
         clone.new_stream[p] = new_stream[p];
@@ -740,6 +775,8 @@ package rk_ref_model_pkg;
       clone.failed_last = failed_last;
       clone.idle_free_placements = idle_free_placements;
       clone.rounds_past_hold = rounds_past_hold;
+      clone.references_past_hold = references_past_hold;
+      clone.flush_gap_takes_basis = flush_gap_takes_basis;
       clone.last_accept = last_accept;
       clone.fast_close_at = fast_close_at;
       clone.undecided = undecided;
@@ -774,6 +811,11 @@ package rk_ref_model_pkg;
         cfg_taken[p] = -1;
         disable_taken[p] = -1;
         late_undecided[p] = 0;
+        hold_from[p] = -1;
+        change_taken[p] = -1;
+        change_undecided[p] = null;
+        reference_kind[p] = REFERENCE_NONE;
+        reference_armed[p] = 0;
         stream_open[p] = 0;
         marked_reference[p] = 0;
         prepared[p] = '{0, 0};
@@ -850,9 +892,14 @@ package rk_ref_model_pkg;
       if (stream_open[p]) begin
         cfg_pending[p] = 1;
         cfg_taken[p]   = taken;
+        if (!cfg_written[p].holds_rounds(cfg_active[p])) hold_from[p] = -1;
+        else if (hold_from[p] < 0) hold_from[p] = taken;
         return 0;
       end
-      if (!value[0]) marked_reference[p] = 0;
+      if (!value[0]) begin
+        marked_reference[p] = 0;
+        change_taken[p] = -1;
+      end
       if (taken < 0) clear_idle_writes(p);
       else begin
         if (idle_base[p] == null) idle_base[p] = cfg_active[p].copy();
@@ -1047,17 +1094,19 @@ package rk_ref_model_pkg;
       int p = pkt.patch;
       rk_patch_cfg cfg = cfg_active[p];
       bit [15:0] diff;
-      stab_bits_t events[NUM_TYPES];
-      qubit_bits_t erased;
-      bit gap = 0;
-      bit structural;
-      bit closes;
       bit quiet = pkt.accept_cycle - last_accept >= FAST_CLOSE_QUIET;
-      bit host_start;
-      int basis;
+      bit flush_gap = 0;
+      bit past = 0;
 
       last_accept = pkt.accept_cycle;
       if (keep_packets[p]) accepted[p].push_back(pkt);
+      if (change_undecided[p] != null) begin
+        errors.push_back(
+            $sformatf(
+            "patch %0d round %0d: no write response settled the reference before it", p, pkt.round
+            ));
+        settle_reference(p, 0);
+      end
       if (disable_taken[p] >= 0 && pkt.beats == 8 && past_hold(pkt)) begin
         cnt_dropped++;
         return;
@@ -1066,7 +1115,10 @@ package rk_ref_model_pkg;
         place_idle_writes(pkt);
         cfg = cfg_active[p];
       end
-      if (!cfg.enable) marked_reference[p] = 0;
+      if (!cfg.enable) begin
+        marked_reference[p] = 0;
+        change_taken[p] = -1;
+      end
       if (pkt.beats != 8 || !cfg.enable) begin
         cnt_dropped++;
         if (idle_base[p] != null) drop_idle_writes(p, pkt.accept_cycle);
@@ -1085,9 +1137,61 @@ package rk_ref_model_pkg;
         if (diff != 0) begin
           cnt_lost_rounds += diff;
           marked_reference[p] = 0;
+          flush_gap = 1;
         end
       end
       if (idle_base[p] != null) open_after_idle_writes(p);
+
+      // The reference after a distance change waits for the write response when H = L - 3.
+      if (!stream_open[p] && change_taken[p] >= 0) begin
+        int verdict = change_verdict(pkt);
+        if (verdict < 0) begin
+          change_undecided[p] = pkt;
+          change_undecided_gap[p] = flush_gap;
+          return;
+        end
+        past = verdict;
+        change_taken[p] = -1;
+      end
+      take_round(pkt, quiet, flush_gap, past);
+    endfunction
+
+    // The reference after a distance change is held at the round buffer, and judged under the new
+    // configuration, when the change is pending in cycle L: H <= L - 4, or H = L - 3 with the weight
+    // unit awake. L is taken as for a disable (past_hold). A later write finds the round past the
+    // round buffer. Returns 1 for a round past the hold, 0 for a held one and -1 while the write
+    // response is still to come.
+    local function int change_verdict(rk_syn_packet pkt);
+      int p = pkt.patch;
+      bit behind_fast = fast_close_at >= 0 && pkt.first_cycle == fast_close_at + 1;
+      longint lead = pkt.accept_cycle + (behind_fast ? 2 : 1) - change_taken[p];  // L - H
+      if (lead >= 4) return 0;
+      if (lead == 3) return -1;
+      return 1;
+    endfunction
+
+    local function void settle_reference(int p, bit past);
+      rk_syn_packet pkt = change_undecided[p];
+      change_undecided[p] = null;
+      change_taken[p] = -1;
+      take_round(pkt, 0, change_undecided_gap[p], past);
+    endfunction
+
+    // A round that has passed the ingress checks. A reference past the hold of a distance change
+    // was judged under the old configuration as a plain round, or as the reference of a gap, and
+    // takes no basis.
+    local function void take_round(rk_syn_packet pkt, bit quiet, bit flush_gap, bit past);
+      int p = pkt.patch;
+      rk_patch_cfg cfg = cfg_active[p];
+      int judged_distance = past ? change_distance[p] : cfg.distance;
+      bit [15:0] diff;
+      stab_bits_t events[NUM_TYPES];
+      qubit_bits_t erased;
+      bit gap = 0;
+      bit structural;
+      bit closes;
+      bit host_start;
+      int basis;
 
       if (stream_open[p]) begin
         diff = pkt.round - expected_round[p];
@@ -1101,16 +1205,32 @@ package rk_ref_model_pkg;
         end
       end
 
-      count_outside(pkt, cfg.distance);
+      count_outside(pkt, judged_distance);
 
       // A closed stream here was closed by a final round, a disable or a distance-change flush, so
       // its next reference is a start that the host caused. A gap is not.
-      host_start = !stream_open[p] && !replaying;
-      replaying  = 0;
+      host_start = !stream_open[p] && !replaying && !past && !(flush_gap && !flush_gap_takes_basis);
+      replaying = 0;
       if (gap) resynchronise(p);
 
       // Reference round
       if (!stream_open[p]) begin
+        if (marked_reference[p] || flush_gap || past) begin
+          reference_kind[p] = past ? REFERENCE_PAST_HOLD :
+              flush_gap ? REFERENCE_FLUSH_GAP : REFERENCE_HELD;
+          reference_armed[p] = cfg.basis != BASIS_NONE;
+        end else begin
+          reference_kind[p] = REFERENCE_NONE;
+        end
+        if (past) begin
+          references_past_hold++;
+          if (cfg.distance > judged_distance)
+            errors.push_back($sformatf(
+                             "patch %0d round %0d: reference past the hold of a change to a larger distance, whose previous outcomes the specification leaves open",
+                             p,
+                             pkt.round
+                             ));
+        end
         stream_open[p] = 1;
         new_stream[p] = 1;
         first_window[p] = !cfg.single_round;
@@ -1126,16 +1246,21 @@ package rk_ref_model_pkg;
         end
         for (int s = 0; s < NUM_TYPES; s++) begin
           stab_bits_t measured = pkt.outcomes[s] & plaq_mask(s, cfg.distance);
-          stab_bits_t outcome = measured;
+          stab_bits_t outcome;
           prepared[p][s] = basis_prepares(basis, s);
-          if (prepared[p][s]) outcome = '0;
 
-          // The reference after a distance-change flush is counted against the old outcomes, with
-          // its measured outcomes also when it is prepared.
-          if (marked_reference[p])
-            cnt_defects[s] += count_bits(
-                {128'b0, (measured ^ previous[p][s]) & plaq_mask(s, cfg.distance)}
-            );
+          // A round past the hold counts its events as a plain round at the old distance, unless
+          // it showed a gap. The reference after a distance-change flush is counted against the
+          // old outcomes, with its measured outcomes also when it is prepared.
+          if (past) begin
+            stab_bits_t judged = pkt.outcomes[s] & plaq_mask(s, judged_distance);
+            if (!flush_gap) cnt_defects[s] += count_bits({128'b0, judged ^ previous[p][s]});
+            measured = judged & plaq_mask(s, cfg.distance);
+          end else if (marked_reference[p]) begin
+            cnt_defects[s] +=
+                count_bits({128'b0, (measured ^ previous[p][s]) & plaq_mask(s, cfg.distance)});
+          end
+          outcome = prepared[p][s] ? '0 : measured;
           previous[p][s] = outcome;
           reference_for_residual[p][s] = outcome;
         end
@@ -1219,6 +1344,7 @@ package rk_ref_model_pkg;
     // Called with the first o_axil_bvalid cycle of a PATCH_CFG write, H + 5 when the weight unit
     // woke for it and H + 4 when it was awake.
     function void settle_cfg_wake(int p, longint taken, bit woke);
+      if (change_undecided[p] != null && taken == change_taken[p]) settle_reference(p, woke);
       if (!late_undecided[p] || taken != disable_taken[p]) return;
       late_undecided[p] = 0;
       if (woke) count_past_hold(p);
@@ -1227,6 +1353,7 @@ package rk_ref_model_pkg;
 
     local function void close_stream(int p);
       stream_open[p] = 0;
+      hold_from[p]   = -1;
       clear_buffer(p);
       if (cfg_pending[p]) begin
         cfg_active[p]  = cfg_written[p].copy();
@@ -1330,8 +1457,13 @@ package rk_ref_model_pkg;
             disable_taken[p] = cfg_taken[p];
             disable_distance[p] = cfg.distance;
           end
+          if (marked_reference[p]) begin
+            change_taken[p] = hold_from[p];
+            change_distance[p] = cfg.distance;
+          end
         end
       end
+      if (!cfg_pending[p]) hold_from[p] = -1;
     endfunction
 
     // The packet that showed the gap is the reference of the new stream.
@@ -1377,6 +1509,8 @@ package rk_ref_model_pkg;
     // the frame and sequence number from what the design sent.
     function void restart_patch(int p, int next_seq, qubit_bits_t frames[NUM_TYPES]);
       stream_open[p] = 0;
+      change_taken[p] = -1;
+      change_undecided[p] = null;
       clear_buffer(p);
       seq[p] = next_seq;
       frame_invalid[p] = 1;
