@@ -277,6 +277,29 @@
 
   prepared_start_cg prepared_start_cov = new;
 
+  // References after a distance-change flush as the model judges them, with or without a basis in
+  // force: held for the change, past the round buffer before it, or after a gap. Each bin has a
+  // plain value, because this Verilator faults on some constant expressions in a bin.
+  localparam int COVER_HELD_NONE = 0;
+  localparam int COVER_HELD_ARMED = 1;
+  localparam int COVER_PAST_HOLD_NONE = 2;
+  localparam int COVER_PAST_HOLD_ARMED = 3;
+  localparam int COVER_GAP_NONE = 4;
+  localparam int COVER_GAP_ARMED = 5;
+
+  covergroup flush_reference_cg with function sample (int kind_armed);
+    coverpoint kind_armed {
+      bins held_none = {COVER_HELD_NONE};
+      bins held_armed = {COVER_HELD_ARMED};
+      bins past_hold_none = {COVER_PAST_HOLD_NONE};
+      bins past_hold_armed = {COVER_PAST_HOLD_ARMED};
+      bins gap_none = {COVER_GAP_NONE};
+      bins gap_armed = {COVER_GAP_ARMED};
+    }
+  endgroup
+
+  flush_reference_cg flush_reference_cov = new;
+
   int cover_starts[NUM_PATCHES];
   int cover_seq[NUM_PATCHES];
   bit cover_model_open[NUM_PATCHES];
@@ -339,6 +362,11 @@
                                          COVER_START_ENABLE) + model.start_basis[p]);
           erasures |= model.start_basis[p] != BASIS_NONE && model.reference_erasures[p] != 0;
         end
+        if (model.starts[p] != cover_starts[p] && model.reference_kind[p] != REFERENCE_NONE)
+          flush_reference_cov.sample(((model.reference_kind[p] == REFERENCE_PAST_HOLD) ?
+                                      COVER_PAST_HOLD_NONE :
+                                      (model.reference_kind[p] == REFERENCE_FLUSH_GAP) ?
+                                      COVER_GAP_NONE : COVER_HELD_NONE) + model.reference_armed[p]);
         cover_starts[p] = model.starts[p];
         if (cover_model_open[p] && !model.stream_open[p])
           cover_after_final[p] = model.cfg_active[p].enable && !model.marked_reference[p];
