@@ -87,6 +87,16 @@ Otherwise the round has passed the round buffer, so the model counts its detecti
 outside bits at the old distance before it drops it. The copy of the model that takes the disable
 ahead of the closing round is given the write's real H for this.
 
+The first round after a distance-change flush is placed in the same way, by the H of the write that
+made the pending configuration differ from the one in force. When the change was pending in time
+the round was held, and it is the reference of the new stream under the new configuration. Otherwise
+it has passed the round buffer as a plain round, so the model counts its outside bits and detection
+events at the old distance, and the round becomes the reference of the new stream without taking a
+basis. At H = L - 3 the model keeps the round aside until the write response shows whether the
+weight unit was awake. After a change to a larger distance the specification does not give the
+previous outcomes of the plaquettes that only the new lattice has, so a round past the hold there is
+reported as a model error.
+
 A run can dump errors and corrections (``+DUMP=<file>``), and ``dv/scripts/residual_check.py``
 confirms zero residual syndrome and reports logical parity from the dump with NumPy.
 ``four_patch_d15`` writes its dump in every run, and ``make residual`` checks the dump of the last
@@ -357,6 +367,24 @@ runs in ``make test``. The figures are given under Threshold run below.
        must be a measured reference whose measurement error and erasure flags count as measured,
        and a basis written before the gap must stay pending through it, come into force at the new
        stream's first close and be taken after the next final round
+   * - ``late_distance_reference_d5``, ``late_distance_reference_d7``
+     - a quiet closing round with nothing pending and the next round back to back, then a change
+       from d to d - 2 written at every H from T + 5 to T + 11, which makes the closing window its
+       flush window. The next round would leave the round buffer at L = T + 10. Up to T + 6, and at
+       T + 7 with the weight unit awake, it is held and is the reference at d - 2. Later it has
+       passed the round buffer and is judged as a plain round at d, takes no basis and leaves it
+       armed. It flips an outcome and flags a qubit that only the lattice of d has, so its outside
+       bits and events tell the two apart. Every H runs with no basis and with a basis in force from
+       an earlier close, and three with the basis written with the change. A basis left armed must
+       be taken by the start after the new stream's final round. Each case starts from reset and
+       checks PATCH_CFG, PATCH_ACTIVE and every counter
+   * - ``flush_gap_reference_d5``, ``flush_gap_reference_d7``
+     - a change from d to d - 2 pending in good time, and a first packet after the flush that skips
+       1 to 3 rounds, with no basis, a basis in force from an earlier close and a basis written
+       with the change. It must count lost rounds with ``IRQ_LOST_ROUNDS``, send no discard packet,
+       leave the frame valid (a logical response) and count its outside bits at d - 2. With a basis
+       the test keeps whichever of the two readings under Prepared start below the design matches,
+       and prints it
 
 Prepared start
 ~~~~~~~~~~~~~~
@@ -368,22 +396,53 @@ which clears it in force and in PATCH_CFG unless a later write is still pending.
 a gap, a ring overflow or a replay after a second failure takes none. For the prepared type the
 model loads zero reference outcomes, adds the reference's erasure flags to round 0 of the first
 window (each qubit once) and closes that window's bottom, flush windows included. The predecoder's
-erasure rule then sees the reference's flags in the prepared type's window only. Two readings are
-the model's own, because the specification does not settle them:
+erasure rule then sees the reference's flags in the prepared type's window only.
 
-- the reference after a distance-change flush that also shows a gap takes the basis, because it is
-  still the reference after the distance change,
-- the events of the reference after a distance-change flush, which the defect counters count, are
-  taken against its measured outcomes for a prepared type too (interface specification, Counters).
+The reference after a distance change takes the basis only when the change held it at the round
+buffer. A round that had already passed the round buffer when the change came into force was judged
+as a plain round at the old distance, so it takes no basis and the basis stays armed for the next
+start that the host causes (interface specification, Start basis). The model places it by the
+change's H as described under Testbench above.
 
-No test reaches the first. The second is checked by the defect counters after every case of
-``prepared_starts_d3`` and ``prepared_starts_d7``. The model first took those events against zero
-outcomes, both tests failed on the counters, and the specification now states the measured
-outcomes, which the design counts. Every window and every register read of both tests matches the
-model. The model does not place a distance change
-against the round that becomes the new reference, so it does not model a reference that had left
-the round buffer before the change came into force and takes no basis. The tests write every change
-hundreds of cycles before that round.
+One reading is the model's own, because the specification does not settle it. The first packet after
+a distance-change flush that shows a gap becomes the reference of the new stream, which the list of
+starts that the host causes names, and it is also a gap, after which the patch resynchronises and a
+start takes no basis. The model takes the basis. A copy of the model with ``flush_gap_takes_basis``
+cleared leaves it armed, and ``flush_gap_reference_d5`` and ``flush_gap_reference_d7`` run both and
+keep the one that matches the design. The design leaves the basis armed.
+
+The events of the reference after a distance-change flush, which the defect counters count, are
+taken against its measured outcomes for a prepared type too (interface specification, Counters).
+They are checked by the defect counters after every case of ``prepared_starts_d3`` and
+``prepared_starts_d7``. The model first took those events against zero outcomes, both tests failed
+on the counters, and the specification now states the measured outcomes, which the design counts.
+Every window and every register read of both tests matches the model.
+
+The four tests of a late distance change and of a gap after the flush (``late_distance_reference_d5``,
+``late_distance_reference_d7``, ``flush_gap_reference_d5`` and ``flush_gap_reference_d7``) ran on
+the top testbench built with coverage from the RTL of commit 9ae91a7, and all four pass. In both
+late tests the reference was held for a change at T + 5 and T + 6 and had passed the round buffer
+from T + 8, whatever the basis. At T + 7 the write response came at H + 5 with no basis and with
+the basis written with the change, so the round had passed, and at H + 4 with a basis in force from
+an earlier close, so it was held. Each test had 11 references past the hold, whose events and
+outside bits were counted at the old distance, and the 6 bases they left armed were taken by the
+start after the new stream's final round. In both gap tests the design left the basis armed in each
+of the four cases with a basis, and the start after the final round took it. On the same build the
+prepared-start tests, ``distance_change``, ``distance_flush_round_order``, ``disable_race_d3``,
+``disable_race_d7``, the four ``late_disable`` tests, ``reconfigure_storm``, ``mixed_patches``,
+``discard_keeps_pending``, ``final_meets_pending_change``, ``two_cfg_writes_one_close``,
+``cfg_before_first_packet``, ``write_meets_close`` and ``distance_between_streams`` passed.
+``make test`` and ``make coverage`` were not run on it. In the data of those runs every bin of
+``flush_reference_cg`` was hit.
+
+These cases are not tested:
+
+- a late change to a larger distance, where the specification does not give the previous outcomes
+  of the plaquettes that only the new lattice has,
+- a late change behind a slow close, where L comes later than T2 + 2 and the order is free,
+- a late change whose reference also shows a gap,
+- PATCH_CFG and PATCH_ACTIVE read near L of a late reference. The tests read them once the
+  reference has settled.
 
 A basis write that meets a window close is placed like any tracked write (see Testbench above). At
 a close in mid-stream the copies differ in PATCH_ACTIVE, which shows the basis after the window's
