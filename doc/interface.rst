@@ -158,9 +158,11 @@ Prepared start
     until a stream start that the host causes takes it. These starts are the first packet after an
     enable, the first packet after a final round and the reference of the stream after a distance
     change. A start after a resynchronisation takes no basis and leaves an armed basis armed, and a
-    mode change keeps the stream. The start that takes the basis clears it in the configuration in
-    force, so that a later read-modify-write of PATCH_CFG cannot arm it again for qubits that were not
-    prepared again.
+    mode change keeps the stream. The first packet after a distance-change flush that shows a gap
+    counts as a start after a resynchronisation, because rounds were lost after the host prepared the
+    qubits. It is still the reference of the new stream at the new distance. The start that takes the
+    basis clears it in the configuration in force, so that a later read-modify-write of PATCH_CFG
+    cannot arm it again for qubits that were not prepared again.
 
     The basis is judged once, with the reference, from the configuration in force when the reference
     is judged. For the prepared type (Z plaquettes for basis Z, X plaquettes for basis X) the
@@ -221,9 +223,9 @@ A round that arrives with the first flag of a new stream while the window manage
 stream open is handled as a gap. After a distance-change flush the patch's stream stays open for the
 round order, so its next packet is checked against the old stream's next round. A gap there counts lost
 rounds with ``IRQ_LOST_ROUNDS`` as any gap and the packet becomes the reference of the new stream
-without a discard packet, and a late or duplicate packet is dropped. Detection events of a round are its
-outcomes XOR the previous outcomes of the same patch, after which the outcomes become the previous
-outcomes.
+without a discard packet. It takes no start basis (Prepared start). A late or duplicate packet is
+dropped. Detection events of a round are its outcomes XOR the previous outcomes of the same patch,
+after which the outcomes become the previous outcomes.
 
 Backpressure
     ``o_syn_tready`` is low while the round buffer (16 packets) is full and during reset. It may also be
