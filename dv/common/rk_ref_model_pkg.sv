@@ -644,10 +644,6 @@ package rk_ref_model_pkg;
     bit change_undecided_gap[NUM_PATCHES];
     int references_past_hold;
 
-    // The specification gives two rules for the reference after a distance-change flush that shows
-    // a gap: it is the reference after a distance change, which takes an armed basis, and the start
-    // after a resynchronisation, which takes none. The model takes the basis unless this is cleared.
-    bit flush_gap_takes_basis = 1;
     longint last_accept;  // TLAST of the latest packet
     longint fast_close_at;  // TLAST of the latest fast close, -1 for none
 
@@ -776,7 +772,6 @@ package rk_ref_model_pkg;
       clone.idle_free_placements = idle_free_placements;
       clone.rounds_past_hold = rounds_past_hold;
       clone.references_past_hold = references_past_hold;
-      clone.flush_gap_takes_basis = flush_gap_takes_basis;
       clone.last_accept = last_accept;
       clone.fast_close_at = fast_close_at;
       clone.undecided = undecided;
@@ -1208,9 +1203,10 @@ package rk_ref_model_pkg;
       count_outside(pkt, judged_distance);
 
       // A closed stream here was closed by a final round, a disable or a distance-change flush, so
-      // its next reference is a start that the host caused. A gap is not.
-      host_start = !stream_open[p] && !replaying && !past && !(flush_gap && !flush_gap_takes_basis);
-      replaying = 0;
+      // its next reference is a start that the host caused. A gap is not, also right after a flush,
+      // because rounds were lost after the host prepared the qubits.
+      host_start = !stream_open[p] && !replaying && !past && !flush_gap;
+      replaying  = 0;
       if (gap) resynchronise(p);
 
       // Reference round
