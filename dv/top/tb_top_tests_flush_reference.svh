@@ -12,8 +12,6 @@ localparam int LATE_CHANGE_LAST = MEET_LAST_EARLY;
 int flush_reference_cases;
 int flush_reference_past;
 int flush_reference_left_armed;
-int flush_gap_took;
-int flush_gap_left;
 
 function automatic string arm_name(arm_e arm, int basis);
   case (arm)
@@ -237,46 +235,12 @@ endtask
 
 // GAP ON THE REFERENCE AFTER A FLUSH
 
-// Keeps the copy of the model whose reading of the reference after the gap matches the design: the
-// model takes the basis, the copy leaves it armed. Exactly one of them must match.
-function automatic void resolve_gap_reading(string what);
-  bit took_clean;
-  bit left_clean;
-  if (alt_model == null) return;
-  took_clean = frame_check.mismatches == alt_base_mismatches &&
-      model.errors.size() == alt_base_errors;
-  left_clean = alt_check.mismatches == alt_base_mismatches &&
-      alt_model.errors.size() == alt_base_errors;
-  if (took_clean && left_clean)
-    error($sformatf("%s: case not built, both readings match the design", what));
-  if (!took_clean && !left_clean) begin
-    error($sformatf("%s: the design matches neither reading", what));
-    for (int k = alt_base_mismatches; k < frame_check.failures.size(); k++)
-    $display("  taking the basis: %s", frame_check.failures[k]);
-    for (int k = alt_base_mismatches; k < alt_check.failures.size(); k++)
-    $display("  leaving it armed: %s", alt_check.failures[k]);
-  end
-  if (left_clean && !took_clean) begin
-    model = alt_model;
-    frame_check = alt_check;
-    flush_gap_left++;
-    $display("FIGURE flush gap %s: the reference left the basis armed", what);
-  end else if (took_clean) begin
-    flush_gap_took++;
-    $display("FIGURE flush gap %s: the reference took the basis", what);
-  end
-  frame_check.silent = 0;
-  alt_model = null;
-  alt_check = null;
-endfunction
-
 // A distance change from d to d - 2 is pending in good time and flushes patch 0's stream. The first
 // packet after the flush skips rounds, so it counts lost rounds with IRQ_LOST_ROUNDS and is the
 // reference of the new stream at d - 2 without a discard packet, and the frame stays valid. It
 // flips an outcome and flags a qubit that only the old lattice has, which count as outside bits.
-// The specification leaves open whether it takes an armed basis, so a copy of the model that leaves
-// the basis armed runs beside the model, and the design must match one of them. A basis left armed
-// is taken by the start after the new stream's final round.
+// It is a start after a resynchronisation, so it takes no basis. PATCH_CFG and PATCH_ACTIVE must
+// read an armed basis until the start after the new stream's final round takes it.
 task automatic flush_gap_probe(int d, arm_e arm, int basis, int skipped);
   int d_next = d - 2;
   int written_basis = (arm == ARM_NONE) ? BASIS_NONE : basis;
@@ -289,6 +253,9 @@ task automatic flush_gap_probe(int d, arm_e arm, int basis, int skipped);
   longint lost_before;
   bit [31:0] value;
   bit [15:0] first_round;
+  int taken;  // basis the reference took, -1 for none
+  stab_bits_t noise;
+  string outcome;
 
   $display("[%0d] flush gap: %s", cycle, name);
   apply_reset();
@@ -311,23 +278,22 @@ task automatic flush_gap_probe(int d, arm_e arm, int basis, int skipped);
   lost_before = model.cnt_lost_rounds;
   wait_cycles(ROUND_CYCLES);
 
-  // The reference after the gap
+  // The reference after the gap, on prepared qubits when a basis is armed. Its prepared type
+  // carries a measurement error on the corner plaquette, so that a taken basis would also show in
+  // the defect counters at the first close.
   set_noise(0, 0, 0);
   plants[0].round += 16'(skipped);
-  if (written_basis != BASIS_NONE)
-    reference = prepared_reference(0, written_basis, prepared_patterns(d_next, skipped));
-  else reference = round_at(0, d_next, 1);
-  reference.outcomes[0][stab(d, 1)] = 1'b1;
-  reference.erasures[qubit(d-1, d-1)] = 1'b1;
-  // A copy kept from an earlier case may read the other way, so both are set here.
-  model.flush_gap_takes_basis = 1;
   if (written_basis != BASIS_NONE) begin
-    start_alternate();
-    alt_model.flush_gap_takes_basis = 0;
-  end
+    noise = random_outcomes(test_rng, prepared_type(written_basis), d_next);
+    noise |= corner_reference_error(written_basis);
+    reference = prepared_reference(0, written_basis, prepared_patterns(d_next, skipped), noise);
+  end else reference = round_at(0, d_next, 1);
+  reference.outcomes[0][stab(d, 1)]   = 1'b1;
+  reference.erasures[qubit(d-1, d-1)] = 1'b1;
   offer(reference);
   wait_accepted_packet(reference);
   first_round = reference.round + 16'd1;
+  taken = model.start_basis[0];
   if (model.reference_kind[0] != REFERENCE_FLUSH_GAP || model.cnt_lost_rounds - lost_before != skipped)
     error($sformatf(
           "%s: the model judged the reference as kind %0d with %0d lost rounds",
@@ -335,16 +301,16 @@ task automatic flush_gap_probe(int d, arm_e arm, int basis, int skipped);
           model.reference_kind[0],
           model.cnt_lost_rounds - lost_before
           ));
-  if (model.start_basis[0] != written_basis ||
-      (alt_model != null && alt_model.start_basis[0] != -1))
+  if (taken != -1 || model.reference_armed[0] != (written_basis != BASIS_NONE) ||
+      model.cfg_active[0].basis != written_basis)
     error($sformatf(
-          "%s: the readings took basis %0d and %0d",
+          "%s: the model's reference took basis %0d and left basis %0d in force",
           name,
-          model.start_basis[0],
-          (alt_model != null) ? alt_model.start_basis[0] : -1
+          taken,
+          model.cfg_active[0].basis
           ));
   while (cycle < reference.accept_cycle + SETTLED_READ_DELAY) @(negedge clk);
-  judge_cfg_reads(0, {name, ", after the reference"});
+  check_cfg_reads(0, {name, ", after the reference"});
   expect_reg(REG_CNT_LOST_ROUNDS, 32'(model.cnt_lost_rounds));
   expect_reg(REG_CNT_OUTSIDE_BITS, 32'(model.cnt_outside_bits));
   check_defect_counters({name, ", after the reference"});
@@ -353,28 +319,30 @@ task automatic flush_gap_probe(int d, arm_e arm, int basis, int skipped);
     error($sformatf(
           "%s: IRQ_STATUS %02h, expected lost rounds and no dropped packet", name, value[7:0]));
 
-  // The new stream's first close tells the readings apart.
+  // The new stream's first close
   wait_cycles(ROUND_CYCLES);
   send_rounds(0, 2 * d_next);
-  wait_copies(0);
-  judge_cfg_reads(0, {name, ", after the first close"});
-  resolve_gap_reading(name);
+  wait_patch_windows(0);
+  check_cfg_reads(0, {name, ", after the first close"});
+  check_defect_counters({name, ", after the first close"});
   if (discards_after(0, flush_close) != 0)
     error($sformatf(
           "%s: %0d discard packets after the flush window", name, discards_after(0, flush_close)));
   if (model.frame_invalid[0]) error($sformatf("%s: the model flagged the frame invalid", name));
   logical_request(0, 0, 0, first_round);
 
-  // The final round, and the start after it when the basis was left armed
+  // The final round, and the start after it that takes the armed basis
   send_rounds(0, d_next - 1);
   prepared_round(0, 1, pkt);
   wait_accepted_packet(pkt);
   wait_patch_windows(0);
-  if (model.start_basis[0] != BASIS_NONE && model.start_basis[0] != -1)
-    void'(prepared_end_flip(0, written_basis, d_next, name));
   wait_quiet();
   check_cfg_reads(0, {name, ", after the final round"});
-  if (model.cfg_active[0].basis != BASIS_NONE) begin
+  if (model.cfg_active[0].basis != written_basis)
+    error($sformatf("%s: basis %0d in force after the final round", name, model.cfg_active[0].basis
+          ));
+  if (written_basis != BASIS_NONE) begin
+    flush_reference_left_armed++;
     start_stream(0, written_basis, prepared_patterns(d_next, skipped + 1), reference);
     check_start(0, written_basis, reference, {name, ", the start after"});
     prepared_stream_rounds(0);
@@ -382,6 +350,10 @@ task automatic flush_gap_probe(int d, arm_e arm, int basis, int skipped);
     void'(prepared_end_flip(0, written_basis, d_next, {name, ", the start after"}));
   end
   drain(30_000);
+  outcome = text_if(taken == -1, "no basis", {"basis ", basis_name(taken)});
+  if (written_basis != BASIS_NONE)
+    outcome = {outcome, ", basis ", basis_name(written_basis), " taken after the final round"};
+  $display("FIGURE flush gap %s: the reference took %s", name, outcome);
   flush_reference_cases++;
   check_counters();
   expect_active(0);
@@ -402,8 +374,8 @@ task automatic test_flush_gap_reference();
   flush_gap_probe(d, ARM_WITH_CHANGE, BASIS_X, 3);
   flush_gap_probe(d, ARM_WITH_CHANGE, BASIS_Z, 1);
   $display(
-      "FIGURE flush_gap_reference: %0d cases, armed basis taken %0d times and left armed %0d times, %0d prepared streams",
-      flush_reference_cases, flush_gap_took, flush_gap_left, prepared_ends);
+      "FIGURE flush_gap_reference: %0d cases, %0d bases left armed by the reference and taken after the final round, %0d prepared streams",
+      flush_reference_cases, flush_reference_left_armed, prepared_ends);
   if (prepared_flips != 0) error($sformatf("%0d prepared streams flipped", prepared_flips));
 endtask
 
