@@ -382,9 +382,9 @@ runs in ``make test``. The figures are given under Threshold run below.
      - a change from d to d - 2 pending in good time, and a first packet after the flush that skips
        1 to 3 rounds, with no basis, a basis in force from an earlier close and a basis written
        with the change. It must count lost rounds with ``IRQ_LOST_ROUNDS``, send no discard packet,
-       leave the frame valid (a logical response) and count its outside bits at d - 2. With a basis
-       the test keeps whichever of the two readings under Prepared start below the design matches,
-       and prints it
+       leave the frame valid (a logical response) and count its outside bits at d - 2. It takes no
+       basis, PATCH_CFG and PATCH_ACTIVE must read an armed basis after it and after the new
+       stream's first close, and the start after the new stream's final round must take the basis
 
 Prepared start
 ~~~~~~~~~~~~~~
@@ -393,10 +393,11 @@ The model keeps the start basis as one more PATCH_CFG field, in force at a windo
 on an idle patch. The reference of a stream whose previous state was closed (by a final round, a
 disable or a distance-change flush) is a start that the host caused and takes the basis in force,
 which clears it in force and in PATCH_CFG unless a later write is still pending. The reference after
-a gap, a ring overflow or a replay after a second failure takes none. For the prepared type the
-model loads zero reference outcomes, adds the reference's erasure flags to round 0 of the first
-window (each qubit once) and closes that window's bottom, flush windows included. The predecoder's
-erasure rule then sees the reference's flags in the prepared type's window only.
+a gap, a ring overflow or a replay after a second failure takes none, and so does the first packet
+after a distance-change flush that shows a gap. For the prepared type the model loads zero
+reference outcomes, adds the reference's erasure flags to round 0 of the first window (each qubit
+once) and closes that window's bottom, flush windows included. The predecoder's erasure rule then
+sees the reference's flags in the prepared type's window only.
 
 The reference after a distance change takes the basis only when the change held it at the round
 buffer. A round that had already passed the round buffer when the change came into force was judged
@@ -404,12 +405,16 @@ as a plain round at the old distance, so it takes no basis and the basis stays a
 start that the host causes (interface specification, Start basis). The model places it by the
 change's H as described under Testbench above.
 
-One reading is the model's own, because the specification does not settle it. The first packet after
-a distance-change flush that shows a gap becomes the reference of the new stream, which the list of
-starts that the host causes names, and it is also a gap, after which the patch resynchronises and a
-start takes no basis. The model takes the basis. A copy of the model with ``flush_gap_takes_basis``
-cleared leaves it armed, and ``flush_gap_reference_d5`` and ``flush_gap_reference_d7`` run both and
-keep the one that matches the design. The design leaves the basis armed.
+The first packet after a distance-change flush that shows a gap is the reference of the new stream
+at the new distance and counts as a start after a resynchronisation (interface specification,
+Prepared start). The model counts its lost rounds and its outside bits at the new distance, takes
+no basis and leaves an armed basis in force. ``flush_gap_reference_d5`` and
+``flush_gap_reference_d7`` check this with a basis in force from an earlier close and with a basis
+written with the change. PATCH_CFG and PATCH_ACTIVE must read the basis after the reference and
+after the new stream's first close. The reference carries a measurement error on the prepared
+type's corner plaquette, so a taken basis would also change the defect counters, which are checked
+after the reference and after that close. The start after the new stream's final round must take
+the basis and end its stream with no syndrome and no logical flip of the prepared type.
 
 The events of the reference after a distance-change flush, which the defect counters count, are
 taken against its measured outcomes for a prepared type too (interface specification, Counters).
@@ -426,14 +431,17 @@ from T + 8, whatever the basis. At T + 7 the write response came at H + 5 with n
 the basis written with the change, so the round had passed, and at H + 4 with a basis in force from
 an earlier close, so it was held. Each test had 11 references past the hold, whose events and
 outside bits were counted at the old distance, and the 6 bases they left armed were taken by the
-start after the new stream's final round. In both gap tests the design left the basis armed in each
-of the four cases with a basis, and the start after the final round took it. On the same build the
-prepared-start tests, ``distance_change``, ``distance_flush_round_order``, ``disable_race_d3``,
+start after the new stream's final round. Each gap test ran six cases, and no reference after the
+gap took a basis. In the four cases with a basis PATCH_CFG and PATCH_ACTIVE read it armed after the
+reference and after the new stream's first close, and the start after the final round took it and
+ended its stream with no logical flip. On the same build the ten ``prepared`` tests,
+``gap_late_short``, ``distance_change``, ``distance_flush_round_order``, ``disable_race_d3``,
 ``disable_race_d7``, the four ``late_disable`` tests, ``reconfigure_storm``, ``mixed_patches``,
 ``discard_keeps_pending``, ``final_meets_pending_change``, ``two_cfg_writes_one_close``,
 ``cfg_before_first_packet``, ``write_meets_close`` and ``distance_between_streams`` passed.
 ``make test`` and ``make coverage`` were not run on it. In the data of those runs every bin of
-``flush_reference_cg`` was hit.
+``flush_reference_cg`` was hit. Each gap test hit the gap bin without a basis 2 times and the gap
+bin with a basis 4 times, and no other test that ran hit the latter.
 
 These cases are not tested:
 
@@ -441,6 +449,7 @@ These cases are not tested:
   of the plaquettes that only the new lattice has,
 - a late change behind a slow close, where L comes later than T2 + 2 and the order is free,
 - a late change whose reference also shows a gap,
+- a gap after a change to a larger distance with a basis armed. The gap tests change to d - 2,
 - PATCH_CFG and PATCH_ACTIVE read near L of a late reference. The tests read them once the
   reference has settled.
 
