@@ -87,6 +87,16 @@ Otherwise the round has passed the round buffer, so the model counts its detecti
 outside bits at the old distance before it drops it. The copy of the model that takes the disable
 ahead of the closing round is given the write's real H for this.
 
+The first round after a distance-change flush is placed in the same way, by the H of the write that
+made the pending configuration differ from the one in force. When the change was pending in time
+the round was held, and it is the reference of the new stream under the new configuration. Otherwise
+it has passed the round buffer as a plain round, so the model counts its outside bits and detection
+events at the old distance, and the round becomes the reference of the new stream without taking a
+basis. At H = L - 3 the model keeps the round aside until the write response shows whether the
+weight unit was awake. After a change to a larger distance the specification does not give the
+previous outcomes of the plaquettes that only the new lattice has, so a round past the hold there is
+reported as a model error.
+
 A run can dump errors and corrections (``+DUMP=<file>``), and ``dv/scripts/residual_check.py``
 confirms zero residual syndrome and reports logical parity from the dump with NumPy.
 ``four_patch_d15`` writes its dump in every run, and ``make residual`` checks the dump of the last
@@ -357,6 +367,24 @@ runs in ``make test``. The figures are given under Threshold run below.
        must be a measured reference whose measurement error and erasure flags count as measured,
        and a basis written before the gap must stay pending through it, come into force at the new
        stream's first close and be taken after the next final round
+   * - ``late_distance_reference_d5``, ``late_distance_reference_d7``
+     - a quiet closing round with nothing pending and the next round back to back, then a change
+       from d to d - 2 written at every H from T + 5 to T + 11, which makes the closing window its
+       flush window. The next round would leave the round buffer at L = T + 10. Up to T + 6, and at
+       T + 7 with the weight unit awake, it is held and is the reference at d - 2. Later it has
+       passed the round buffer and is judged as a plain round at d, takes no basis and leaves it
+       armed. It flips an outcome and flags a qubit that only the lattice of d has, so its outside
+       bits and events tell the two apart. Every H runs with no basis and with a basis in force from
+       an earlier close, and three with the basis written with the change. A basis left armed must
+       be taken by the start after the new stream's final round. Each case starts from reset and
+       checks PATCH_CFG, PATCH_ACTIVE and every counter
+   * - ``flush_gap_reference_d5``, ``flush_gap_reference_d7``
+     - a change from d to d - 2 pending in good time, and a first packet after the flush that skips
+       1 to 3 rounds, with no basis, a basis in force from an earlier close and a basis written
+       with the change. It must count lost rounds with ``IRQ_LOST_ROUNDS``, send no discard packet,
+       leave the frame valid (a logical response) and count its outside bits at d - 2. It takes no
+       basis, PATCH_CFG and PATCH_ACTIVE must read an armed basis after it and after the new
+       stream's first close, and the start after the new stream's final round must take the basis
 
 Prepared start
 ~~~~~~~~~~~~~~
@@ -365,25 +393,65 @@ The model keeps the start basis as one more PATCH_CFG field, in force at a windo
 on an idle patch. The reference of a stream whose previous state was closed (by a final round, a
 disable or a distance-change flush) is a start that the host caused and takes the basis in force,
 which clears it in force and in PATCH_CFG unless a later write is still pending. The reference after
-a gap, a ring overflow or a replay after a second failure takes none. For the prepared type the
-model loads zero reference outcomes, adds the reference's erasure flags to round 0 of the first
-window (each qubit once) and closes that window's bottom, flush windows included. The predecoder's
-erasure rule then sees the reference's flags in the prepared type's window only. Two readings are
-the model's own, because the specification does not settle them:
+a gap, a ring overflow or a replay after a second failure takes none, and so does the first packet
+after a distance-change flush that shows a gap. For the prepared type the model loads zero
+reference outcomes, adds the reference's erasure flags to round 0 of the first window (each qubit
+once) and closes that window's bottom, flush windows included. The predecoder's erasure rule then
+sees the reference's flags in the prepared type's window only.
 
-- the reference after a distance-change flush that also shows a gap takes the basis, because it is
-  still the reference after the distance change,
-- the events of the reference after a distance-change flush, which the defect counters count, are
-  taken against its measured outcomes for a prepared type too (interface specification, Counters).
+The reference after a distance change takes the basis only when the change held it at the round
+buffer. A round that had already passed the round buffer when the change came into force was judged
+as a plain round at the old distance, so it takes no basis and the basis stays armed for the next
+start that the host causes (interface specification, Start basis). The model places it by the
+change's H as described under Testbench above.
 
-No test reaches the first. The second is checked by the defect counters after every case of
-``prepared_starts_d3`` and ``prepared_starts_d7``. The model first took those events against zero
-outcomes, both tests failed on the counters, and the specification now states the measured
-outcomes, which the design counts. Every window and every register read of both tests matches the
-model. The model does not place a distance change
-against the round that becomes the new reference, so it does not model a reference that had left
-the round buffer before the change came into force and takes no basis. The tests write every change
-hundreds of cycles before that round.
+The first packet after a distance-change flush that shows a gap is the reference of the new stream
+at the new distance and counts as a start after a resynchronisation (interface specification,
+Prepared start). The model counts its lost rounds and its outside bits at the new distance, takes
+no basis and leaves an armed basis in force. ``flush_gap_reference_d5`` and
+``flush_gap_reference_d7`` check this with a basis in force from an earlier close and with a basis
+written with the change. PATCH_CFG and PATCH_ACTIVE must read the basis after the reference and
+after the new stream's first close. The reference carries a measurement error on the prepared
+type's corner plaquette, so a taken basis would also change the defect counters, which are checked
+after the reference and after that close. The start after the new stream's final round must take
+the basis and end its stream with no syndrome and no logical flip of the prepared type.
+
+The events of the reference after a distance-change flush, which the defect counters count, are
+taken against its measured outcomes for a prepared type too (interface specification, Counters).
+They are checked by the defect counters after every case of ``prepared_starts_d3`` and
+``prepared_starts_d7``. The model first took those events against zero outcomes, both tests failed
+on the counters, and the specification now states the measured outcomes, which the design counts.
+Every window and every register read of both tests matches the model.
+
+The four tests of a late distance change and of a gap after the flush (``late_distance_reference_d5``,
+``late_distance_reference_d7``, ``flush_gap_reference_d5`` and ``flush_gap_reference_d7``) ran on
+the top testbench built with coverage from the RTL of commit 9ae91a7, and all four pass. In both
+late tests the reference was held for a change at T + 5 and T + 6 and had passed the round buffer
+from T + 8, whatever the basis. At T + 7 the write response came at H + 5 with no basis and with
+the basis written with the change, so the round had passed, and at H + 4 with a basis in force from
+an earlier close, so it was held. Each test had 11 references past the hold, whose events and
+outside bits were counted at the old distance, and the 6 bases they left armed were taken by the
+start after the new stream's final round. Each gap test ran six cases, and no reference after the
+gap took a basis. In the four cases with a basis PATCH_CFG and PATCH_ACTIVE read it armed after the
+reference and after the new stream's first close, and the start after the final round took it and
+ended its stream with no logical flip. On the same build the ten ``prepared`` tests,
+``gap_late_short``, ``distance_change``, ``distance_flush_round_order``, ``disable_race_d3``,
+``disable_race_d7``, the four ``late_disable`` tests, ``reconfigure_storm``, ``mixed_patches``,
+``discard_keeps_pending``, ``final_meets_pending_change``, ``two_cfg_writes_one_close``,
+``cfg_before_first_packet``, ``write_meets_close`` and ``distance_between_streams`` passed.
+``make test`` and ``make coverage`` were not run on it. In the data of those runs every bin of
+``flush_reference_cg`` was hit. Each gap test hit the gap bin without a basis 2 times and the gap
+bin with a basis 4 times, and no other test that ran hit the latter.
+
+These cases are not tested:
+
+- a late change to a larger distance, where the specification does not give the previous outcomes
+  of the plaquettes that only the new lattice has,
+- a late change behind a slow close, where L comes later than T2 + 2 and the order is free,
+- a late change whose reference also shows a gap,
+- a gap after a change to a larger distance with a basis armed. The gap tests change to d - 2,
+- PATCH_CFG and PATCH_ACTIVE read near L of a late reference. The tests read them once the
+  reference has settled.
 
 A basis write that meets a window close is placed like any tracked write (see Testbench above). At
 a close in mid-stream the copies differ in PATCH_ACTIVE, which shows the basis after the window's
