@@ -726,4 +726,5 @@ manager for a change of distance that comes into force late added R11-1.
        the same two signals, which an assertion at the top checks.
      - ``tb_front``, ``tb_weight_config``, ``tb_window_manager``, the assertions
        ``a_distance_change_one_passed``, ``a_deferred_stays_pending`` and
-       ``a_close_promotion_agree``, and the top tests of a late close
+       ``a_close_promotion_agree``. No top test reaches a late close yet, and the reference model
+       does not defer the change
