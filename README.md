@@ -244,6 +244,10 @@ The rest of the list is here.
   Pauli frame never hold off a host request (3 in `rk_host_regs`), and no counter reaches 2^32 in a
   simulation (1 in `rk_host_stats`). No exclusion was added, because an exclusion covers every
   instance of the file and would also hide these branches in `tb_host_regs`.
+- A PATCH_CFG change that meets a late close with two later rounds of the patch past the round
+  buffer now waits for a later close (R11-1 in the design review). The unit testbenches of the
+  ingress, the weight unit and the window manager check it, but the reference model does not defer
+  the change and no top-level test reaches the case yet.
 - The weight unit stays clocked while a start basis is armed, from the write until the stream start
   that takes it, because the basis-taken pulse from the ingress would otherwise be lost while its
   clock is gated. A stream that runs with the next start's basis armed keeps the weight unit and its
