@@ -96,9 +96,32 @@ set uneven_connections {
 # BLOCK PORTS
 # The block is delivered as RTL, so the integrator's flops that drive and take its ports hang on the
 # same balanced tree. The interface specification gives the integrator 1,000 ps outside the block,
-# route included, on every block port, and the unit behind the port takes the rest of the cycle.
+# route included, on every block port. Between the block's pin and the unit's pin the top adds wire
+# and gates (the reset AND on the readies and valids, the ingress enable on o_syn_tready), budgeted
+# as block_route. i_rst_n is one pin that the top buffers out to the reset trees of every unit, so it
+# takes reset_route instead. The unit behind the port takes the rest of the cycle. When the top is
+# timed whole its own gates and wires are inside the design and no route term is added.
 set block_port_names {i_rst_n i_syn_* o_syn_tready o_frm_* i_frm_tready i_axil_* o_axil_* o_irq}
 set block_outside 1000
+set block_route 150
+set reset_route 300
+set unit_least_share 1000
+foreach route [list $block_route $reset_route] {
+  if {$block_outside + $route + $skew_allowance + $unit_least_share > $clock_period} {
+    error "constraints.sdc: a block port with a route of $route ps leaves its unit less than $unit_least_share ps"
+  }
+}
+
+proc block_port_route {port} {
+  global block_route reset_route
+  if {[current_design] == "rk_scd_top"} {
+    return 0
+  }
+  if {$port == "i_rst_n"} {
+    return $reset_route
+  }
+  return $block_route
+}
 
 set input_ports [delete_from_list [all_inputs] $clock_ports]
 set output_ports [all_outputs]
@@ -147,7 +170,7 @@ foreach port_object $input_ports {
   foreach pattern $block_port_names {
     if {[string match $pattern $base]} {
       set share $block_outside
-      set route 0
+      set route [block_port_route $base]
     }
   }
   set_input_delay -max [expr {$share + $route + $half_skew}] -clock core_clock \
@@ -171,7 +194,7 @@ foreach port_object $output_ports {
   foreach pattern $block_port_names {
     if {[string match $pattern $base]} {
       set share $block_outside
-      set route 0
+      set route [block_port_route $base]
     }
   }
   set_output_delay -max [expr {$share + $route + $half_skew}] -clock core_clock \

@@ -24,6 +24,9 @@ export MACRO_ROWS_HALO ?= 2 2
 export CTS_MACRO_CLUSTER_SIZE ?= 4
 export CTS_BUF_DISTANCE ?= 50
 export REPAIR_BUFFER_PERCENT ?= 40
+# Its inputs from the predecoder reach engine flops clocked up to 60 ps after its reference, and the
+# extracted wires of those paths used up the 20 ps hold margin.
+export HOLD_SLACK_MARGIN ?= 40
 endif
 ifeq ($(DESIGN_NAME),rk_predecoder)
 export CORE_UTILIZATION ?= 25
@@ -103,4 +106,4 @@ export PLACE_DENSITY ?= 0.60
 # TIMING REPAIR
 # Hold is repaired on estimated parasitics and signed off on extracted ones. A 20 ps margin covers
 # the difference.
-export HOLD_SLACK_MARGIN = 20
+export HOLD_SLACK_MARGIN ?= 20
