@@ -149,7 +149,8 @@ Each patch has a stream state, open or closed. A patch's stream is closed after 
 with the final flag has been accepted, and while the patch is disabled. A packet that arrives while its
 patch's stream is closed opens the stream and is its reference round. Its outcomes are stored as the
 previous outcomes, it produces no detection events and its erasure flags are ignored. Window rounds
-count from the packet after the reference.
+count from the packet after the reference. A reference that carries the final flag opens and closes
+its stream at once, so no window of that stream closes and no update packet is sent for it.
 
 Prepared start
     The host can start a stream on qubits that it has just prepared, whose outcomes of one type are
@@ -358,8 +359,9 @@ Predecoder
     a pair when no other defect lies within R hops of either, no erasure is near either, and the pair
     is in reach of no other defect. A defect that has no other defect within R hops, no erasure near
     it and is in reach of no other defect is resolved as a single to its first boundary edge in
-    direction order. The open top and the open bottom count as boundary edges. Every other defect is
-    escalated to the engine in load order.
+    direction order. Such a defect with no boundary edge (b(c) > 1) is escalated. The open top and
+    the open bottom count as boundary edges. Every other defect is escalated to the engine in load
+    order.
 
     When the predecoder takes a defect of round t it holds that defect and every earlier defect of rounds
     t - horizon - 1 to t in 32 entries. A window in which these number more than 32 at any defect has every defect
@@ -382,8 +384,8 @@ Overrun
     growing, commits nothing and reports the window failed. The window manager then writes into the cut
     bitmap the incoming cut XOR every defect of the window's commit region, per plaquette, so the next
     window sees the net syndrome of the lost region at its round 0. If the previous window of the same
-    patch and type also failed, the patch resynchronises instead, so that an overload cannot pass from
-    window to window.
+    patch and type in the same stream also failed, the patch resynchronises instead, so that an
+    overload cannot pass from window to window. A window of an earlier stream does not count.
 
 Budget
     A window's cycle count starts when the lane's growth engine takes it and advances in every cycle in
@@ -514,11 +516,17 @@ toggle words is free. TLAST marks the last word, which is the header when there 
      - [29]
      - flush window
    * -
+     - [30]
+     - 0
+   * -
      - [31]
      - 1, marks a header
    * - toggle
      - [7:0]
      - data qubit r * 16 + c
+   * -
+     - [30:8]
+     - 0
    * -
      - [31]
      - 0
@@ -829,10 +837,12 @@ Counters
    * - Counter
      - Counts
    * - defects X, Z
-     - detection events leaving the compressor. A reference round that the block marks itself (the
-       round after a distance-change flush) produces events that are counted although they are never
-       decoded. They are its measured outcomes XOR the previous outcomes, also when the round is a
-       prepared reference whose stored outcomes of the prepared type are zero.
+     - detection events leaving the compressor. A packet that shows a gap produces none, also when
+       it is the reference after a distance-change flush. Otherwise a reference round that the block
+       marks itself (the round after a distance-change flush) produces events that are counted
+       although they are never decoded. They are its measured outcomes XOR the previous outcomes,
+       also when the round is a prepared reference whose stored outcomes of the prepared type are
+       zero.
    * - escalations X, Z
      - defects passed to the engine of that lane
    * - overruns
