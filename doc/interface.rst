@@ -484,6 +484,24 @@ A discard is no window close for the pending state. Pending weight updates keep 
 patch's next window close, and a pending change of enable, distance or mode stays pending while the
 new stream is open, because the patch keeps an open stream through the resynchronisation.
 
+Each patch holds at most 512 detection events of each type, from the first round of its oldest
+window that the lane of that type has not committed, and 256 erasure flags, from the first round of
+its oldest window that either lane has not committed. A round whose detection event or erasure flag
+finds its ring full overflows it.
+
+After a second failed window, a window of the patch whose closing round has reached the window
+manager but whose close has not been taken when the failure comes is not closed, and its rounds are
+discarded with the rest. A round of the patch is placed by T2, the cycle of its TLAST handshake,
+against F, the cycle of the header handshake of the failed update packet (the earlier one when both
+lanes fail a second time).
+
+- A round with T2 >= F - 9 has not reached the window manager when the failure comes, unless the
+  window manager is still folding an earlier failed window of that lane, which delays the failure.
+- A round with T2 <= F - 18 has reached it when the round found the round buffer empty, the
+  compressor and the window manager done with every earlier round and room in the job list, and
+  ``o_frm_tvalid`` was low in the three cycles before F.
+- Otherwise the order is free.
+
 Frame update packets
 --------------------
 
@@ -593,9 +611,9 @@ other than all ones gets OKAY and changes nothing.
    * - 0x030
      - WEIGHT_CMD
      - WO
-     - [2:0] weight 1 to 7, [15:8] location (r * 16 + c for a space edge, i * 8 + jj for a time edge),
-       [16] 0 space 1 time, [17] type (0 X, 1 Z), [21:20] patch. SLVERR when the weight is 0 or the patch's
-       pending buffer is full.
+     - [2:0] weight 1 to 7, [15:8] location (r * 16 + c for a space edge, i * 8 + jj for a time edge,
+       whose bit 15 is ignored), [16] 0 space 1 time, [17] type (0 X, 1 Z), [21:20] patch. SLVERR
+       when the weight is 0 or the patch's pending buffer is full.
    * - 0x040 + 4p
      - PATCH_CFG
      - RW
@@ -761,7 +779,8 @@ A write of 1 to an IRQ_STATUS bit or to STATUS weight error clears the bit at th
 An event that sets the bit in cycle H + 2 or later leaves it set. The events that have a counter set
 their bit in the cycle after they reach the counters, so a clear keeps exactly the events that a
 STATS_CLEAR with H - 1 would count, and the table under Statistics clear gives their port bounds with
-H - 1 in place of H. ``IRQ_LOGICAL_DONE`` is set from the cycle given under Logical request.
+H - 1 in place of H. A bit set in cycle S is returned by a read that takes its value in cycle S or
+later. ``IRQ_LOGICAL_DONE`` is set from the cycle given under Logical request.
 
 A refused WEIGHT_CMD sets STATUS weight error and ``IRQ_WEIGHT_ERROR`` in the cycle in which
 ``o_axil_bvalid`` rises with its SLVERR. Because only one write is in flight, a STATUS write always
@@ -949,7 +968,9 @@ support for each of the last 32 committed rounds and the parity of everything ol
 raw outcome XOR the parity of all corrections up to and including the named round. If the named round is
 older than the held history, expired is set and the result uses all corrections older than the held
 rounds. Invalid is set if a window of the patch failed or was discarded since the patch's last frame
-clear. Round numbers are compared modulo 2^16 against the patch's committed-through round. When the
+clear. Round numbers are compared modulo 2^16 against the patch's committed-through round. Every
+update packet that covers at least one round sets it to the packet's last round, which is the end of
+the commit region for a window, failed or not, and the last discarded round for a discard. When the
 committed rounds of a new stream jump backwards or forwards by 32 or more, every held round is folded
 into the older parity.
 
