@@ -672,7 +672,7 @@ cycles apart.
 
    * - Write
      - ``o_axil_bvalid`` from cycle
-   * - WEIGHT_CMD with a weight of 1 to 7, PATCH_CFG with a valid distance
+   * - WEIGHT_CMD with a weight of 1 to 7, PATCH_CFG with a valid distance and start basis
      - H + 4, or H + 5 when the weight unit wakes from idle
    * - FRAME_CLEAR, LOGICAL_REQ that is taken
      - H + 3
@@ -1042,8 +1042,9 @@ While ``i_rst_n`` is low no port accepts a transfer, and ``o_frm_tvalid``, ``o_a
 ``o_axil_rvalid`` and ``o_irq`` are low from the first cycle in which it is low. In the first cycle after reset ``o_syn_tready`` is
 high and the AXI4-Lite slave accepts. The lanes then scrub their node RAM and edge banks once, which
 takes about 2,100 cycles, and STATUS.ready rises when they are done. The weight tables are scrubbed
-to the reset weight of 2 in the same time. Packets received meanwhile wait in
-the round buffer. Every register returns to its reset value and every stream is closed.
+to the reset weight of 2 in the same time. Packets received meanwhile are taken as usual, and
+their windows are decoded once the scrub is done. Every register returns to its reset value and
+every stream is closed.
 
 The block keeps nothing of a transfer that is partly done when reset comes, so the syndrome source,
 the frame consumer and the AXI4-Lite master must be reset with it. No write or read response is

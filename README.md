@@ -62,6 +62,9 @@ unit has its own clock gate, and nothing sweeps the lattice per round.
 The register header for software is `sw/include/rk_scd_regs.h`. The specification is
 `doc/interface.rst`.
 
+`rtl/lib/rk_sram_1rw.sv` is a spare single-port RAM wrapper, not used by the top, whose read data
+is valid in the cycle after the read.
+
 ## Measured results
 
 Every figure below names the make target that measured it. The targets are the requirements' figures.
