@@ -17,7 +17,8 @@ who had not worked on the controller (R8-13 and R8-14). A reading of the close-o
 R8-13 and of the registered close entry of R8-15, by a reviewer who had no part in either, added
 R9-1. A reading of the prepared start and of the layout timing budget, by a reviewer who had no part
 in either, added DR-15 to DR-19, and a reading of the SDC's port budgets added R10-1 and R10-2. A reading of the ingress and the window
-manager for a change of distance that comes into force late added R11-1.
+manager for a change of distance that comes into force late added R11-1. A reading of the block
+ports' budget and of the timing in ``make synth`` added R12-1 and R12-2.
 
 .. list-table::
    :header-rows: 1
@@ -728,3 +729,35 @@ manager for a change of distance that comes into force late added R11-1.
        ``a_distance_change_one_passed``, ``a_deferred_stays_pending`` and
        ``a_close_promotion_agree``. No top test reaches a late close yet, and the reference model
        does not defer the change
+   * - R12-1
+     - Every block port took the integrator's 1,000 ps with a route of 0, so the unit behind it could
+       use the rest of the cycle to its own pin. The top's gates and wire between that pin and the
+       block pin had no budget (the ingress enable and the reset on ``o_syn_tready``, the reset on
+       the AXI4-Lite readies and valids, ``o_frm_tvalid`` and ``o_irq``, and the fan-out of
+       ``i_rst_n`` to the reset trees of every unit). Each unit passed its own STA while the
+       assembled block could miss the integrator's 1,000 ps.
+     - high
+     - A block port takes a route between the block pin and the unit pin, 150 ps for the top's gates
+       and wire and 300 ps for ``i_rst_n`` from its one pin to the reset input of every unit, and
+       the unit takes the rest of the cycle. The SDC stops if a route would leave a unit less than
+       1,000 ps after the whole skew. When the top is timed whole its gates and wire are part of
+       the design and the route is 0. Open. No unit has been laid out on this SDC yet, and
+       ``make synth`` meets setup on every block port (+142.8 ps to ``o_syn_tready``, commit
+       60721cb).
+     - The SDC's read check, ``make pnr`` of every unit on this SDC, and ``make synth`` of the top
+       whole
+   * - R12-2
+     - ``make synth`` set a false path through the net of every driver over the slew limit at the
+       slow corner, which removed setup and hold at both corners on those paths before the slack
+       was read. The comment named tie cells, resets and the RAM write masks, but any net
+       qualified, and the top is timed only there. On commit 60721cb it removed 79 nets, 19 of them
+       RAM read addresses.
+     - medium
+     - The exception takes only a net over the slew limit whose driver is a tie cell, that lies in
+       the fan-out of ``i_rst_n`` through inverters and buffers, or that drives macro write-mask
+       pins. Every other net over the limit stays timed. ``sta.tcl`` prints the worst slacks with
+       every net timed beside those with the exception, the count of nets removed in each class
+       and the name and class of every net over the limit. On commit 60721cb it removes 60
+       write-mask nets and keeps 34 read-address nets timed, and the worst slacks are the same
+       either way (setup +142.8 ps, hold -13.0 ps).
+     - ``make synth`` (README, Measured results)

@@ -14,6 +14,16 @@ proc worst_slack {corner check args} {
   return "none"
 }
 
+proc slack_list {} {
+  set slacks {}
+  foreach corner {slow fast} {
+    foreach check {max min} {
+      lappend slacks [worst_slack $corner $check]
+    }
+  }
+  return $slacks
+}
+
 # LIBRARIES
 define_corners slow fast
 foreach lib $::env(WC_LIB_FILES) {
@@ -24,32 +34,75 @@ foreach lib $::env(BC_LIB_FILES) {
 }
 
 # DESIGN
-set untimed_nets {}
 if {$stage == "synth"} {
   read_verilog $::env(RESULTS_DIR)/1_2_yosys.v
   link_design $::env(DESIGN_NAME)
   read_sdc $::env(SDC_FILE)
 }
 if {$stage == "synth" && !$power_only} {
-  set raw_slack [worst_slack slow max]
+  set raw_slacks [slack_list]
 
-  # High-fanout nets (tie cells, resets, the wide RAM write masks) are not buffered until placement
-  # and break the slew limit here. Paths through them are left to the layout flow, which buffers
-  # and times them.
-  sta::redirect_string_begin
-  report_check_types -max_slew -violators -scenes slow
-  set text [sta::redirect_string_end]
-  foreach line [split $text "\n"] {
-    if {[regexp {^(\S+/\S+)\s+\S+\s+\S+\s+-\S+ \(VIOLATED\)} $line -> name]} {
-      set pin [get_pins -quiet $name]
-      if {$pin != "" && [get_property $pin direction] == "output"} {
-        lappend untimed_nets [get_nets -of_objects $pin]
+  # SLEW EXCEPTIONS
+  # Tie cells, the reset tree and the RAM write masks fan out widely and are buffered at placement,
+  # so paths through those of their nets that break the slew limit here are left to the layouts.
+  # Every other net over the limit stays timed.
+  set reset_nets [dict create]
+  set pending [get_nets i_rst_n]
+  while {$pending != {}} {
+    set net [lindex $pending 0]
+    set pending [lrange $pending 1 end]
+    if {[dict exists $reset_nets [get_full_name $net]]} {
+      continue
+    }
+    dict set reset_nets [get_full_name $net] 1
+    foreach pin [get_pins -quiet -of_objects $net -filter "direction == input"] {
+      set cell [get_cells -of_objects $pin]
+      if {[regexp {^(INV|BUF|HB)} [get_property $cell ref_name]]} {
+        lappend pending [get_nets -of_objects [get_pins -of_objects $cell -filter "direction == output"]]
       }
     }
   }
-  foreach net $untimed_nets {
-    puts "untimed before placement: [get_full_name $net]"
-    set_false_path -through $net
+
+  sta::redirect_string_begin
+  report_check_types -max_slew -violators -scenes slow
+  set text [sta::redirect_string_end]
+  set slew_nets [dict create]
+  foreach line [split $text "\n"] {
+    if {![regexp {^(\S+)\s+\S+\s+\S+\s+-\S+ \(VIOLATED\)} $line -> name]} {
+      continue
+    }
+    set pin [get_pins -quiet $name]
+    if {$pin != ""} {
+      set net [get_nets -of_objects $pin]
+    } else {
+      set net [get_nets -quiet $name]
+    }
+    if {$net == "" || [dict exists $slew_nets [get_full_name $net]]} {
+      continue
+    }
+
+    # Classify by driver and loads
+    set class timed
+    set driver [get_pins -quiet -of_objects $net -filter "direction == output"]
+    if {[dict exists $reset_nets [get_full_name $net]]} {
+      set class reset
+    } elseif {$driver != "" &&
+              [string match TIE* [get_property [get_cells -of_objects $driver] ref_name]]} {
+      set class tie
+    } else {
+      foreach load [get_pins -quiet -of_objects $net -filter "direction == input"] {
+        if {[string match fake* [get_property [get_cells -of_objects $load] ref_name]] &&
+            [string match wmask_in* [get_property $load name]]} {
+          set class write-mask
+          break
+        }
+      }
+    }
+    dict set slew_nets [get_full_name $net] $class
+    puts "slew over the limit, $class: [get_full_name $net]"
+    if {$class != "timed"} {
+      set_false_path -through $net
+    }
   }
 } elseif {$stage != "synth"} {
   read_verilog $::env(RESULTS_DIR)/6_final.v
@@ -93,8 +146,14 @@ puts [format "flops %d" $flop_count]
 puts [format "macros %d" $macro_count]
 puts [format "clock gates %d" $gate_count]
 if {$stage == "synth" && !$power_only} {
-  puts [format "unbuffered nets %d, slow setup slack through them %s ps" \
-    [llength $untimed_nets] $raw_slack]
+  set counts [dict create tie 0 reset 0 write-mask 0 timed 0]
+  dict for {net class} $slew_nets {
+    dict incr counts $class
+  }
+  puts [format "slew exception: %d tie, %d reset and %d write-mask nets untimed, %d other nets timed" \
+    {*}[dict values $counts]]
+  puts [format "without the exception: slow setup %s, slow hold %s, fast setup %s, fast hold %s ps" \
+    {*}$raw_slacks]
 }
 
 # SLACK

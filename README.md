@@ -94,9 +94,9 @@ predecoder, and these runs have not been made again on the present RTL.
 | Cover points of the test plan hit | all | 90 of 90 | `make coverage` |
 | Planted faults killed | all, at most 2 waived | 33 of 35 killed, 2 waived as equivalent (lane, row 22, and power, row 36), in the CI run of the paragraph below | `make mutants` |
 | Window order, union-find roots and merges, ingress order and drop counts, predecoder leave order and pairs | proved | every proof, cover and harness simulation passes, bounded at the depths given in `formal/README.rst` and `formal/predecoder/README.rst`, in the run of the paragraph below | `make formal` |
-| Cells and area of the full design, ASAP7 | | 253,837 cells, 72,391 µm² of which macros 38,802 µm², 141 macros, 36,214 flops, 17 clock gates, commit a851bce | `make synth` |
-| Setup slack at 384 MHz, slow corner, before placement | >= 0 | +122.1 ps (to `o_syn_tready`), +410.6 ps between registers, commit a851bce | `make synth` |
-| Hold slack, fast corner, before clock-tree synthesis | >= 0 | -2.3 ps at macro write-enable pins, total -2,073 ps, commit a851bce | `make synth` |
+| Cells and area of the full design, ASAP7 | | 259,911 cells, 73,295 µm² of which macros 38,802 µm², 141 macros, 37,714 flops, 17 clock gates, commit 60721cb | `make synth` |
+| Setup slack at 384 MHz, slow corner, before placement | >= 0 | +142.8 ps (to `o_syn_tready`), +246.4 ps between registers, and +142.8 ps with every net timed, commit 60721cb. Paths through the 60 RAM write-mask nets over the slew limit are left to the layouts, and the other 34 nets over it (RAM read addresses) stay timed | `make synth` |
+| Hold slack, fast corner, before clock-tree synthesis | >= 0 | -13.0 ps at AXI4-Lite inputs of the host registers, -2.3 ps between registers at macro write-enable pins, total -3,020 ps, and -13.0 ps with every net timed, commit 60721cb | `make synth` |
 | Control outputs of the netlist known after reset from X (Icarus) | every cycle after reset | all, in each of the 5,723 cycles checked after a 4-cycle reset, STATUS.ready at cycle 2,056, 6 windows committed, 417 s and 0.93 GB, netlist of commit 73a6552, whose RTL is that of a851bce | `make gls-reset` |
 | Top-level tests on the netlist (Verilator), self-checking against the model | pass | `gap_late_short` passes (31,473 cycles, both lanes, the predecoder, egress stalls and a logical readout, 139 s with its dump), `four_patch_d15` passes (60,134 cycles, four d = 15 patches at p = 0.1%, 72 windows, p99.9 latency 495 cycles, engine duty 9.6% (X) and 10.4% (Z), 267 s with its dump), netlist build 1,779 s and 4.9 GB, netlist of commit a851bce | `make gls-top`, `make power-quiet` |
 | Power at the slow corner before placement, `gap_late_short` on the netlist, 31,471 cycles | | 36.50 mW (internal 17.52, switching 0.20, leakage 18.79), macros 33.79 mW (92.6%), clock-gated units 35.20 mW (96.4%), logic shared with free-running flops 0.004 mW, netlist of commit a851bce | `make power` |
@@ -129,6 +129,8 @@ owes:
 | Balanced tree | every unit's reference flop, and the integrator's flops at the block's ports, clocked within 50 ps of one common edge at every corner |
 | Route between two unit pins | 150 ps, buffers and the top's gates included |
 | Outside the block, every block port | 1,000 ps, route included, from or to the common edge |
+| Route between a block pin and a unit pin | 150 ps, the top's gates and wire included |
+| Reset route | 300 ps from the `i_rst_n` pin to the reset input of every unit |
 | Between two units | the sender's share, the route and the receiver's share make one cycle, split evenly (1,227 ps each) unless a row of the SDC names another split and its reason |
 
 Ports are timed against the propagated clock at a reference flop of the unit, so a neighbour is
@@ -140,6 +142,14 @@ own slack, and only the reference flops need to be balanced at the top. `sta.tcl
 routed unit's tree and its reference's insertion delay, which the layout table gives for the
 integrator, and fails a unit whose reference has no clock arrival. `make pnr-sta` times routed units
 again against the SDC of the working tree.
+
+A unit behind a block port takes what is left of the cycle after the integrator's 1,000 ps and the
+route (1,454 ps, or 1,304 ps behind `i_rst_n`), and charges its half of the skew in it. The SDC stops
+if a route term would leave a unit less than 1,000 ps after the whole skew. The top's reset
+gates on `o_syn_tready`, the AXI4-Lite readies and valids, `o_frm_tvalid` and `o_irq` take `i_rst_n`
+at its pin. A path from `i_rst_n` to one of these outputs lies inside the top and has 554 ps after
+both 1,000 ps terms and the skew. When `make synth` times the top whole, its gates and wire are part
+of the design and the route terms are 0.
 
 The table gives the layouts on this SDC, all from the RTL of commit 9ae91a7 and `syn/flow/config.mk`
 as committed. Since then the ingress, the window manager, the weight unit and the top have changed,
@@ -288,10 +298,10 @@ The rest of the list is here.
   the design, so `held_count`, `predecoder_switch`, the long run and a traced budget test fail on the
   netlist by design. The gate-level runs use `gap_late_short` and `four_patch_d15`, which have none of
   them.
-- Hold before clock-tree synthesis misses by 2.3 ps at macro write-enable pins in `make synth`
-  (results table). The layouts repair hold after clock-tree synthesis, and every unit that routed
-  on the current SDC but the lane backend (hold -6.2 ps, above) reached positive hold with the
-  flow's 20 ps margin.
+- Hold before clock-tree synthesis misses in `make synth` by 13.0 ps at AXI4-Lite inputs of the
+  host registers and by 2.3 ps between registers at macro write-enable pins (results table). The
+  layouts repair hold after clock-tree synthesis, and every unit that routed on the current SDC but
+  the lane backend (hold -6.2 ps, above) reached positive hold with the flow's 20 ps margin.
 - The lane budget gives every window behind the engine its own deadline (interface specification,
   Budget). A window counts from the cycle the window manager lists its close, so a window whose
   closing round is still in the round buffer when the count of the window ahead stops is not
