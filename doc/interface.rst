@@ -70,8 +70,8 @@ The block is delivered as RTL, so the flops that drive and take its ports hang o
 clock tree as the block's own flops, within a skew of 50 ps. Port timing is budgeted at 1,000 ps
 outside the block on every input and every output, route included, within the 2,604 ps cycle, and
 counted from the common clock edge. Inputs may change at that edge at the earliest, and outputs are
-held until it. ``o_syn_tready`` and the AXI4-Lite ready outputs depend combinationally on
-``i_rst_n``, so that nothing is accepted during reset.
+held until it. ``o_syn_tready``, the AXI4-Lite ready and valid outputs, ``o_frm_tvalid`` and ``o_irq`` depend
+combinationally on ``i_rst_n``, so that nothing is accepted or offered during reset.
 
 Lattice
 -------
