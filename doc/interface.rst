@@ -140,7 +140,9 @@ A packet carries one round of one patch and is exactly 8 beats.
 Bits of plaquettes or qubits that do not exist at the patch's distance are ignored. Set bits among them
 are added to the outside-bits counter, at the distance in force when the round leaves the round buffer.
 Reference rounds count, dropped packets do not. An erasure flag of round t marks data qubit (r, c) as erased in
-round t for both types.
+round t for both types. When a round's outcomes become the previous outcomes (Streams and round order),
+those of plaquettes that do not exist at the distance in force when the round leaves the round buffer
+are stored as 0.
 
 Streams and round order
 -----------------------

@@ -581,11 +581,11 @@ module rk_ingress
     end
   end
 
-  // Previous outcomes stay raw so that a later distance change still has a full reference. A
-  // prepared type's reference is zero at every distance, so zero is stored for it.
+  // Previous outcomes are stored inside the lattice in force, so a change to a larger distance
+  // finds zero on the new plaquettes. A prepared type's reference is zero.
   always_ff @(posedge i_clk) begin
     if (s2_valid_r && s2_outcome) begin
-      prev_r[s2_patch][s2_beat_r[BEAT_W-2:0]] <= s2_prepared_type ? '0 : s2_raw_r;
+      prev_r[s2_patch][s2_beat_r[BEAT_W-2:0]] <= s2_prepared_type ? '0 : (s2_raw_r & s2_mask_r);
     end
   end
 
@@ -927,6 +927,10 @@ module rk_ingress
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       s2_valid_r && s2_outcome && s2_prepared_type |=>
       prev_r[$past(s2_patch)][$past(s2_beat_r[BEAT_W-2:0])] == '0);
+  a_prev_in_lattice :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s2_valid_r && s2_outcome |=>
+      (prev_r[$past(s2_patch)][$past(s2_beat_r[BEAT_W-2:0])] & ~$past(s2_mask_r)) == '0);
   // verilog_format: on
 `endif
 

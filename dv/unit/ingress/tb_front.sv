@@ -393,8 +393,10 @@ module tb_front;
       exp_outside += ones(r.raw[b] & ~mask);
     end
 
-    // The prepared type's reference is zero
-    for (int b = 0; b < 4; b++) m_prev[r.patch][b] = prepared[b/2] ? '0 : r.raw[b];
+    // Previous outcomes hold the lattice in force, and the prepared type's reference is zero
+    for (int b = 0; b < 4; b++) begin
+      m_prev[r.patch][b] = prepared[b/2] ? '0 : (r.raw[b] & beat_mask(d, b));
+    end
 
     // Reference erasures wait for round 0
     m_ref_keep[r.patch] = reference && (prepared != '0) && !r.final_round;
@@ -781,6 +783,19 @@ module tb_front;
     src_next[p] = src_next[p] + 1'b1;
   endtask
 
+  // Round with the given outcomes and no erasures
+  task automatic send_outcomes(int p, logic [3:0][SYN_DATA_W-1:0] outcomes, bit final_round = 1'b0);
+    send_packet pkt;
+    pkt = new();
+    pkt.patch = patch_t'(p);
+    pkt.round = src_next[p];
+    pkt.final_round = final_round;
+    for (int b = 0; b < BEATS_PER_PACKET; b++) pkt.beats.push_back((b < 4) ? outcomes[b] : '0);
+    src_last[p] = outcomes;
+    src_q.push_back(pkt);
+    src_next[p] = src_next[p] + 1'b1;
+  endtask
+
   task automatic arm_basis(int p, basis_e basis);
     cfg_req[p].basis = basis;
     m_basis[p] = basis;
@@ -1046,6 +1061,48 @@ module tb_front;
       hold_out = 1'b0;
       valid_gap_pct = 30;
       check_phase("round buffer full");
+    end
+
+    // A change to a larger distance after rounds with bits only the new lattice has. Those bits
+    // are ignored at d = 3, so the new reference at d = 5 is taken against zero there.
+    begin
+      patch_cfg_t cfg;
+      logic [3:0][SYN_DATA_W-1:0] new_plaquettes;
+      int defect_x_before;
+      int defect_z_before;
+      longint outside_before;
+      int outside_bits;
+      send_round(0, 1'b1);
+      check_phase("final round before the growing change");
+      arm_basis(0, BASIS_NONE);
+      cfg_req[0].distance = dist_t'(3);
+      step(2);
+      for (int b = 0; b < 4; b++) new_plaquettes[b] = beat_mask(5, b) & ~beat_mask(3, b);
+      defect_x_before = dut_defect_x;
+      defect_z_before = dut_defect_z;
+      outside_before = dut_outside;
+      src_next[0] = 16'd10;
+      send_outcomes(0, '0);
+      repeat (5) send_outcomes(0, new_plaquettes);
+      cfg = cfg_req[0];
+      cfg.distance = dist_t'(5);
+      pend_config(0, cfg, src_next[0]);
+      m_restart_round[0] = src_next[0] + 1'b1;
+      m_restart_armed[0] = 1'b1;
+      send_outcomes(0, new_plaquettes);
+      send_outcomes(0, '0);
+      send_outcomes(0, '0, 1'b1);
+      check_phase("reference after a change to a larger distance");
+      if (close_armed[0] || m_restart_armed[0]) fail("growing distance change never closed");
+      if (dut_defect_x != defect_x_before || dut_defect_z != defect_z_before)
+        fail($sformatf(
+             "growing distance change: %0d/%0d defects, expected 0/0",
+             dut_defect_x - defect_x_before,
+             dut_defect_z - defect_z_before
+             ));
+      outside_bits = int'(dut_outside - outside_before);
+      if (outside_bits != 6 * 16)
+        fail($sformatf("growing distance change: %0d outside bits, expected 96", outside_bits));
     end
 
     // Outside-lattice bits at other distances

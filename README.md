@@ -248,11 +248,6 @@ The rest of the list is here.
   buffer now waits for a later close (R11-1 in the design review). The unit testbenches of the
   ingress, the weight unit and the window manager check it, but the reference model does not defer
   the change and no top-level test reaches the case yet.
-- The ingress keeps a patch's previous outcomes at all 128 positions of each type as received,
-  whatever the distance, which the specification does not state. After a change to a larger
-  distance the counted events of the new stream's reference on the plaquettes that only the new
-  lattice has are therefore taken against the previous packet's bits there, while the reference
-  model takes them against zero. Only the defect counters differ, and no test reaches the case.
 - The weight unit stays clocked while a start basis is armed, from the write until the stream start
   that takes it, because the basis-taken pulse from the ingress would otherwise be lost while its
   clock is gated. A stream that runs with the next start's basis armed keeps the weight unit and its
