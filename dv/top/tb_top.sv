@@ -552,6 +552,27 @@ module tb_top;
     end
   endtask
 
+  // Patches take turns within one round period in the staggered pattern, a quarter of a round
+  // apart. In the together pattern every patch's packet is queued in the same cycle, patch 0 first,
+  // so each first beat follows the previous TLAST as a front end that reads every patch at once.
+  bit arrival_together;  // +ARRIVAL=together, default staggered
+
+  task automatic run_four_patches(int rounds);
+    if (!arrival_together) begin
+      fork
+        run_patch(0, rounds, 1, 0);
+        run_patch(1, rounds, 1, ROUND_CYCLES / 4);
+        run_patch(2, rounds, 1, ROUND_CYCLES / 2);
+        run_patch(3, rounds, 1, 3 * ROUND_CYCLES / 4);
+      join
+      return;
+    end
+    for (int k = 0; k < rounds; k++) begin
+      for (int p = 0; p < NUM_PATCHES; p++) send_round(p, k == 0, k == rounds - 1);
+      wait_cycles(ROUND_CYCLES);
+    end
+  endtask
+
   // Waits until every closed window has left the block and the front end is empty.
   task automatic drain(int limit = 400_000);
     int waited = 0;
@@ -705,10 +726,16 @@ module tb_top;
   initial begin : main
     longint dump_fd = 0;
     string  dump_name;
+    string  arrival;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke_d3";
     void'($value$plusargs("SEED=%d", seed));
     void'($value$plusargs("WATCHDOG=%d", watchdog_cycles));
     void'($value$plusargs("PREDECODER=%h", predecoder_patches));
+    if ($value$plusargs("ARRIVAL=%s", arrival)) begin
+      arrival_together = arrival == "together";
+      if (arrival != "together" && arrival != "staggered")
+        error($sformatf("unknown arrival pattern %s", arrival));
+    end
     selfcheck = $test$plusargs("SELFCHECK");
     verbose = $test$plusargs("VERBOSE");
     model = new();

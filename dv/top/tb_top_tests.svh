@@ -172,20 +172,73 @@ task automatic test_weight7();
   drain();
 endtask
 
-// Four d = 15 patches at p = 0.1 %, rounds staggered over the round period, with the predecoder on
-// as a user would run them.
+// BUDGET EXPERIMENTS
+
+// +BUDGET=<cycles> writes BUDGET_X and BUDGET_Z before the first round and +EGRESS_STALL=<percent>
+// sets the egress stall. Neither appears in the test list, where every limit keeps its reset value.
+task automatic experiment_settings();
+  int budget;
+  void'($value$plusargs("EGRESS_STALL=%d", egress_stall_percent));
+  if ($value$plusargs("BUDGET=%d", budget)) begin
+    write_reg(REG_BUDGET_X, budget);
+    write_reg(REG_BUDGET_Z, budget);
+  end
+endtask
+
+// Lists every window of the patches from first_patch up whose header is not good, and gives their
+// latency figures with the windows past the deadline in force. Returns the number of such headers.
+function automatic int list_bad_windows(int first_patch);
+  int bad = 0;
+  int late = 0;
+  longint latencies[$];
+  real mean;
+  longint max;
+  longint p999;
+  string status_name[3] = '{"good", "failed", "discarded"};
+  for (int p = first_patch; p < NUM_PATCHES; p++)
+  for (int s = 0; s < NUM_TYPES; s++)
+  foreach (frame_check.status_log[p][s][k])
+  if (frame_check.status_log[p][s][k] != STATUS_OK) begin
+    bad++;
+    $display("FIGURE patch %0d type %0d %s window, header %h latency %0d, TLAST at cycle %0d", p,
+             s, status_name[frame_check.status_log[p][s][k]], frame_check.header_log[p][s][k],
+             frame_check.latency_log[p][s][k], frame_check.cycle_log[p][s][k]);
+  end
+  for (int p = first_patch; p < NUM_PATCHES; p++)
+  for (int s = 0; s < NUM_TYPES; s++)
+  foreach (frame_check.latency_log[p][s][k]) begin
+    longint tlast = frame_check.cycle_log[p][s][k];
+    if (frame_check.latency_log[p][s][k] < 0) continue;
+    latencies.push_back(frame_check.latency_log[p][s][k]);
+    late += frame_check.latency_log[p][s][k] > frame_check.deadline_at(tlast);
+  end
+  latency_figures(latencies, mean, max, p999);
+  $display(
+      "FIGURE patches %0d to %0d: latency mean %0.1f max %0d p99.9 %0d cycles over %0d windows, %0d past the deadline",
+      first_patch, NUM_PATCHES - 1, mean, max, p999, latencies.size(), late);
+  return bad;
+endfunction
+
+// Four d = 15 patches at p = 0.1 %, with the predecoder on as a user would run them. On a quiet chip
+// every window must be good. The model takes a failed status from the design all the same, so
+// that the windows after a failure are still checked and counted.
 task automatic test_four_patch(int rounds);
+  int bad;
   for (int p = 0; p < NUM_PATCHES; p++) configure(p, 1, 0, 15, 1);
   wait_ready();
   egress_stall_percent = 30;
-  for (int p = 0; p < NUM_PATCHES; p++) set_noise(p, 0.001, 0.001);
-  fork
-    run_patch(0, rounds, 1, 0);
-    run_patch(1, rounds, 1, ROUND_CYCLES / 4);
-    run_patch(2, rounds, 1, ROUND_CYCLES / 2);
-    run_patch(3, rounds, 1, 3 * ROUND_CYCLES / 4);
-  join
+  experiment_settings();
+  for (int p = 0; p < NUM_PATCHES; p++) begin
+    set_noise(p, 0.001, 0.001);
+    model.failures_allowed[p] = 1;
+    model.keep_packets[p] = 1;
+    frame_check.resync_watch[p] = 1;
+  end
+  run_four_patches(rounds);
   drain();
+
+  bad = list_bad_windows(0);
+  if (bad != 0) error($sformatf("%0d failed or discarded windows on a quiet chip", bad));
 endtask
 
 // Erased data qubits with random errors, at most six in one round, d = 7.

@@ -244,15 +244,12 @@ task automatic test_burst_beside_quiet();
   frame_check.resync_watch[0] = 1;
   base = plants[0].round;
   for (int s = 40; s < 43; s++) plants[0].burst[base+1+s] = 1;
-  fork
-    run_patch(0, 150, 1, 0);
-    run_patch(1, 150, 1, ROUND_CYCLES / 4);
-    run_patch(2, 150, 1, ROUND_CYCLES / 2);
-    run_patch(3, 150, 1, 3 * ROUND_CYCLES / 4);
-  join
+  experiment_settings();
+  run_four_patches(150);
   drain();
 
   // Quiet patches
+  void'(list_bad_windows(1));
   for (int p = 1; p < NUM_PATCHES; p++) begin
     for (int s = 0; s < NUM_TYPES; s++)
     foreach (frame_check.latency_log[p][s][k])
