@@ -597,7 +597,7 @@ other than all ones gets OKAY and changes nothing.
    * - 0x018, 0x01C
      - BUDGET_X, BUDGET_Z
      - RW
-     - [15:0] cycle budget of the lane, reset 340
+     - [15:0] cycle budget of the lane, reset 200
    * - 0x020
      - DEADLINE
      - RW

@@ -317,7 +317,7 @@ module tb_top;
   endfunction
 
   function automatic int limit_in_force(bit [11:0] word, longint at);
-    int value = (word == REG_DEADLINE) ? 1440 : 340;
+    int value = (word == REG_DEADLINE) ? 1440 : 200;
     foreach (limit_writes[k])
     if (limit_writes[k].word == word && limit_writes[k].from <= at) value = limit_writes[k].value;
     return value;
@@ -325,8 +325,8 @@ module tb_top;
 
   always @(posedge clk) begin
     if (!rst_n && !limits_in_reset) begin
-      note_limit_write(REG_BUDGET_X, 340, cycle + 1);
-      note_limit_write(REG_BUDGET_Z, 340, cycle + 1);
+      note_limit_write(REG_BUDGET_X, 200, cycle + 1);
+      note_limit_write(REG_BUDGET_Z, 200, cycle + 1);
       note_limit_write(REG_DEADLINE, 1440, cycle + 1);
     end
     limits_in_reset = !rst_n;

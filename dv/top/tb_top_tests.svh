@@ -420,8 +420,8 @@ task automatic test_registers();
   expect_reg(REG_VERSION, VERSION_VALUE);
   expect_reg(REG_IRQ_ENABLE, 0);
   expect_reg(REG_IRQ_STATUS, 0);
-  expect_reg(REG_BUDGET_X, 340, 32'hFFFF);
-  expect_reg(REG_BUDGET_Z, 340, 32'hFFFF);
+  expect_reg(REG_BUDGET_X, 200, 32'hFFFF);
+  expect_reg(REG_BUDGET_Z, 200, 32'hFFFF);
   expect_reg(REG_DEADLINE, 1440, 32'hFFFF);
   for (int p = 0; p < NUM_PATCHES; p++) begin
     expect_reg(REG_PATCH_CFG + 12'(4 * p), cfg_word(0, 0, 3), 32'hFFF);

@@ -150,8 +150,8 @@ task automatic check_reset_registers(bit [3:0] cfg_written, bit logical_busy);
   bit [31:0] value;
   expect_reg(REG_ID, ID_VALUE);
   expect_reg(REG_IRQ_ENABLE, 0);
-  expect_reg(REG_BUDGET_X, 340, 32'hFFFF);
-  expect_reg(REG_BUDGET_Z, 340, 32'hFFFF);
+  expect_reg(REG_BUDGET_X, 200, 32'hFFFF);
+  expect_reg(REG_BUDGET_Z, 200, 32'hFFFF);
   expect_reg(REG_DEADLINE, 1440, 32'hFFFF);
   for (int p = 0; p < NUM_PATCHES; p++) begin
     if (cfg_written[p]) continue;

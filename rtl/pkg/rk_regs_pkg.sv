@@ -109,7 +109,7 @@ package rk_regs_pkg;
   } frame_addr_t;
 
   // RESET VALUES
-  localparam logic [15:0] BUDGET_RESET = 16'd340;
+  localparam logic [15:0] BUDGET_RESET = 16'd200;
   localparam logic [15:0] DEADLINE_RESET = 16'd1440;
   localparam int DIST_RESET = 3;
 

@@ -74,7 +74,7 @@
 
 /* BUDGET_X, BUDGET_Z AND DEADLINE */
 #define RK_SCD_CYCLES_MASK           0xFFFFu
-#define RK_SCD_BUDGET_RESET          340u
+#define RK_SCD_BUDGET_RESET          200u
 #define RK_SCD_DEADLINE_RESET        1440u
 
 /* FRAME_CLEAR AND STATS_CLEAR */
