@@ -14,7 +14,9 @@ module window_order_harness
     input logic                      i_evt_final,
     input logic                      i_evt_gap,
     input logic      [          1:0] i_gap_skip,
+    input logic                      i_gap_wide,
     input round_t                    i_start_round,
+    input round_t                    i_stream_jump,
     // Configuration choices
     input logic      [          1:0] i_mode_flip,
     input logic      [          1:0] i_dist_flip,
@@ -53,10 +55,12 @@ module window_order_harness
   end
 
 `ifdef FORMAL
-  // Reset only at the start, rounds from 0 and a fixed distance keep the depth within reach.
+  // Reset only at the start, rounds from 0 and a fixed distance keep the depth within reach. A new
+  // stream's reference is the next round or 2^15 past it, a jump that reads as a step back.
   always_comb begin
     assume (i_rst_n == started_r);
     assume (i_start_round == '0);
+    assume (i_stream_jump[ROUND_W-2:0] == '0);
     assume (i_dist_flip == '0);
   end
 `endif
@@ -120,7 +124,8 @@ module window_order_harness
 
   // EVENT SOURCE
   // Each round is sent as the compressor sends it: its events, then one round end. A reference or
-  // gap round carries the first flag on its round end and has no events.
+  // gap round carries the first flag on its round end and has no events. A reference after a final
+  // round starts anywhere, and a gap skips 1 to 4 rounds or 2^15 - 1.
   logic [USED_PATCHES-1:0] source_open_r;
   round_t [USED_PATCHES-1:0] source_next_r;
   logic mid_round_r;
@@ -172,12 +177,13 @@ module window_order_harness
     if (!source_open_now[next_patch]) begin
       next_evt.kind  = EVT_ROUND_END;
       next_evt.first = 1'b1;
+      next_evt.round = source_next_now[next_patch] + i_stream_jump;
     end else if (!mid_round_now && i_evt_gap) begin
       next_evt.kind = EVT_ROUND_END;
       next_evt.first = 1'b1;
       next_evt.gap = 1'b1;
-      next_evt.gap_size = round_t'(i_gap_skip) + 1'b1;
-      next_evt.round = source_next_now[next_patch] + round_t'(i_gap_skip) + 1'b1;
+      next_evt.gap_size = i_gap_wide ? round_t'(16'h7fff) : round_t'(i_gap_skip) + 1'b1;
+      next_evt.round = source_next_now[next_patch] + next_evt.gap_size;
     end else begin
       next_evt.kind = i_evt_kind;
     end
@@ -343,13 +349,34 @@ module window_order_harness
   seq_t [NUM_TYPES-1:0][USED_PATCHES-1:0] next_seq_r;  // next number each lane must be offered
   seq_t [NUM_TYPES-1:0][USED_PATCHES-1:0] done_seq_r;  // next sequence number each lane must finish
   round_t [NUM_TYPES-1:0][USED_PATCHES-1:0] last_first_r;
-  logic [NUM_TYPES-1:0][USED_PATCHES-1:0] have_first_r;
+  logic [NUM_TYPES-1:0][USED_PATCHES-1:0] have_first_r;  // a job of the open stream was taken
   logic [NUM_TYPES-1:0][USED_PATCHES-1:0][SEQ_SLOTS-1:0] sealed_r;  // sealed, not yet offered
   logic [NUM_TYPES-1:0][USED_PATCHES-1:0] failed_seen_r;
+  logic [USED_PATCHES-1:0][SEQ_SLOTS-1:0] ends_r;  // the window ended its stream
+  logic seal_take_r;
+  patch_t seal_patch_r;
+  seq_t seal_seq_r;
 
   function automatic logic [SLOT_W-1:0] seq_slot(input seq_t seq);
     return seq[SLOT_W-1:0];
   endfunction
+
+  // A close ends the stream when the patch is idle in the cycle after its seal, because nothing
+  // else changes the stream state of the patch in the cycle of a seal.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      seal_take_r <= 1'b0;
+    end else begin
+      seal_take_r <= seal_take;
+    end
+    seal_patch_r <= seal_patch;
+    seal_seq_r   <= seal_seq;
+    for (int p = 0; p < USED_PATCHES; p++) begin
+      if (seal_take_r && (seal_patch_r == patch_t'(p))) begin
+        ends_r[p][seq_slot(seal_seq_r)] <= stream_idle[p];
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     for (int t = 0; t < NUM_TYPES; t++) begin
@@ -365,7 +392,7 @@ module window_order_harness
           if (job_take[t] && (job[t].patch == patch_t'(p))) begin
             next_seq_r[t][p] <= job[t].seq + 1'b1;
             last_first_r[t][p] <= job[t].first_round;
-            have_first_r[t][p] <= 1'b1;
+            have_first_r[t][p] <= !job[t].discard && !ends_r[p][seq_slot(job[t].seq)];
             sealed_r[t][p][seq_slot(job[t].seq)] <= 1'b0;
           end
           if (seal_take && (seal_patch == patch_t'(p))) begin

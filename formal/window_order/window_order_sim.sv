@@ -14,7 +14,9 @@ module window_order_sim;
   logic                      evt_final;
   logic                      evt_gap;
   logic      [          1:0] gap_skip;
+  logic                      gap_wide;
   round_t                    start_round;
+  round_t                    stream_jump;
   logic      [          1:0] mode_flip;
   logic      [          1:0] dist_flip;
   logic                      seal_ready;
@@ -37,7 +39,9 @@ module window_order_sim;
       .i_evt_final  (evt_final),
       .i_evt_gap    (evt_gap),
       .i_gap_skip   (gap_skip),
+      .i_gap_wide   (gap_wide),
       .i_start_round(start_round),
+      .i_stream_jump(stream_jump),
       .i_mode_flip  (mode_flip),
       .i_dist_flip  (dist_flip),
       .i_seal_ready (seal_ready),
@@ -80,7 +84,9 @@ module window_order_sim;
       evt_final = chance(3);
       evt_gap = chance(2);
       gap_skip = 2'($urandom_range(3));
+      gap_wide = chance(25);
       start_round = round_t'($urandom_range(65535));
+      stream_jump = chance(50) ? round_t'($urandom_range(65535)) : '0;
       mode_flip = {chance(1), chance(1)};
       dist_flip = {chance(1), chance(1)};
       seal_ready = chance(70);

@@ -433,7 +433,7 @@ module rk_window_manager
   seq_t next_seq_r[NUM_TYPES][NUM_PATCHES];
   seq_t done_seq_r[NUM_TYPES][NUM_PATCHES];
   round_t last_first_r[NUM_TYPES][NUM_PATCHES];
-  logic [NUM_PATCHES-1:0] have_first_r[NUM_TYPES];
+  logic [NUM_PATCHES-1:0] have_first_r[NUM_TYPES];  // a job of the open stream was taken
   logic [NUM_SEQS-1:0] sealed_r[NUM_TYPES][NUM_PATCHES];  // sealed, not yet taken
   patch_t held_patch_r[NUM_TYPES][HELD_DEPTH];
   seq_t held_seq_r[NUM_TYPES][HELD_DEPTH];
@@ -477,7 +477,7 @@ module rk_window_manager
         if (job_take[t]) begin
           next_seq_r[t][o_job[t].patch] <= o_job[t].seq + 1'b1;
           last_first_r[t][o_job[t].patch] <= o_job[t].first_round;
-          have_first_r[t][o_job[t].patch] <= 1'b1;
+          have_first_r[t][o_job[t].patch] <= !o_job[t].discard && !offer_r[t].end_stream;
           sealed_r[t][o_job[t].patch][o_job[t].seq] <= 1'b0;
         end
         if (done_take[t]) begin
@@ -501,6 +501,7 @@ module rk_window_manager
     a_seq_in_order :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         job_take[t] |-> o_job[t].seq == next_seq_r[t][o_job[t].patch]);
+    // A discard or a window that ends its stream is the last job of the stream.
     a_first_round_rises :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         job_take[t] && have_first_r[t][o_job[t].patch] |->

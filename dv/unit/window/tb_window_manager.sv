@@ -1050,6 +1050,21 @@ module tb_window_manager;
     drain("overflow");
     if (overflows == 0) fail("ring overflow never happened");
 
+    // New streams that jump back and forth, and a gap of 2^15 - 1 rounds
+    src_next[0] = 1000;
+    for (int r = 0; r < 8; r++) send_round(0);
+    send_round(0, 1);
+    drain("stream_from_1000");
+    src_next[0] = 0;
+    for (int r = 0; r < 8; r++) send_round(0);
+    send_round(0, 1);
+    drain("stream_back_to_0");
+    for (int r = 0; r < 8; r++) send_round(0);
+    send_round(0, 0, 32767);
+    for (int r = 0; r < 8; r++) send_round(0);
+    send_round(0, 1);
+    drain("widest_gap");
+
     // Reset under traffic, then an event in the first cycle after reset
     fail_rate = 20;
     for (int r = 0; r < 40; r++) begin
