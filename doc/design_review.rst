@@ -64,8 +64,9 @@ manager for a change of distance that comes into force late added R11-1.
      - A gap arrives while a window of the patch waits at commit. Discarding every uncommitted round
        removes rounds that window still needs, and its cut toggles leak into the new stream.
      - high
-     - Closed windows drain and commit with their cut toggles dropped. Only rounds in no closed window
-       are discarded, and the frame is flagged invalid.
+     - Closed windows drain and commit, each with the cut of the window before it, and the discard
+       behind them clears the cut. Only rounds in no closed window are discarded, and the frame is
+       flagged invalid.
      - ``tb_window_manager`` (gap while a window waits), top ``gap_late_short``
    * - DR-7
      - A ring overflow fails one window, but the lost round also lies in the next window, which commits

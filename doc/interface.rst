@@ -470,7 +470,10 @@ Resynchronisation
 -----------------
 
 A gap, a ring overflow and a second failed window in a row resynchronise a patch. Windows already
-closed still commit, but their cut toggles are dropped. The rounds that are in no closed window are
+closed still commit, each with the cut that the window before it leaves. Only the cut that the last
+of them leaves is dropped, so the new stream starts with an empty cut. What a failed window among
+them leaves in the cut is free, because its failure has already flagged the frame invalid. The
+rounds that are in no closed window are
 discarded, and each lane sends one update packet with status discarded for them, whose first round is
 the first discarded round. The packet is sent also when no round is left to discard (its first round
 is then the next round), unless the patch's stream was already closed. The frame of the patch is

@@ -101,7 +101,6 @@ module rk_window_commit
   logic [NUM_TYPES-1:0] cut_done;
   logic [NUM_TYPES-1:0] cut_live;
   logic [NUM_TYPES-1:0] cut_failed;
-  logic [NUM_TYPES-1:0] fold_live;
   logic [NUM_TYPES-1:0] finish;
   logic [NUM_TYPES-1:0] second_failure;
 
@@ -153,6 +152,8 @@ module rk_window_commit
     assign o_cut_ready[t] = (cut_state_r[t] == CUT_RUN) && track_valid[t];
     assign cut_toggle[t] = i_cut_valid[t] && o_cut_ready[t] && (i_cut[t].kind == CUT_TOGGLE);
     assign cut_done[t] = i_cut_valid[t] && o_cut_ready[t] && (i_cut[t].kind == CUT_DONE);
+    // Windows closed before a resynchronisation keep the cut chain but neither fold nor count as
+    // failures of the new stream.
     assign cut_live[t] = !track_head[t].discard && (track_head[t].epoch == epoch_r[head_patch]) &&
         !i_resync[head_patch];
     assign cut_failed[t] = (i_cut[t].status == STATUS_FAILED);
@@ -160,8 +161,6 @@ module rk_window_commit
         cut_failed[t] && !fail_prev_r[t][head_patch];
     assign second_failure[t] = cut_done[t] && cut_live[t] && !track_head[t].end_stream &&
         cut_failed[t] && fail_prev_r[t][head_patch];
-    assign fold_live[t] = (cut_state_r[t] == CUT_FOLD) &&
-        (track_head[t].epoch == epoch_r[head_patch]) && !i_resync[head_patch];
     assign finish[t] = (cut_done[t] && !o_fold_start[t]) ||
         ((cut_state_r[t] == CUT_FOLD) && i_fold_done[t]);
 
@@ -190,6 +189,8 @@ module rk_window_commit
   endfunction
 
   // CUT BITMAPS
+  // A resynchronisation leaves the cut to the windows that closed before it, and the discard
+  // behind them clears it for the new stream.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int p = 0; p < NUM_PATCHES; p++) begin
@@ -199,23 +200,16 @@ module rk_window_commit
       end
     end else begin
       for (int t = 0; t < NUM_TYPES; t++) begin
-        if (cut_done[t] && cut_live[t]) begin
-          if (track_head[t].end_stream || second_failure[t]) begin
+        if (cut_done[t]) begin
+          if (track_head[t].discard || track_head[t].end_stream || second_failure[t]) begin
             cut_r[track_head[t].patch][t] <= '0;
           end else if (!cut_failed[t]) begin
             cut_r[track_head[t].patch][t] <= acc_r[t];
           end
         end
-        if (i_fold_toggle[t] && fold_live[t]) begin
+        if (i_fold_toggle[t] && (cut_state_r[t] == CUT_FOLD)) begin
           cut_r[track_head[t].patch][t][i_fold_stab[t]] <=
               !cut_r[track_head[t].patch][t][i_fold_stab[t]];
-        end
-      end
-      for (int p = 0; p < NUM_PATCHES; p++) begin
-        if (i_resync[p]) begin
-          for (int t = 0; t < NUM_TYPES; t++) begin
-            cut_r[p][t] <= '0;
-          end
         end
       end
     end

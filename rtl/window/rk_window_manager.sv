@@ -506,6 +506,9 @@ module rk_window_manager
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         job_take[t] && have_first_r[t][o_job[t].patch] |->
         (first_step[t] != '0) && !first_step[t][ROUND_W-1]);
+    a_stream_starts_uncut :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        job_take[t] && !have_first_r[t][o_job[t].patch] |-> start_cut[t] == '0);
     a_sealed_or_discard :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         job_take[t] |-> o_job[t].discard == !sealed_r[t][o_job[t].patch][o_job[t].seq]);

@@ -98,6 +98,8 @@ module tb_window_manager;
   int one_type_loads = 0;  // erasures that only the prepared lane loads
   int one_type_skips = 0;
   int one_type_overflows = 0;
+  int carried_cuts = 0;  // windows closed before a resynchronisation that start with a cut
+  int unchecked_loads = 0;
 
   function automatic void fail(input string msg);
     errors++;
@@ -152,6 +154,7 @@ module tb_window_manager;
   window_rec m_jobs[NUM_PATCHES][$];  // closed windows and discards, seq order
   window_rec m_last_closed[NUM_PATCHES];
   bit [127:0] m_cut[NUM_PATCHES][NUM_TYPES];
+  bit m_cut_free[NUM_PATCHES][NUM_TYPES];  // left by a failed window of an older stream
   bit m_fail_prev[NUM_PATCHES][NUM_TYPES];
   int m_dused[NUM_PATCHES][NUM_TYPES];
   int m_eused[NUM_PATCHES][NUM_TYPES];
@@ -164,6 +167,7 @@ module tb_window_manager;
   window_rec lane_jobs[NUM_TYPES][$];  // accepted, not yet done
   load_t lane_expect[NUM_TYPES][$];
   bit [127:0] lane_acc[NUM_TYPES];
+  bit lane_free_round0[NUM_TYPES];  // round 0 of the loading window is not checked
 
   function automatic void model_reset();
     for (int p = 0; p < NUM_PATCHES; p++) begin
@@ -184,6 +188,7 @@ module tb_window_manager;
       m_unclosed_e[p]  = 0;
       for (int t = 0; t < NUM_TYPES; t++) begin
         m_cut[p][t] = '0;
+        m_cut_free[p][t] = 0;
         m_fail_prev[p][t] = 0;
         m_dused[p][t] = 0;
         m_eused[p][t] = 0;
@@ -194,6 +199,7 @@ module tb_window_manager;
       lane_jobs[t].delete();
       lane_expect[t].delete();
       lane_acc[t] = '0;
+      lane_free_round0[t] = 0;
     end
     m_last_stamp = 0;
     m_expect_overflow = 0;
@@ -207,7 +213,7 @@ module tb_window_manager;
     return n;
   endfunction
 
-  // Spec: resynchronisation drops toggles of closed windows and discards rounds in no closed window
+  // Spec: windows already closed still commit, and the rounds in no closed window are discarded
   function automatic void model_resync(int p, int count, int stamp);
     window_rec w;
     resyncs++;
@@ -246,7 +252,6 @@ module tb_window_manager;
           m_last_closed[p].tail[t] = 1;
         end
       end
-      m_cut[p][t] = '0;
       m_fail_prev[p][t] = 0;
     end
     m_unclosed_e[p] = 0;
@@ -428,8 +433,17 @@ module tb_window_manager;
     int k = 0;
     load_t item;
     lane_expect[t].delete();
+    lane_free_round0[t] = 0;
     if (!w.job.discard) begin
       cut_bits = m_cut[p][t];
+      // A failed window of an older stream leaves a cut that the spec does not fix
+      if (m_cut_free[p][t]) begin
+        lane_free_round0[t] = 1;
+        cut_bits = '0;
+        while (k < w.defects[t].size() && w.defects[t][k] < 128) k++;
+      end else if (w.epoch != m_epoch[p] && cut_bits != '0) begin
+        carried_cuts++;
+      end
       while (k < w.defects[t].size() && w.defects[t][k] < 128) begin
         if (cut_bits[w.defects[t][k]]) begin
           cut_bits[w.defects[t][k]] = 1'b0;
@@ -475,7 +489,8 @@ module tb_window_manager;
     lane_expect[t].push_back(item);
   endfunction
 
-  // Spec: cut update, fold and second failure at CUT_DONE
+  // Spec: cut update, fold and second failure at CUT_DONE. Windows closed before a
+  // resynchronisation pass their cut on, and the discard behind them clears it.
   function automatic void model_done(int t, status_e status);
     window_rec w = lane_jobs[t].pop_front();
     int p = int'(w.job.patch);
@@ -490,15 +505,19 @@ module tb_window_manager;
         w.buffer_released[t] = 1;
       end
     end
-    if (!live) return;
-    if (w.end_stream) begin
+    if (w.job.discard || w.end_stream) begin
       m_cut[p][t] = '0;
-      m_fail_prev[p][t] = 0;
+      m_cut_free[p][t] = 0;
+      if (live) m_fail_prev[p][t] = 0;
     end else if (status != STATUS_FAILED) begin
       m_cut[p][t] = lane_acc[t];
-      m_fail_prev[p][t] = 0;
+      m_cut_free[p][t] = 0;
+      if (live) m_fail_prev[p][t] = 0;
+    end else if (!live) begin
+      m_cut_free[p][t] = 1;
     end else if (m_fail_prev[p][t]) begin
       m_cut[p][t] = '0;
+      m_cut_free[p][t] = 0;
       m_fail_prev[p][t] = 0;
       m_resync_pending[p] = 1;
     end else begin
@@ -560,6 +579,7 @@ module tb_window_manager;
   int density = 3;  // defects per type per round, average
   int erasure_rate = 10;  // percent of rounds with erasures
   int fail_rate = 0;  // percent of windows failed by the lane models
+  int toggle_min = 0;  // cut toggles of a window with an open top, on distinct plaquettes if not 0
   int lane_ready_rate[NUM_TYPES] = '{70, 70};
   int seal_ready_rate = 60;
   int evt_valid_rate = 80;
@@ -722,14 +742,16 @@ module tb_window_manager;
             !(lane_jobs[t].size() == 1 && lane_expect[t].size() != 0)) begin
           window_rec w;
           int toggles;
+          int first_stab;
           cut_t c;
           w = lane_jobs[t][0];
-          toggles = (w.job.discard || !w.job.top_open) ? 0 : $urandom_range(4);
+          toggles = (w.job.discard || !w.job.top_open) ? 0 : $urandom_range(4, toggle_min);
+          first_stab = $urandom_range(127);
           c = '0;
           repeat ($urandom_range(3)) @(posedge clk);
           for (int k = 0; k < toggles && rst_n; k++) begin
             c.kind = CUT_TOGGLE;
-            c.stab = stab_t'($urandom_range(127));
+            c.stab = stab_t'((toggle_min > 0) ? (first_stab + 37 * k) % 128 : $urandom_range(127));
             send_cut(t, c);
           end
           c = '0;
@@ -799,7 +821,11 @@ module tb_window_manager;
 
 
       for (int t = 0; t < NUM_TYPES; t++) begin
-        if (load_valid[t] && load_ready[t]) begin
+        if (load_valid[t] && load_ready[t] && lane_free_round0[t] &&
+            (load[t].kind == LOAD_DEFECT) && (load[t].t == '0)) begin
+          unchecked_loads++;
+        end else if (load_valid[t] && load_ready[t]) begin
+          lane_free_round0[t] = 0;
           if (lane_expect[t].size() == 0) begin
             fail($sformatf("lane %0d: load item without a job: %p", t, load[t]));
           end else begin
@@ -1050,6 +1076,39 @@ module tb_window_manager;
     drain("overflow");
     if (overflows == 0) fail("ring overflow never happened");
 
+    // Two or more closed windows wait in the held lanes while the patch resynchronises: after a
+    // gap, after the stream ended and a new one showed a gap, and after a ring overflow. Each
+    // window takes the cut of the one before it, and the discard clears it.
+    active_cfg[0] = make_cfg(1, 3, 0, 0, 0);
+    pending_cfg[0] = active_cfg[0];
+    toggle_min = 1;
+    for (int k = 0; k < 3; k++) begin
+      int carried = carried_cuts;
+      int overflowed = overflows;
+      lane_hold = '{1, 1};
+      if (k == 0) begin
+        for (int r = 0; r < 10; r++) send_round(0);
+        send_round(0, 0, 3);
+        send_round(0, 1);
+      end else if (k == 1) begin
+        for (int r = 0; r < 8; r++) send_round(0);
+        send_round(0, 1);
+        for (int r = 0; r < 2; r++) send_round(0);
+        send_round(0, 0, 2);
+        send_round(0, 1);
+      end else begin
+        for (int r = 0; r < 24; r++) send_round(0, 0, 0, 40);
+        send_round(0, 1);
+      end
+      wait_cycles(3000);
+      lane_hold = '{0, 0};
+      drain($sformatf("resync_cut_chain_%0d", k));
+      if (carried_cuts == carried)
+        fail($sformatf("resync_cut_chain_%0d: no closed window took a cut", k));
+      if (k == 2 && overflows == overflowed) fail("resync_cut_chain_2: no ring overflow");
+    end
+    toggle_min = 0;
+
     // New streams that jump back and forth, and a gap of 2^15 - 1 rounds
     src_next[0] = 1000;
     for (int r = 0; r < 8; r++) send_round(0);
@@ -1163,11 +1222,14 @@ module tb_window_manager;
         "jobs %0d loads %0d discards %0d flushes %0d late closes %0d folds %0d resyncs %0d overflows %0d cancels %0d stamps %0d",
         checked_jobs, checked_loads, discard_jobs, flush_jobs, deferred_closes, folds, resyncs,
         overflows, merges_cancelled, stamped_windows);
+    $display("cuts carried across a resynchronisation %0d, round-0 loads left unchecked %0d",
+             carried_cuts, unchecked_loads);
     $display(
         "prepared: closed bottoms %0d in flushes %0d (%0d with an open top), split erasure rounds %0d, one-type erasures loaded %0d skipped %0d overflowed %0d",
         prepared_bottoms, prepared_flushes, prepared_open_flushes, split_erasure_rounds,
         one_type_loads, one_type_skips, one_type_overflows);
     if (errors == 0 && discard_jobs > 0 && folds > 0 && flush_jobs > 0 && stamped_windows > 0 &&
+        carried_cuts > 0 &&
         deferred_closes == 3 &&
         prepared_bottoms > 0 && prepared_open_flushes > 0 && split_erasure_rounds > 0 &&
         one_type_loads > 0 && one_type_skips > 0 && one_type_overflows > 0) begin
