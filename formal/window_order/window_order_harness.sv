@@ -413,6 +413,7 @@ module window_order_harness
   logic [NUM_TYPES-1:0][USED_PATCHES-1:0] take_p;
   logic [NUM_TYPES-1:0][USED_PATCHES-1:0] seq_ok;
   logic [NUM_TYPES-1:0][USED_PATCHES-1:0] first_ok;
+  logic [NUM_TYPES-1:0][USED_PATCHES-1:0] step_back;
   logic [NUM_TYPES-1:0][USED_PATCHES-1:0] kind_ok;
   logic [NUM_TYPES-1:0][USED_PATCHES-1:0] seal_ok;
   logic [NUM_TYPES-1:0][USED_PATCHES-1:0] held_p;
@@ -439,6 +440,7 @@ module window_order_harness
         seq_ok[t][p] = !take_p[t][p] || (job[t].seq == next_seq_r[t][p]);
         first_ok[t][p] = !take_p[t][p] || !have_first_r[t][p] ||
             ((first_step != '0) && !first_step[ROUND_W-1]);
+        step_back[t][p] = first_step[ROUND_W-1];
         kind_ok[t][p] = !take_p[t][p] || (job[t].discard == !sealed_r[t][p][seq_slot(job[t].seq)]);
         seal_ok[t][p] = !(seal_take && (seal_patch == patch_t'(p))) ||
             !sealed_r[t][p][seq_slot(seal_seq)];
@@ -496,6 +498,9 @@ module window_order_harness
         c_drained :
         cover property (@(posedge i_clk) i_rst_n && quiet_p[t][p] &&
                         (next_seq_r[t][p] == seq_t'(1)));
+        c_new_stream_back :
+        cover property (@(posedge i_clk) i_rst_n && take_p[t][p] && !have_first_r[t][p] &&
+                        (next_seq_r[t][p] != '0) && step_back[t][p]);
       end
     end
   end
