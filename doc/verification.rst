@@ -30,7 +30,16 @@ the ports show:
 - the reference round after a second failure from the first good window after the discard, from
   which the model replays the packets it kept,
 - the start of a window's commit from the first cycle its header is shown at egress, which bounds
-  the model's count of held windows from above.
+  the model's count of held windows from above,
+- the status and toggles of a window whose incoming cut a failed window left, when a
+  resynchronisation found that failed window closed. The specification leaves that cut free, so
+  the model checks the header and takes the toggles into its frame. Only their sum goes into the
+  logical history, at the window's last committed round, and the escalation counters are then
+  checked from below.
+
+Windows that had closed when a resynchronisation comes still commit, each with the cut of the one
+before it. The discard packet clears the cut, and the frame turns invalid with it, not with the
+packet that caused the resynchronisation.
 
 Testbench
 ---------
@@ -151,6 +160,11 @@ runs in ``make test``. The figures are given under Threshold run below.
      - full-rate ingress with 70% egress stalls
    * - ``gap_late_short``
      - gaps, late and duplicate rounds, short and long packets
+   * - ``stream_restart_backwards_d3``, ``gap_half_range_d3``
+     - a stream from reference 1000 and, after its windows have committed, one from reference 0, and
+       an open stream followed by a packet 2^15 - 1 rounds beyond the expected one. Both must run to
+       the end with every window matching the model and the assertions on. Both stop today at the
+       window manager's first-round assertion and are listed as known issues
    * - ``weight_update``
      - a weight written mid-stream takes effect at that patch's next window close only
    * - ``distance_change``, ``disable_enable``, ``mode_change``
@@ -205,6 +219,14 @@ runs in ``make test``. The figures are given under Threshold run below.
      - the two correction tests again with the predecoder on
    * - ``ring_overflow_d15``
      - a defect-ring and an erasure-ring overflow, the second while a closed window waits at egress
+   * - ``resync_cut_gap_d3``, ``resync_cut_new_stream_d3``, ``resync_cut_overflow_d15``
+     - a time pair across the cut of window 0, and a resynchronisation while windows 0 and 1 wait
+       behind a dense d = 15 window of another patch in both engines: a gap in the same stream, a
+       gap in the next stream after a final round, and an X defect-ring overflow at d = 15. Window 1
+       must take the cut of window 0 and commit nothing, and in the first case a logical X request
+       that it answers must read no flip. The engine must still hold the dense window when the
+       resynchronisation comes. All three fail today, because window 1 starts with an empty cut, and
+       are listed as known issues
    * - ``burst_beside_quiet_d15``
      - a burst on one d = 15 patch beside three quiet ones, which must stay within 1,440 cycles
    * - ``commit_fold_refail_d15``
@@ -385,6 +407,11 @@ runs in ``make test``. The figures are given under Threshold run below.
        leave the frame valid (a logical response) and count its outside bits at d - 2. It takes no
        basis, PATCH_CFG and PATCH_ACTIVE must read an armed basis after it and after the new
        stream's first close, and the start after the new stream's final round must take the basis
+   * - ``flush_reference_outside_d3``
+     - every X and Z bit that only the d = 5 lattice has, set in the last six rounds of a d = 3
+       stream whose closing window is the flush window of a change to d = 5. The d = 5 reference
+       after it has all outcomes 0, so the defect counters must stay at 0 and the outside-bits
+       counter must hold 96. It fails today on the defect counters and is listed as a known issue
 
 Prepared start
 ~~~~~~~~~~~~~~

@@ -203,6 +203,7 @@ package rk_ref_model_pkg;
     bit stream_end;  // closed top, nothing left pending
     bit new_stream;  // first window of its stream
     bit prepared;  // first window of a prepared type
+    bit free;  // decoded from a cut that a failed window left, corrections taken from the design
 
     function bit [31:0] header();
       bit [31:0] word = '0;
@@ -670,6 +671,9 @@ package rk_ref_model_pkg;
 
     bit failures_allowed[NUM_PATCHES];  // take the failed status from the design
     bit failed_last[NUM_PATCHES][NUM_TYPES];  // the previous window of the lane failed
+    bit cut_free[NUM_PATCHES][NUM_TYPES];  // a failed window left the cut before a resynchronisation
+    int free_windows;  // windows decoded from such a cut, whose escalations are not modelled
+    bit [15:0] free_rounds[NUM_PATCHES][NUM_TYPES][$];  // rounds whose own logical parity is free
     bit keep_packets[NUM_PATCHES];
     rk_syn_packet accepted[NUM_PATCHES][$];
     bit verbose;
@@ -769,6 +773,9 @@ package rk_ref_model_pkg;
       clone.cnt_ring_overflows = cnt_ring_overflows;
       clone.failures_allowed = failures_allowed;
       clone.failed_last = failed_last;
+      clone.cut_free = cut_free;
+      clone.free_windows = free_windows;
+      clone.free_rounds = free_rounds;
       clone.idle_free_placements = idle_free_placements;
       clone.rounds_past_hold = rounds_past_hold;
       clone.references_past_hold = references_past_hold;
@@ -833,6 +840,8 @@ package rk_ref_model_pkg;
           cut[p][s] = '0;
           offset[p][s] = '0;
           failed_last[p][s] = 0;
+          cut_free[p][s] = 0;
+          free_rounds[p][s].delete();
           frame_bits[p][s] = '0;
           history[p][s] = new();
           for (int q = 0; q < 256; q++) weight_space[p][s][q] = 2;
@@ -845,6 +854,7 @@ package rk_ref_model_pkg;
       undecided = null;
       last_accept = -FAST_CLOSE_QUIET;
       fast_close_at = -1;
+      free_windows = 0;
       clear_counters();
     endfunction
 
@@ -1462,11 +1472,11 @@ package rk_ref_model_pkg;
       if (!cfg_pending[p]) hold_from[p] = -1;
     endfunction
 
-    // The packet that showed the gap is the reference of the new stream.
+    // The packet that showed the gap is the reference of the new stream. The frame turns invalid
+    // with the discard packets, after the windows that had already closed.
     local function void resynchronise(int p);
       close_window(p, -1, CLOSE_DISCARD);
-      frame_invalid[p] = 1;
-      stream_open[p]   = 0;
+      stream_open[p] = 0;
       clear_buffer(p);
     endfunction
 
@@ -1513,6 +1523,7 @@ package rk_ref_model_pkg;
       for (int s = 0; s < NUM_TYPES; s++) begin
         jobs[p][s].delete();
         cut[p][s] = '0;
+        cut_free[p][s] = 0;
         frame_bits[p][s] ^= frame[p][s] ^ frames[s];
         frame[p][s] = frames[s];
         history[p][s].invalid = 1;
@@ -1610,6 +1621,7 @@ package rk_ref_model_pkg;
       if (job.discard) begin
         exp.status = STATUS_DISCARDED;
         failed_last[p][s] = 0;
+        cut_free[p][s] = 0;
         cnt_failed++;
         exp.close_cycle = -1;
         frame_invalid[p] = 1;
@@ -1621,9 +1633,12 @@ package rk_ref_model_pkg;
       // Window graph
       if (job.new_stream) begin
         failed_last[p][s] = 0;
+        cut_free[p][s] = 0;
         cut_in = '0;
         stream_frame[p][s] = frame[p][s];
         offset[p][s] = job.reference ^ syndrome(s, job.distance, frame[p][s]);
+      end else if (cut_free[p][s]) begin
+        return free_update(job, exp, design_status);
       end else begin
         cut_in = cut[p][s];
       end
@@ -1681,11 +1696,13 @@ package rk_ref_model_pkg;
       end
 
       failed = failures_allowed[p] && design_status == STATUS_FAILED;
-      // A second failure in a row resynchronises the patch instead of folding. The windows that
-      // had already closed then see no cut from it.
+      // A failed window folds its commit region into the cut. When a resynchronisation finds it
+      // closed, as a second failure in a row always does, the cut it leaves is free, so the windows
+      // behind it up to the discard are decoded by the design alone.
       if (failed) begin
         toggle_list.delete();
-        cut_out = failed_last[p][s] ? '0 : loaded_sum;
+        cut_out = loaded_sum;
+        cut_free[p][s] = failed_last[p][s] || discard_waits(p, s);
         exp.status = STATUS_FAILED;
         cnt_failed++;
         cnt_overruns++;
@@ -1731,6 +1748,51 @@ package rk_ref_model_pkg;
       cut[p][s] = (job.keep_cut || failed) ? cut_out : '0;
       failed_last[p][s] = failed;
       return exp;
+    endfunction
+
+    // A resynchronisation that came after this window closed has queued its discard behind it.
+    local function bit discard_waits(int p, int s);
+      foreach (jobs[p][s][k]) if (jobs[p][s][k].discard) return 1;
+      return 0;
+    endfunction
+
+    // A window behind a free cut takes its status from the design and its toggles from
+    // take_free_toggles. Its own cut is free in turn, so the next window is free as well.
+    local function rk_update_exp free_update(rk_job job, rk_update_exp exp, int design_status);
+      int p = job.patch;
+      int s = job.stype;
+      bit failed = design_status == STATUS_FAILED;
+      exp.free = 1;
+      exp.status = failed ? STATUS_FAILED : STATUS_OK;
+      if (failed) begin
+        cnt_failed++;
+        cnt_overruns++;
+        frame_invalid[p] = 1;
+        history[p][s].invalid = 1;
+      end else begin
+        cnt_committed++;
+      end
+      free_windows++;
+      failed_last[p][s] = failed;
+      exp.check_residual = 0;
+      exp.stream_end = job.flush && !job.top_open;
+      return exp;
+    endfunction
+
+    // The toggles of a free window, as the design sent them. Only their sum over the commit region
+    // is known, so it goes to the last committed round and the rounds before it are marked.
+    function void take_free_toggles(rk_update_exp exp, qubit_bits_t toggles);
+      int p = exp.patch;
+      int s = exp.stype;
+      bit round_parity[$];
+      for (int t = 0; t < exp.commit_len; t++) round_parity.push_back(0);
+      if (exp.commit_len > 0) round_parity[exp.commit_len-1] = ^(toggles & logical_support(s, exp.distance));
+      for (int t = 0; t + 1 < exp.commit_len; t++)
+        free_rounds[p][s].push_back(exp.first_round + t[15:0]);
+      history[p][s].commit(exp.first_round, exp.commit_len, round_parity);
+      exp.toggles = toggles;
+      frame[p][s] ^= toggles;
+      frame_bits[p][s] ^= toggles;
     endfunction
 
     // FRAME READOUT
@@ -1782,6 +1844,13 @@ package rk_ref_model_pkg;
       h = history[request_patch][(request_basis==0)?1 : 0];
       if (h.covering_index(request_round) == -1) return;
       h.answer(request_round, h.rounds.size() - 1, parity, request_expired);
+      foreach (free_rounds[request_patch][(request_basis==0)?1 : 0][k])
+      if (free_rounds[request_patch][(request_basis==0)?1 : 0][k] == request_round && !request_expired)
+        errors.push_back($sformatf(
+                         "logical request for round %0d of patch %0d, inside a window whose corrections are free",
+                         request_round,
+                         request_patch
+                         ));
       request_result = request_raw ^ parity;
       request_invalid = frame_invalid[request_patch];
       request_answered = 1;

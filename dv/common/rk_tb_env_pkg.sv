@@ -386,6 +386,11 @@ package rk_tb_env_pkg;
         if (seen[q]) fail($sformatf("qubit %0d toggled twice (%s)", q, where));
         seen[q] = 1;
       end
+      if (exp.free) begin
+        if (status == STATUS_FAILED && seen != 0)
+          fail($sformatf("failed window carries %0d toggles (%s)", words.size() - 1, where));
+        model.take_free_toggles(exp, seen);
+      end
       if (seen != exp.toggles)
         fail($sformatf(
              "toggles differ (%s): extra %s missing %s",

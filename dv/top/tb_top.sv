@@ -591,8 +591,14 @@ module tb_top;
     expect_reg(REG_CNT_COMMITTED_WINDOWS, 32'(model.cnt_committed));
     expect_reg(REG_CNT_DEFECTS_X, 32'(model.cnt_defects[0]));
     expect_reg(REG_CNT_DEFECTS_Z, 32'(model.cnt_defects[1]));
-    expect_reg(REG_CNT_ESCALATIONS_X, 32'(model.cnt_escalations[0]));
-    expect_reg(REG_CNT_ESCALATIONS_Z, 32'(model.cnt_escalations[1]));
+    if (model.free_windows == 0) begin
+      expect_reg(REG_CNT_ESCALATIONS_X, 32'(model.cnt_escalations[0]));
+      expect_reg(REG_CNT_ESCALATIONS_Z, 32'(model.cnt_escalations[1]));
+    end else begin
+      $display("FIGURE %0d windows decoded from a free cut, escalations bounded from below",
+               model.free_windows);
+      expect_escalations_at_least();
+    end
     expect_reg(REG_CNT_FAILED_WINDOWS, 32'(model.cnt_failed));
     expect_reg(REG_CNT_OVERRUNS, 32'(model.cnt_overruns));
     expect_reg(REG_CNT_RING_OVERFLOWS, 32'(model.cnt_ring_overflows));

@@ -573,6 +573,44 @@ task automatic test_gap_late_short();
   logical_request(0, 0, 0, plants[0].round - 1);
 endtask
 
+// STREAMS THAT JUMP IN ROUND NUMBER
+
+// Patch 0 at d = 3 runs a stream from reference 1000 to final round 1008 and, once its windows have
+// committed, a stream from reference 0 to final round 8. The second stream's rounds lie below the
+// first one's, which a closed stream allows.
+task automatic test_stream_restart_backwards();
+  configure(0, 1, 0, 3);
+  wait_ready();
+  plants[0].set_distance(3);
+  set_noise(0, 0.01, 0.01);
+  plants[0].round = 1000;
+  run_patch(0, 9);
+  drain();
+  plants[0].round = 0;
+  run_patch(0, 9);
+  drain();
+  logical_request(0, 0, 0, 16'd8);
+  logical_request(0, 1, 0, 16'd8);
+endtask
+
+// Patch 0 at d = 3 closes windows 0 and 1 of an open stream, and the next packet is 2^15 - 1 rounds
+// beyond the expected one. That is the largest gap that is accepted: it counts lost rounds,
+// discards and is the reference of a new stream, which ends with a final round.
+task automatic test_gap_half_range();
+  configure(0, 1, 0, 3);
+  wait_ready();
+  plants[0].set_distance(3);
+  set_noise(0, 0.01, 0.01);
+  run_patch(0, 10, 0);
+  wait_quiet(600);
+  plants[0].round += 16'h7FFF;
+  run_patch(0, 9, 1, 0, 0);
+  drain();
+  expect_reg(REG_CNT_LOST_ROUNDS, 32'h7FFF);
+  expect_reg(REG_IRQ_STATUS, 32'h2, 32'h3);
+  logical_request(0, 1, 0, plants[0].round - 16'd1);
+endtask
+
 // WEIGHT UPDATES
 
 task automatic test_weight_update();
@@ -1183,6 +1221,8 @@ endtask
 `RK_TEST("reset_traffic", test_reset_traffic())
 `RK_TEST("backpressure", test_backpressure())
 `RK_TEST("gap_late_short", test_gap_late_short())
+`RK_TEST("stream_restart_backwards_d3", test_stream_restart_backwards())
+`RK_TEST("gap_half_range_d3", test_gap_half_range())
 `RK_TEST("weight_update", test_weight_update())
 `RK_TEST("distance_change", test_distance_change())
 `RK_TEST("disable_enable", test_disable_enable())

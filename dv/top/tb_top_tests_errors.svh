@@ -735,6 +735,157 @@ task automatic test_irq_causes();
   drain();
 endtask
 
+// CUT CHAIN THROUGH A RESYNCHRONISATION
+
+localparam int DENSE_DISTANCE = 15;
+localparam real DENSE_FLIPS = 0.06;
+localparam int RESYNC_MARGIN = 64;  // cycles from a packet's TLAST to its resynchronisation, with room
+localparam int OVERFLOW_SETTLE = 600;  // cycles for a dense round to pass the compressor
+
+// One window of patch p at d = 15 from random data errors and 6% measurement flips in every round,
+// sent back to back and closed by a final round, which is returned. It holds both growth engines
+// for thousands of cycles. Its status is taken from the design, because an internal list of the
+// lane may overflow.
+task automatic dense_window(int p, output rk_syn_packet closing);
+  qubit_bits_t exists = qubit_mask(DENSE_DISTANCE);
+  plants[p].set_distance(DENSE_DISTANCE);
+  for (int q = 0; q < 256; q++) begin
+    plants[p].error_x[q] = exists[q] && test_rng.below(2);
+    plants[p].error_z[q] = exists[q] && test_rng.below(2);
+  end
+  set_noise(p, 0, DENSE_FLIPS);
+  for (int t = -1; t < 2 * DENSE_DISTANCE - 1; t++) offer(plant_round(p));
+  set_noise(p, 0, 0);
+  closing = plant_round(p, 1);
+  offer(closing);
+endtask
+
+// Patch 0 at d (no predecoder) beside patch 1 with the dense window, reset weights and limits
+// raised so that the dense window is not cut short by its budget.
+task automatic resync_cut_setup(int d);
+  configure(0, 1, 0, d);
+  configure(1, 1, 0, DENSE_DISTANCE);
+  wait_ready();
+  write_reg(REG_BUDGET_X, 65535);
+  write_reg(REG_BUDGET_Z, 65535);
+  write_reg(REG_DEADLINE, 65535);
+  model.failures_allowed[1] = 1;
+  back_to_back = 1;
+  fork
+    watch_engine_windows();
+  join_none
+endtask
+
+// The case needs the dense window in the lane's engine until after the resynchronisation that the
+// packet last caused, so that the closed windows of patch 0 start after it.
+task automatic check_dense_held(string name, int s, rk_syn_packet closing, rk_syn_packet last);
+  int w = engine_window_closed_at(s, closing.accept_cycle);
+  if (w < 0) begin
+    error($sformatf("%s: case not built, the dense window never reached engine %0d", name, s));
+    return;
+  end
+  $display("FIGURE %s: dense window in engine %0d from %0d to %0d, count %0d, resynchronising packet at %0d",
+           name, s, engine_windows[s][w].start, engine_windows[s][w].finish,
+           engine_windows[s][w].count, last.accept_cycle);
+  if (engine_windows[s][w].finish < last.accept_cycle + RESYNC_MARGIN)
+    error($sformatf("%s: case not built, engine %0d finished the dense window at %0d, before %0d",
+                    name, s, engine_windows[s][w].finish, last.accept_cycle + RESYNC_MARGIN));
+endtask
+
+// Patch 0 at d = 3, right behind the dense window: reference 10 with all outcomes 0 and rounds 11
+// to 19 with a measurement error of X (1,1) in round 13, window round 2. Window 0 pairs its two
+// events across the cut, and window 1 must take that cut and commit nothing. Both have closed and
+// wait behind the dense window when round 23 skips three rounds. A logical X request for round 16
+// is answered by window 1 of the X lane.
+task automatic test_resync_cut_gap();
+  rk_syn_packet closing;
+  rk_syn_packet gap;
+  bit [31:0] resp;
+  resync_cut_setup(3);
+  plants[0].set_distance(3);
+  plants[0].round = 10;
+  plants[0].inject_meas[0][13] = 128'(1) << stab(1, 1);
+  dense_window(1, closing);
+  repeat (10) offer(plant_round(0));
+  plants[0].round = 23;
+  gap = plant_round(0);
+  offer(gap);
+  offer(plant_round(0, 1));
+
+  write_reg(REG_LOGICAL_REQ, logical_word(0, 1, 0, 16));
+  poll_logical(resp, 400_000);
+  void'(check_logical_resp(resp, "patch 0 basis X round 16"));
+  drain();
+  check_dense_held("resync_cut_gap", 0, closing, gap);
+  expect_reg(REG_IRQ_STATUS, 32'h2, 32'h3);
+endtask
+
+// As above, but window 0 (rounds 11 to 16) commits before the dense window is sent, and round 17
+// ends the stream behind it with flush window 1 over rounds 14 to 17. A new stream (reference 40,
+// round 41) then skips rounds 42 and 43 while window 1 still waits, which must take the cut of
+// window 0 although its own stream had ended.
+task automatic test_resync_cut_new_stream();
+  rk_syn_packet closing;
+  rk_syn_packet gap;
+  resync_cut_setup(3);
+  plants[0].set_distance(3);
+  plants[0].round = 10;
+  plants[0].inject_meas[0][13] = 128'(1) << stab(1, 1);
+  repeat (7) offer(plant_round(0));
+  drain();
+  dense_window(1, closing);
+  offer(plant_round(0, 1));
+  plants[0].round = 40;
+  repeat (2) offer(plant_round(0));
+  plants[0].round = 44;
+  gap = plant_round(0);
+  offer(gap);
+  offer(plant_round(0, 1));
+  drain();
+  check_dense_held("resync_cut_new_stream", 0, closing, gap);
+  expect_reg(REG_IRQ_STATUS, 32'h2, 32'h3);
+endtask
+
+// Patch 0 at d = 15 behind the dense window. A measurement error of Z (6,15) in window round 14
+// pairs across the cut of window 0, and window 1 must take that cut. After window 1 has closed,
+// rounds that change every X plaquette follow one at a time until the X defect ring of the patch
+// overflows, while both windows still wait in the Z lane. The round that did not fit is the
+// reference of a new stream, which ends ten rounds later.
+task automatic test_resync_cut_overflow();
+  qubit_bits_t pattern = every_x_plaquette_d15();
+  rk_syn_packet closing;
+  rk_syn_packet overflowed = null;
+  bit [31:0] value;
+  resync_cut_setup(DENSE_DISTANCE);
+  write_reg(REG_IRQ_ENABLE, 32'h1 << IRQ_RING_OVERFLOW);
+  plants[0].set_distance(DENSE_DISTANCE);
+  plants[0].inject_meas[1][stream_round(0, DENSE_DISTANCE - 1)] = 128'(1) << stab(6, 15);
+  dense_window(1, closing);
+  repeat (3 * DENSE_DISTANCE + 1) offer(plant_round(0));
+
+  // Dense X rounds until the ring overflows, each given time to pass the compressor
+  for (int k = 0; k < 8 && overflowed == null; k++) begin
+    rk_syn_packet pkt;
+    plants[0].inject_z[plants[0].round] = pattern;
+    pkt = plant_round(0);
+    send_and_wait(pkt);
+    wait_cycles(OVERFLOW_SETTLE);
+    read_reg(REG_IRQ_STATUS, value);
+    if (value[IRQ_RING_OVERFLOW]) overflowed = pkt;
+  end
+  if (overflowed == null) begin
+    error("resync_cut_overflow: no ring overflow after 8 dense X rounds");
+    return;
+  end
+  $display("FIGURE resync_cut_overflow: X defect ring overflow at round %0d", overflowed.round);
+  model.ring_overflow(0, overflowed);
+
+  for (int t = 0; t < 10; t++) offer(plant_round(0, t == 9));
+  drain();
+  check_dense_held("resync_cut_overflow", 1, closing, overflowed);
+  expect_reg(REG_CNT_RING_OVERFLOWS, 1);
+endtask
+
 // DISPATCH
 
 `RK_TEST("ring_overflow_d15", test_ring_overflow())
@@ -743,3 +894,6 @@ endtask
 `RK_TEST("latency_histogram_d3", test_latency_histogram())
 `RK_TEST("latency_over_stamp_d3", test_latency_over_stamp())
 `RK_TEST("irq_causes", test_irq_causes())
+`RK_TEST("resync_cut_gap_d3", test_resync_cut_gap())
+`RK_TEST("resync_cut_new_stream_d3", test_resync_cut_new_stream())
+`RK_TEST("resync_cut_overflow_d15", test_resync_cut_overflow())

@@ -379,5 +379,45 @@ task automatic test_flush_gap_reference();
   if (prepared_flips != 0) error($sformatf("%0d prepared streams flipped", prepared_flips));
 endtask
 
+// OUTSIDE BITS BEFORE A CHANGE TO A LARGER DISTANCE
+
+// Patch 0 at d = 3: reference 10 with all outcomes 0, then five rounds with every X and Z bit set
+// that only the d = 5 lattice has. A change to d = 5 is pending when the sixth such round closes
+// the flush window. The reference at d = 5 that follows has all outcomes 0, and its events are
+// taken against previous outcomes that hold none of the ignored bits, so no defect is counted in
+// the whole run.
+task automatic test_flush_reference_outside();
+  stab_bits_t outside[NUM_TYPES];
+  rk_syn_packet pkt;
+  configure(0, 1, 0, 3);
+  wait_ready();
+  for (int s = 0; s < NUM_TYPES; s++) outside[s] = plaq_mask(s, 5) & ~plaq_mask(s, 3);
+  plants[0].set_distance(3);
+  plants[0].round = 10;
+  send_and_wait(plant_round(0));
+  for (int k = 0; k < 6; k++) begin
+    if (k == 5) begin
+      wait_quiet();
+      configure(0, 1, 0, 5);
+    end
+    pkt = plant_round(0);
+    pkt.outcomes = outside;
+    send_and_wait(pkt);
+  end
+  wait_patch_windows(0);
+  if (!model.marked_reference[0] || model.cfg_active[0].distance != 5)
+    error("flush_reference_outside: the model made no distance-change flush");
+  wait_cycles(ROUND_CYCLES);
+
+  send_and_wait(plant_round(0));
+  wait_cycles(SETTLED_READ_DELAY);
+  expect_counter(REG_CNT_DEFECTS_X, 0, model.cnt_defects[0], "defects X");
+  expect_counter(REG_CNT_DEFECTS_Z, 0, model.cnt_defects[1], "defects Z");
+  expect_counter(REG_CNT_OUTSIDE_BITS, 6 * 16, model.cnt_outside_bits, "outside bits");
+  send_and_wait(plant_round(0, 1));
+  drain();
+endtask
+
 `RK_TEST("late_distance_reference", test_late_distance_reference())
 `RK_TEST("flush_gap_reference", test_flush_gap_reference())
+`RK_TEST("flush_reference_outside_d3", test_flush_reference_outside())

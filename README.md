@@ -252,7 +252,8 @@ The rest of the list is here.
   whatever the distance, which the specification does not state. After a change to a larger
   distance the counted events of the new stream's reference on the plaquettes that only the new
   lattice has are therefore taken against the previous packet's bits there, while the reference
-  model takes them against zero. Only the defect counters differ, and no test reaches the case.
+  model takes them against zero. Only the defect counters differ, and `flush_reference_outside_d3`
+  fails on them.
 - The weight unit stays clocked while a start basis is armed, from the write until the stream start
   that takes it, because the basis-taken pulse from the ingress would otherwise be lost while its
   clock is gated. A stream that runs with the next start's basis armed keeps the weight unit and its
