@@ -740,7 +740,6 @@ endtask
 localparam int DENSE_DISTANCE = 15;
 localparam real DENSE_FLIPS = 0.06;
 localparam int RESYNC_MARGIN = 64;  // cycles from a packet's TLAST to its resynchronisation, with room
-localparam int OVERFLOW_SETTLE = 600;  // cycles for a dense round to pass the compressor
 
 // One window of patch p at d = 15 from random data errors and 6% measurement flips in every round,
 // sent back to back and closed by a final round, which is returned. It holds both growth engines
@@ -774,6 +773,22 @@ task automatic resync_cut_setup(int d);
   fork
     watch_engine_windows();
   join_none
+endtask
+
+// Waits until the X defect counter holds every event the model has taken, so that the last round
+// has left the compressor, and then for the counters and interrupt bits behind it.
+task automatic wait_x_defects_counted(string name);
+  bit [31:0] value;
+  repeat (500) begin
+    read_reg(REG_CNT_DEFECTS_X, value);
+    if (value == model.cnt_defects[0]) begin
+      wait_cycles(RESYNC_MARGIN);
+      return;
+    end
+    wait_cycles(4);
+  end
+  error($sformatf("%s: the X defect counter stays at %0d, the model has %0d", name, value,
+                  model.cnt_defects[0]));
 endtask
 
 // The case needs the dense window in the lane's engine until after the resynchronisation that the
@@ -863,13 +878,13 @@ task automatic test_resync_cut_overflow();
   dense_window(1, closing);
   repeat (3 * DENSE_DISTANCE + 1) offer(plant_round(0));
 
-  // Dense X rounds until the ring overflows, each given time to pass the compressor
+  // Dense X rounds until the ring overflows, each one through the compressor before the next
   for (int k = 0; k < 8 && overflowed == null; k++) begin
     rk_syn_packet pkt;
     plants[0].inject_z[plants[0].round] = pattern;
     pkt = plant_round(0);
     send_and_wait(pkt);
-    wait_cycles(OVERFLOW_SETTLE);
+    wait_x_defects_counted("resync_cut_overflow");
     read_reg(REG_IRQ_STATUS, value);
     if (value[IRQ_RING_OVERFLOW]) overflowed = pkt;
   end
