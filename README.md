@@ -231,8 +231,12 @@ Failing tests that stay in the suite, and cover points never hit, are listed in 
 The rest of the list is here.
 
 - The lane misses its window-time targets (figures above) after two rounds of work on its schedule.
-  Results are bit-exact, so only the schedule is affected, and the block-level latency target is met
-  with room. What is left: the peeler's scan still spends a cycle on every visited entry, the next
+  Results are bit-exact and the block-level latency target is met with room, but the budget had to
+  follow. At the fair share of 340 cycles for BUDGET_X and BUDGET_Z, the first of four windows that
+  close together is held to 340 charged cycles, below the lane's 99.9th percentile, and quiet
+  windows failed when the four patches' rounds arrived together (R12-4 in the design review). The
+  reset value is therefore 200, which costs the quiet patches beside a burst some latency (results
+  table). What is left: the peeler's scan still spends a cycle on every visited entry, the next
   frontier is not prefetched during the fuse, and a union takes 3 cycles on the one node-RAM read port.
 - `make pnr` does not pass. On the current SDC, whose port budgets add up at the top (R10-1 and
   R10-2 in the design review), every unit is routed with no DRC violation and seven of the nine
