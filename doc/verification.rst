@@ -163,8 +163,7 @@ runs in ``make test``. The figures are given under Threshold run below.
    * - ``stream_restart_backwards_d3``, ``gap_half_range_d3``
      - a stream from reference 1000 and, after its windows have committed, one from reference 0, and
        an open stream followed by a packet 2^15 - 1 rounds beyond the expected one. Both must run to
-       the end with every window matching the model and the assertions on. Both stop today at the
-       window manager's first-round assertion and are listed as known issues
+       the end with every window matching the model and the assertions on
    * - ``weight_update``
      - a weight written mid-stream takes effect at that patch's next window close only
    * - ``distance_change``, ``disable_enable``, ``mode_change``
@@ -225,8 +224,7 @@ runs in ``make test``. The figures are given under Threshold run below.
        gap in the next stream after a final round, and an X defect-ring overflow at d = 15. Window 1
        must take the cut of window 0 and commit nothing, and in the first case a logical X request
        that it answers must read no flip. The engine must still hold the dense window when the
-       resynchronisation comes. All three fail today, because window 1 starts with an empty cut, and
-       are listed as known issues
+       resynchronisation comes
    * - ``burst_beside_quiet_d15``
      - a burst on one d = 15 patch beside three quiet ones, which must stay within 1,440 cycles
    * - ``commit_fold_refail_d15``
@@ -411,7 +409,7 @@ runs in ``make test``. The figures are given under Threshold run below.
      - every X and Z bit that only the d = 5 lattice has, set in the last six rounds of a d = 3
        stream whose closing window is the flush window of a change to d = 5. The d = 5 reference
        after it has all outcomes 0, so the defect counters must stay at 0 and the outside-bits
-       counter must hold 96. It fails today on the defect counters and is listed as a known issue
+       counter must hold 96
 
 Prepared start
 ~~~~~~~~~~~~~~
