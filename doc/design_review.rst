@@ -17,8 +17,9 @@ who had not worked on the controller (R8-13 and R8-14). A reading of the close-o
 R8-13 and of the registered close entry of R8-15, by a reviewer who had no part in either, added
 R9-1. A reading of the prepared start and of the layout timing budget, by a reviewer who had no part
 in either, added DR-15 to DR-19, and a reading of the SDC's port budgets added R10-1 and R10-2. A reading of the ingress and the window
-manager for a change of distance that comes into force late added R11-1. A reading of the block
-ports' budget and of the timing in ``make synth`` added R12-1 and R12-2.
+manager for a change of distance that comes into force late added R11-1. A reading of the laid-out
+block, its block ports' budget, the timing in ``make synth`` and the top tests against the ports
+added R12-1 to R12-6.
 
 .. list-table::
    :header-rows: 1
@@ -762,3 +763,49 @@ ports' budget and of the timing in ``make synth`` added R12-1 and R12-2.
        write-mask nets and keeps 34 read-address nets timed, and the worst slacks are the same
        either way (setup +142.8 ps, hold -13.0 ps).
      - ``make synth`` (README, Measured results)
+   * - R12-3
+     - Patch 0 at d = 3 sends a time pair across the cut of window 0, and windows 0 and 1 both close
+       while the lanes are busy with a dense d = 15 window of patch 1. A gap then resynchronises
+       patch 0. Its cut bitmaps were zeroed in the cycle of the resynchronisation, and a window that
+       had closed before it neither wrote its cut nor found the cut of the window before it, so
+       window 1 committed data (1,0) with status ok. The same happens after a final round (the
+       flush window of the old stream) and after a ring overflow.
+     - high
+     - Windows that closed before a resynchronisation keep the cut chain, each starting with the cut
+       that the window before it leaves, and the discard behind them clears the cut for the new
+       stream (interface specification, Resynchronisation). A failed window among them folds
+       nothing, because its failure has already flagged the frame invalid.
+     - ``tb_window_manager`` (cuts carried across a resynchronisation), top ``resync_cut_gap_d3``,
+       ``resync_cut_new_stream_d3``, ``resync_cut_overflow_d15``, the assertion
+       ``a_stream_starts_uncut``
+   * - R12-4
+     - Four d = 15 patches at p = 0.1% whose packets arrive back to back in the same microsecond. The
+       four windows of one close wait together, so the first one is held to L = B = 340 charged
+       cycles, below the lane's 99.9th percentile, and quiet windows failed by overrun (2 of 12
+       150-round runs, and both 2,000-round runs, in which a patch failed twice in a row and
+       resynchronised). The windows behind would have met their deadlines with room.
+     - high
+     - BUDGET_X and BUDGET_Z reset to 200. The first of four windows that close together is then
+       held to 760 charged cycles, and every window behind still gets at least 200. Quiet patches
+       beside a burst wait longer, because the burst window runs longer before it overruns, and stay
+       within 1,440 cycles (README, Measured results).
+     - top ``four_patch_d15_together``, ``burst_beside_quiet_d15_together``, ``make long`` with both
+       arrival patterns
+   * - R12-5
+     - Patch 0 at d = 3 runs a stream from reference 1000, and after its windows have committed, a
+       stream from reference 0. ``a_first_round_rises`` compared the first round of each job with
+       that of the previous job of the patch and type across streams and stopped the simulation,
+       although the specification lets a new stream start at any round. A gap of 2^15 - 1 rounds
+       fired it too.
+     - low
+     - The property holds within one stream. A discard and a window that ends its stream are the
+       last job of the stream, in the RTL and in the formal window-order harness.
+     - top ``stream_restart_backwards_d3``, ``gap_half_range_d3``, ``make formal`` (window order)
+   * - R12-6
+     - Patch 0 at d = 3 sends five rounds with every X and Z bit that only the d = 5 lattice has,
+       and a change to d = 5 is then written. The ingress stored the raw outcomes as the previous
+       outcomes, so the d = 5 reference after the flush counted 8 X and 8 Z events on bits that had
+       been ignored.
+     - low
+     - The previous outcomes are stored masked with the lattice in force.
+     - ``tb_front``, top ``flush_reference_outside_d3``
