@@ -105,8 +105,8 @@ added R12-1 to R12-6.
      - With a budget of 1,440 one slow window pushes the last of four queued windows to about 1,930
        cycles.
      - medium
-     - Budget register with reset value 340. See R2-3, R3-1 and R4-2 to R4-4 for how a window's budget
-       is now set.
+     - Budget register, first with a reset value of 340 and now 200 (R12-4). See R2-3, R3-1 and R4-2
+       to R4-4 for how a window's budget is now set.
      - ``tb_power_ctrl`` (budget formula), top ``burst_beside_quiet_d15`` (quiet patches at most 784
        cycles)
    * - DR-13
