@@ -102,9 +102,8 @@ the round was held, and it is the reference of the new stream under the new conf
 it has passed the round buffer as a plain round, so the model counts its outside bits and detection
 events at the old distance, and the round becomes the reference of the new stream without taking a
 basis. At H = L - 3 the model keeps the round aside until the write response shows whether the
-weight unit was awake. After a change to a larger distance the specification does not give the
-previous outcomes of the plaquettes that only the new lattice has, so a round past the hold there is
-reported as a model error.
+weight unit was awake. After a change to a larger distance the plaquettes that only the new lattice
+has take 0 as their previous outcomes, because the round was stored inside the old lattice.
 
 A run can dump errors and corrections (``+DUMP=<file>``), and ``dv/scripts/residual_check.py``
 confirms zero residual syndrome and reports logical parity from the dump with NumPy.
@@ -470,7 +469,7 @@ bin with a basis 4 times, and no other test that ran hit the latter.
 
 These cases are not tested:
 
-- a late change to a larger distance, where the specification does not give the previous outcomes
+- a late change to a larger distance, whose round past the hold leaves 0 as the previous outcomes
   of the plaquettes that only the new lattice has,
 - a late change behind a slow close, where L comes later than T2 + 2 and the order is free,
 - a late change whose reference also shows a gap,

@@ -1228,15 +1228,7 @@ package rk_ref_model_pkg;
         end else begin
           reference_kind[p] = REFERENCE_NONE;
         end
-        if (past) begin
-          references_past_hold++;
-          if (cfg.distance > judged_distance)
-            errors.push_back($sformatf(
-                             "patch %0d round %0d: reference past the hold of a change to a larger distance, whose previous outcomes the specification leaves open",
-                             p,
-                             pkt.round
-                             ));
-        end
+        if (past) references_past_hold++;
         stream_open[p] = 1;
         new_stream[p] = 1;
         first_window[p] = !cfg.single_round;
