@@ -69,19 +69,23 @@ is valid in the cycle after the read.
 
 Every figure below names the make target that measured it. The targets are the requirements' figures.
 The long run and the top-level figures were measured with the predecoder on, as a user would run it.
-The long runs, the burst beside quiet patches, both predecoder comparisons and the predecoder
-throughput were run on commit 834df6e, with the top testbench built without coverage. The prepared
-start and the port-budget changes have since changed the RTL of every unit but the lanes and the
-predecoder, and these runs have not been made again on the present RTL.
+The long runs and the burst beside quiet patches were run on commit 8a96404 (the top testbench of
+its CI run), each with two arrival patterns. Staggered sends patch p's packet a quarter of a round
+after patch p - 1's, and together sends the four packets of a round back to back (`+ARRIVAL=together`).
+Both predecoder comparisons and the predecoder throughput were run on commit 834df6e, with the top
+testbench built without coverage. The prepared start, the port budgets and the mends of R12-3 to
+R12-6 have since changed the RTL of every unit but the lanes and the predecoder, and those runs have
+not been made again on the present RTL.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| 99.9th-percentile latency, four d = 15 patches, p = 0.1%, 2,000 rounds | <= 1,440 cycles | 678 cycles (mean 276, max 714, 1,064 windows), seed 104: 708 (mean 273, max 776) | `make long` (`four_patch_d15_long`, `four_patch_d15_long_seed104`) |
-| Failed windows, overruns, ring overflows, dropped packets, lost rounds, same runs | none | none in either lane, largest engine count 235 (X) and 227 (Z), largest charged count 358 and 370, least margin to the limits (the own deadline over the count, the limit of the windows behind over the charged count) 188 and 329 cycles (seed 104: counts 247 and 350, charged 393 and 490, margins 371 and 59) | `make long` |
-| Windows started more than one window late, same run | none | none | `make long` |
-| Growth-engine enable duty, same run | <= 25% | 8.7% (X), 8.6% (Z), seed 104: 8.5%, 8.6% (8.6% and 8.4% on seed 6 before the reach rule) | `make long` |
-| Defects passed to the engine per detection event, same run (a defect lies in two windows, so at most 2) | | 1.53 (X), 1.49 (Z), seed 104: 1.47, 1.48 (not measured before the reach rule) | `make long` |
-| Latency of three quiet d = 15 patches beside a burst on a fourth | <= 1,440 cycles | 582, 657 and 784 cycles at most | `make top-burst_beside_quiet_d15` |
+| 99.9th-percentile latency, four d = 15 patches, p = 0.1%, 2,000 rounds | <= 1,440 cycles | staggered 678 cycles (mean 276, max 714, 1,064 windows), seed 104: 708 (mean 273, max 776). Together 942 (mean 400, max 978), seed 104: 972 (mean 394, max 1,040) | `make long` (`four_patch_d15_long`, `four_patch_d15_long_seed104` and their `_together` runs) |
+| Failed windows, overruns, ring overflows, dropped packets, lost rounds, same runs | none | none in either lane in any of the four runs, largest engine count 235 (X) and 227 (Z), largest charged count 358 and 370, least margin to the limit 580 and 609 cycles staggered, 316 and 339 together (seed 104: counts 247 and 350, charged 393 and 490, margins 587 and 479 staggered, 323 and 215 together) | `make long` |
+| Windows started more than one window late, same runs | none | none | `make long` |
+| Growth-engine enable duty, same runs | <= 25% | staggered 8.7% (X), 8.6% (Z), seed 104: 8.5%, 8.6%. Together 9.1%, 8.9%, seed 104: 8.8%, 8.9% | `make long` |
+| Defects passed to the engine per detection event, same runs (a defect lies in two windows, so at most 2) | | 1.53 (X), 1.49 (Z), seed 104: 1.47, 1.48, with either arrival pattern | `make long` |
+| Latency of three quiet d = 15 patches beside a burst on a fourth | <= 1,440 cycles | staggered 698, 795 and 906 cycles at most, together 647, 810 and 1,009 | `make top-burst_beside_quiet_d15`, `make top-burst_beside_quiet_d15_together` |
+| Failed windows of four quiet d = 15 patches, 150 rounds | none | none with either arrival pattern, together p99.9 latency 757 cycles over 72 windows | `make top-four_patch_d15`, `make top-four_patch_d15_together` |
 | Committed windows matching the model bit for bit | all | all, in every top-level test | `make test` |
 | Residual syndrome after corrections (NumPy) | zero | 72 checks, 0 mismatches, 0 logical flips | `make residual` |
 | d = 5 single-round, every X and Z error of weight <= 2 | corrected | corrected, with and without the predecoder | `make top-single_round_d5_exhaustive`, `make top-single_round_d5_exhaustive_predecoder` |
