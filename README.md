@@ -97,8 +97,8 @@ not been made again on the present RTL.
 | Logical failures per round at p = 0.1%, d = 5, 7, 9 | falling with d, RTL equal to the model | memory experiments in a prepared basis, half X and half Z: 1.3e-6, 3.6e-8 and 0 (95% intervals 8.9e-7 to 2.0e-6, 3.9e-9 to 5.9e-7 and 0 to 8.7e-6), RTL equal to the model in every stratum and basis, predecoder off, 375,500 experiments in 88 minutes at 6 jobs on commit 2b0ca0d. The lanes, the predecoder and the window manager are unchanged since, while the ingress, the weight unit, the power controller, the Pauli frame, the host registers and the top have changed for the port budgets, and the run has not been made again. The point rates fall with d. The intervals of d = 5 and 7 do not overlap, those of d = 5 and 9 and of d = 7 and 9 overlap. The rates rest on the decoder's guarantee of (d - 1)/2 faults, now including the prepared type's first window, and no experiment broke it. Flips of the measured type are reported beside the rate (verification document, Threshold run) | `make threshold` |
 | Lane window time at d = 15, p = 0.1%, mean | <= 150 cycles | 181 (X), 182 (Z), in the CI run of the paragraph below | `make run-tb_lane_targets` |
 | Lane window time, 99.9th percentile | <= 340 cycles | 429 (X), 460 (Z), same run | `make run-tb_lane_targets` |
-| Line and branch coverage of the shipped RTL | >= 90% each | 99.0% of lines (3,261 of 3,294), 96.2% of branches (5,223 of 5,430), in the CI run of the paragraph below. Every file is above 90% but `rk_engine_ports`, `rk_host_stats` (86.7% of branches) and `rk_host_regs` (81.2% of branches) (see known issues) | `make coverage` |
-| Cover points of the test plan hit | all | 90 of 90 | `make coverage` |
+| Line and branch coverage of the shipped RTL | >= 90% each | 99.0% of lines (3,262 of 3,295), 96.5% of branches (5,243 of 5,434), in the CI run of the paragraph below. Every file is above 90% but `rk_engine_ports`, `rk_host_stats` (86.7% of branches) and `rk_host_regs` (86.1% of branches) (see known issues) | `make coverage` |
+| Cover points of the test plan hit | all | 96 of 96 | `make coverage` |
 | Planted faults killed | all, at most 2 waived | 33 of 35 killed, 2 waived as equivalent (lane, row 22, and power, row 36), in the CI run of the paragraph below | `make mutants` |
 | Window order, union-find roots and merges, ingress order and drop counts, predecoder leave order and pairs | proved | every proof, cover and harness simulation passes, bounded at the depths given in `formal/README.rst` and `formal/predecoder/README.rst`, in the run of the paragraph below | `make formal` |
 | Cells and area of the full design, ASAP7 | | 259,911 cells, 73,295 µm² of which macros 38,802 µm², 141 macros, 37,714 flops, 17 clock gates, commit 60721cb | `make synth` |
@@ -256,9 +256,8 @@ The rest of the list is here.
   in the RTL, which moves the cycle in which a start clears the basis (interface specification,
   Start basis), and the ingress laid out a second time. Neither has been done.
 - The branch coverage of `rk_host_regs` (86.1%, 279 of 324) and `rk_host_stats` (86.7%, 26 of 30) is
-  still below 90% in `make coverage`, which counts a branch once for every instance of its file. The
-  figures come from a `make test` of commit 618f808 with `tb_weight_config` and every top test run
-  again after the test changes. `tb_host_regs` takes every branch of both files (108 of 108 and 10
+  still below 90% in `make coverage`, which counts a branch once for every instance of its file, in
+  the CI run of the results table. `tb_host_regs` takes every branch of both files (108 of 108 and 10
   of 10), so counted once per file both are at 100%. The branches left (45 and 4) belong to two
   other instances and cannot be taken there. The register file of `tb_weight_config` has its write
   channel, events and logical response tied off (42 and 3). In the top the weight unit and the
