@@ -511,6 +511,8 @@ package rk_ref_model_pkg;
     endfunction
 
     // Committed-through round after entries 0 to last, with held parities and the older parity.
+    // A jump of 32 or more rounds either way folds the held rounds, and the committed-through round
+    // then follows the new stream, also when it lies below the old one.
     function void replay(int last, output bit [15:0] through, output bit valid, output bit older,
                          output bit held[bit [15:0]]);
       through = kept_through;
@@ -526,6 +528,7 @@ package rk_ref_model_pkg;
             ))) begin
           foreach (held[key]) older ^= held[key];
           held.delete();
+          through = round;
         end
         if (!valid || age(round, through) < 16'h8000) through = round;
         valid = 1;
