@@ -39,7 +39,9 @@ the ports show:
 
 Windows that had closed when a resynchronisation comes still commit, each with the cut of the one
 before it. The discard packet clears the cut, and the frame turns invalid with it, not with the
-packet that caused the resynchronisation.
+packet that caused the resynchronisation. When the committed rounds of a new stream jump by 32 or
+more, the model folds the held rounds and moves the committed-through round to the new stream, also
+when it lies below the old one.
 
 Testbench
 ---------
