@@ -111,11 +111,14 @@ not been made again on the present RTL.
 | Unit layouts on the current SDC | routed, no DRC, slack >= 0 | two of nine units routed on the SDC with the block-port routes (R12-1), both met with no DRC: the defect compressor and the host registers. The other seven have not been laid out again on it (table and notes below) | `make pnr` |
 
 The lint, test, coverage, residual, formal and planted-fault figures come from one `.ci/run` on a
-clean clone of commit 0870d4e with an empty HOME and the default job counts, on the 8-core machine
-with four stopped layouts held in swap. It passed in about 1,400 s: lint 12 s, elab 9 s, `make test`
-971 s (116 tests passing, `tb_lane_targets` and the four `first_window_*` tests failing as listed),
-coverage 6 s, residual 0 s and mutants 378 s, with formal (497 s at 2 jobs) running beside lint, elab
-and the tests. Later commits change documents and the STA script of the layouts only.
+clean clone of commit 8a96404, which carries the mends of R12-3 to R12-6, with an empty HOME and the
+default job counts, on the 8-core machine while four layouts and other simulations ran beside it.
+It passed: lint 84 s, elab 81 s, `make test` 6,052 s (126 tests passing, `tb_lane_targets`, the four
+`first_window_*` tests, `stream_restart_backwards_d3` and `gap_half_range_d3` failing as listed),
+coverage 20 s, residual 2 s and mutants 1,358 s (35 run, 33 killed, rows 22 and 36 surviving as waived), with formal (2,134 s at 2 jobs) running beside lint,
+elab and the tests. The times are those of the loaded machine. Later commits change documents, the
+known-issues list and the reference model's committed-through round after a backward jump of a new
+stream (not run since).
 
 The full design is over 40,000 cells, so `make pnr` lays it out unit by unit from one config and
 SDC (`syn/flow/config.mk`, `syn/constraints.sdc`), and the top is timed whole by `make synth` only.
