@@ -743,8 +743,9 @@ added R12-1 to R12-6.
        and wire and 300 ps for ``i_rst_n`` from its one pin to the reset input of every unit, and
        the unit takes the rest of the cycle. The SDC stops if a route would leave a unit less than
        1,000 ps after the whole skew. When the top is timed whole its gates and wire are part of
-       the design and the route is 0. Open. The defect compressor and the host registers are laid
-       out on this SDC and meet it, the other seven units have not been laid out on it yet, and
+       the design and the route is 0. Open. The defect compressor, the local predecoder and the
+       host registers are laid out on this SDC and meet it, the other six units have not been laid
+       out on it yet, and
        ``make synth`` meets setup on every block port (+142.8 ps to ``o_syn_tready``, commit
        60721cb).
      - The SDC's read check, ``make pnr`` of every unit on this SDC, and ``make synth`` of the top
