@@ -169,8 +169,8 @@ before R12-1 and the RTL of commit 9ae91a7. Since then the ingress (R11-1, R12-6
 constraints of every unit, so those rows are not those of the present design. Layouts of the
 ingress (commit c0015ce), the power controller and the window manager (commit 688578f) on the
 present SDC were started and had not finished routing when these figures were
-taken. The lane backend's was stopped in detailed routing to free the machine's memory, and the
-Pauli frame and the weight unit were not started. Setup is the worse of the two corners' worst slack,
+taken. The lane backend's was stopped in detailed routing and the Pauli frame's in synthesis to
+free the machine, and the weight unit's was not started. Setup is the worse of the two corners' worst slack,
 hold the worse of the two, both from the signoff STA of `make pnr` on the routed design with
 extracted parasitics. The reference delay is the clock arrival at the unit's reference flop at the
 slow and the fast corner, which the top must balance across units, and the spread is that of every
