@@ -761,9 +761,9 @@ added R12-1 to R12-6.
        the fan-out of ``i_rst_n`` through inverters and buffers, or that drives macro write-mask
        pins. Every other net over the limit stays timed. ``sta.tcl`` prints the worst slacks with
        every net timed beside those with the exception, the count of nets removed in each class
-       and the name and class of every net over the limit. On commit 60721cb it removes 60
-       write-mask nets and keeps 34 read-address nets timed, and the worst slacks are the same
-       either way (setup +142.8 ps, hold -13.0 ps).
+       and the name and class of every net over the limit. On commit 69e38a2 it removes 60
+       write-mask nets and keeps 32 read-address nets timed, and the worst slacks are the same
+       either way (setup +178.3 ps, hold -13.0 ps).
      - ``make synth`` (README, Measured results)
    * - R12-3
      - Patch 0 at d = 3 sends a time pair across the cut of window 0, and windows 0 and 1 both close

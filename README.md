@@ -101,14 +101,14 @@ not been made again on the present RTL.
 | Cover points of the test plan hit | all | 96 of 96 | `make coverage` |
 | Planted faults killed | all, at most 2 waived | 33 of 35 killed, 2 waived as equivalent (lane, row 22, and power, row 36), in the CI run of the paragraph below | `make mutants` |
 | Window order, union-find roots and merges, ingress order and drop counts, predecoder leave order and pairs | proved | every proof, cover and harness simulation passes, bounded at the depths given in `formal/README.rst` and `formal/predecoder/README.rst`, in the run of the paragraph below | `make formal` |
-| Cells and area of the full design, ASAP7 | | 259,911 cells, 73,295 µm² of which macros 38,802 µm², 141 macros, 37,714 flops, 17 clock gates, commit 60721cb | `make synth` |
-| Setup slack at 384 MHz, slow corner, before placement | >= 0 | +142.8 ps (to `o_syn_tready`), +246.4 ps between registers, and +142.8 ps with every net timed, commit 60721cb. Paths through the 60 RAM write-mask nets over the slew limit are left to the layouts, and the other 34 nets over it (RAM read addresses) stay timed | `make synth` |
-| Hold slack, fast corner, before clock-tree synthesis | >= 0 | -13.0 ps at AXI4-Lite inputs of the host registers, -2.3 ps between registers at macro write-enable pins, total -3,020 ps, and -13.0 ps with every net timed, commit 60721cb | `make synth` |
+| Cells and area of the full design, ASAP7 | | 259,857 cells, 73,306 µm² of which macros 38,802 µm², 141 macros, 37,714 flops, 17 clock gates, commit 69e38a2 | `make synth` |
+| Setup slack at 384 MHz, slow corner, before placement | >= 0 | +178.3 ps (to the AXI4-Lite readies and valids and `o_irq`), +394.8 ps between registers, and +178.3 ps with every net timed, commit 69e38a2. Paths through the 60 RAM write-mask nets over the slew limit are left to the layouts, and the other 32 nets over it (RAM read addresses and a read index of the peeler's stack) stay timed | `make synth` |
+| Hold slack, fast corner, before clock-tree synthesis | >= 0 | -13.0 ps at AXI4-Lite inputs of the host registers, -2.3 ps between registers, total -3,042 ps, and -13.0 ps with every net timed, commit 69e38a2 | `make synth` |
 | Control outputs of the netlist known after reset from X (Icarus) | every cycle after reset | all, in each of the 5,723 cycles checked after a 4-cycle reset, STATUS.ready at cycle 2,056, 6 windows committed, 417 s and 0.93 GB, netlist of commit 73a6552, whose RTL is that of a851bce | `make gls-reset` |
 | Top-level tests on the netlist (Verilator), self-checking against the model | pass | `gap_late_short` passes (31,473 cycles, both lanes, the predecoder, egress stalls and a logical readout, 139 s with its dump), `four_patch_d15` passes (60,134 cycles, four d = 15 patches at p = 0.1%, 72 windows, p99.9 latency 495 cycles, engine duty 9.6% (X) and 10.4% (Z), 267 s with its dump), netlist build 1,779 s and 4.9 GB, netlist of commit a851bce | `make gls-top`, `make power-quiet` |
 | Power at the slow corner before placement, `gap_late_short` on the netlist, 31,471 cycles | | 36.50 mW (internal 17.52, switching 0.20, leakage 18.79), macros 33.79 mW (92.6%), clock-gated units 35.20 mW (96.4%), logic shared with free-running flops 0.004 mW, netlist of commit a851bce | `make power` |
 | Quiet-chip power, same corner, four d = 15 patches at p = 0.1% (`four_patch_d15`), 60,134 cycles | | 48.61 mW (internal 29.48, switching 0.36, leakage 18.77), macros 45.33 mW (93.3%), clock-gated units 47.31 mW (97.3%), logic shared with free-running flops 0.004 mW, netlist of commit a851bce | `make power-quiet` |
-| Unit layouts on the current SDC | routed, no DRC, slack >= 0 | three of nine units routed on the SDC with the block-port routes (R12-1), all met with no DRC: the defect compressor, the local predecoder and the host registers. The other six have not been laid out again on it (table and notes below) | `make pnr` |
+| Unit layouts on the current SDC | routed, no DRC, slack >= 0 | six of nine units routed on the SDC with the block-port routes (R12-1), all with no DRC. Five meet timing, the ingress misses setup on `o_basis_taken` by 926.8 ps (known issues). The lane backend, the Pauli frame and the weight unit have not been laid out again on it (table and notes below) | `make pnr` |
 
 The lint, test, coverage, residual, formal and planted-fault figures come from one `.ci/run` on a
 clean clone of commit 8a96404, which carries the mends of R12-3 to R12-6, with an empty HOME and the
@@ -161,16 +161,13 @@ at its pin. A path from `i_rst_n` to one of these outputs lies inside the top an
 both 1,000 ps terms and the skew. When `make synth` times the top whole, its gates and wire are part
 of the design and the route terms are 0.
 
-The defect compressor and the local predecoder (RTL of commit 60721cb, unchanged since) and the
-host registers (commit b1856a7, with the budget's reset value of 200) were laid out on the present SDC, with the
-block-port routes of R12-1 and `syn/flow/config.mk` as committed. Every other row comes from the SDC
-before R12-1 and the RTL of commit 9ae91a7. Since then the ingress (R11-1, R12-6), the window manager
-(R11-1, R12-3, R12-5) and the weight unit (R11-1) have changed, and the block-port routes change the
-constraints of every unit, so those rows are not those of the present design. Layouts of the
-ingress (commit c0015ce), the power controller and the window manager (commit 688578f) on the
-present SDC were started and had not finished routing when these figures were
-taken. The lane backend's was stopped in detailed routing and the Pauli frame's in synthesis to
-free the machine, and the weight unit's was not started. Setup is the worse of the two corners' worst slack,
+The rows marked present SDC were laid out on the SDC with the block-port routes of R12-1 and
+`syn/flow/config.mk` as committed, each from RTL that the unit still has: the defect compressor
+and the local predecoder at commit 60721cb, the host registers and the power controller at commit
+b1856a7, the ingress at commit c0015ce and the window manager at commit 688578f. `make pnr-sta` on
+commit 69e38a2 gives each of them the slacks of its `make pnr`. The other rows come from the SDC
+before R12-1 and the RTL of commit 9ae91a7, and layouts of the lane backend, the Pauli frame and
+the weight unit on the present SDC were running when these figures were taken. Setup is the worse of the two corners' worst slack,
 hold the worse of the two, both from the signoff STA of `make pnr` on the routed design with
 extracted parasitics. The reference delay is the clock arrival at the unit's reference flop at the
 slow and the fast corner, which the top must balance across units, and the spread is that of every
@@ -181,12 +178,12 @@ flop and macro clock pin of the unit at the fast corner.
 | Lane backend | 40,251 (58 macros) | 21,064 (macros 15,961) | 27% | +106.7 ps (slow) | -6.2 ps (fast) | 0 | 537.4 to 567.1 / 296.2 to 313.3 ps | 111.3 ps | hold missed on three inputs (R8-5) |
 | Defect compressor (present SDC) | 3,189 | 414 | 44% | +324.5 ps (slow) | +15.6 ps (fast) | 0 | 132.1 to 146.5 / 72.0 to 78.3 ps | 12.0 ps | met |
 | Host registers and statistics (present SDC) | 9,312 | 1,249 | 42% | +265.3 ps (slow) | +20.5 ps (fast) | 0 | 151.5 to 163.2 / 89.0 to 95.2 ps | 15.1 ps | met |
-| Ingress | 28,345 (1 macro) | 4,354 (macros 275) | 42% | -986.9 ps (slow) | +12.7 ps (fast) | 0 | 243.3 to 257.7 / 149.8 to 158.6 ps | 29.8 ps | setup missed on `o_basis_taken` (known issues) |
+| Ingress (present SDC) | 28,847 (1 macro) | 4,398 (macros 275) | 42% | -926.8 ps (slow) | +6.6 ps (fast) | 0 | 244.2 to 258.7 / 151.0 to 160.2 ps | 19.2 ps | setup missed on `o_basis_taken` (known issues) |
 | Local predecoder (present SDC) | 23,969 (4 macros) | 4,252 (macros 1,101) | 26% | +234.2 ps (slow) | +11.8 ps (fast) | 0 | 222.7 to 238.6 / 146.1 to 157.2 ps | 56.8 ps | met |
-| Window manager | 41,028 (12 macros) | 9,122 (macros 3,302) | 41% | +200.2 ps (slow) | +19.5 ps (fast) | 0 | 275.9 to 291.9 / 173.6 to 183.4 ps | 62.6 ps | met |
+| Window manager (present SDC) | 39,731 (12 macros) | 9,005 (macros 3,302) | 41% | +159.7 ps (slow) | +13.8 ps (fast) | 0 | 313.0 to 330.5 / 195.4 to 206.3 ps | 61.3 ps | met |
 | Pauli frame | 28,524 | 4,057 | 40% | +204.2 ps (slow) | +17.9 ps (fast) | 0 | 205.4 to 218.0 / 128.0 to 136.1 ps | 29.3 ps | met (`make pnr-sta`, see below) |
 | Weight table and configuration | 34,108 (4 macros) | 5,818 (macros 1,101) | 42% | +105.2 ps (slow) | +21.8 ps (fast) | 0 | 271.6 to 286.2 / 164.3 to 173.9 ps | 37.9 ps | met |
-| Power and deadline controller | 22,390 | 3,024 | 41% | +97.2 ps (slow) | +15.3 ps (fast) | 0 | 176.8 to 187.9 / 109.2 to 115.7 ps | 17.4 ps | met |
+| Power and deadline controller (present SDC) | 22,378 | 3,023 | 41% | +52.2 ps (slow) | +16.0 ps (fast) | 0 | 178.6 to 190.1 / 111.3 to 118.1 ps | 16.8 ps | met |
 
 The lane backend's detailed router takes 1 h 17 min with four threads and a peak of 24.2 GB, more
 than the 23 GB of the machine it ran on, so it needs a machine of its own with swap or more memory.
@@ -221,19 +218,19 @@ and the switching part counts pin capacitance only. The clock-gated units' share
 and macro behind a clock gate, the gates and the logic that feeds only those endpoints. Nearly all
 of both totals is the fake macros' own figures (known issues).
 
-Cells and area per unit from `make synth` on commit 834df6e (units mapped again with their hierarchy
+Cells and area per unit from `make synth` on commit 69e38a2 (units mapped again with their hierarchy
 kept):
 
 | Unit | Cells | Area (µm²) |
 | --- | --- | --- |
-| Decode lane 0 (with predecoder 18,468, backend 34,338: engine unit 15,486, peel unit 17,683, commit unit 1,169) | 52,812 | 24,468 |
-| Window manager | 35,370 | 8,717 |
-| Weight table and configuration | 29,884 | 5,607 |
-| Pauli frame | 22,677 | 3,556 |
-| Power and deadline controller | 18,623 | 2,522 |
-| Ingress | 16,946 | 2,947 |
-| Host registers and statistics | 6,098 | 999 |
-| Defect compressor | 1,478 | 217 |
+| Decode lane 0 (with predecoder 18,297, backend 33,783: engine unit 15,307, peel unit 17,307, commit unit 1,169) | 52,086 | 24,416 |
+| Window manager | 35,832 | 8,806 |
+| Weight table and configuration | 29,203 | 5,547 |
+| Pauli frame | 22,715 | 3,562 |
+| Ingress | 22,288 | 3,809 |
+| Power and deadline controller | 19,700 | 2,594 |
+| Host registers and statistics | 6,129 | 1,001 |
+| Defect compressor | 1,807 | 273 |
 
 The power controller grew from 11,944 cells with the close-order list of R8-13. Lane 1 is within 2%
 of lane 0. The sums differ a little from the flat netlist.
@@ -251,16 +248,17 @@ The rest of the list is here.
   reset value is therefore 200, which costs the quiet patches beside a burst some latency (results
   table). What is left: the peeler's scan still spends a cycle on every visited entry, the next
   frontier is not prefetched during the fuse, and a union takes 3 cycles on the one node-RAM read port.
-- `make pnr` does not pass. Only the defect compressor, the local predecoder and the host registers
-  have been laid out on the present SDC with the block-port routes of R12-1 (all met), and the other
-  six units must be laid out again on it. On the SDC before it every unit was routed with no DRC violation and seven
+- `make pnr` does not pass. Six units have been laid out on the present SDC with the block-port
+  routes of R12-1, and the lane backend, the Pauli frame and the weight unit must be laid out again
+  on it. On the SDC before it every unit was routed with no DRC violation and seven
   of the nine met timing at both corners. The lane backend, in the second of its two counted layouts on that SDC, routed with no DRC violation and
   meets setup, but misses hold by 6.2 ps at the fast corner on three inputs from the predecoder
   (`i_pre_job`, `i_pre_load`, total -12.9 ps), whose flops are clocked 40 to 60 ps after its reference
   flop. Hold was repaired on estimated parasitics with the flow's 20 ps margin, which the extracted
-  wires of these paths used up (R8-5). The ingress, in its first layout on this SDC, routed with
-  no DRC violation and meets hold and every register-to-register path (+253.1 ps), but misses setup
-  on `o_basis_taken`, by 986.9 ps at the slow corner and 154.6 ps at the fast one (total -3,924.5 ps).
+  wires of these paths used up (R8-5). The ingress, laid out on both SDCs, routed each time with no
+  DRC violation and meets hold and every register-to-register path, but misses setup on
+  `o_basis_taken`. On the present SDC it misses by 926.8 ps at the slow corner and 123.2 ps at the
+  fast one (total -3,700.4 ps), and every other path of the unit meets setup with 45.5 ps or more.
   The pulse comes out of the round choice through about 1,600 ps of logic, from the unit's flops and
   from `i_cfg_change`, so the path also passes through from an input (DR-19). It must be registered
   in the RTL, which moves the cycle in which a start clears the basis (interface specification,
@@ -314,7 +312,7 @@ The rest of the list is here.
   netlist by design. The gate-level runs use `gap_late_short` and `four_patch_d15`, which have none of
   them.
 - Hold before clock-tree synthesis misses in `make synth` by 13.0 ps at AXI4-Lite inputs of the
-  host registers and by 2.3 ps between registers at macro write-enable pins (results table). The
+  host registers and by 2.3 ps between registers (results table). The
   layouts repair hold after clock-tree synthesis, and every unit that routed on the current SDC but
   the lane backend (hold -6.2 ps, above) reached positive hold with the flow's 20 ps margin.
 - The lane budget gives every window behind the engine its own deadline (interface specification,
