@@ -117,8 +117,9 @@ It passed: lint 84 s, elab 81 s, `make test` 6,052 s (126 tests passing, `tb_lan
 `first_window_*` tests, `stream_restart_backwards_d3` and `gap_half_range_d3` failing as listed),
 coverage 20 s, residual 2 s and mutants 1,358 s (35 run, 33 killed, rows 22 and 36 surviving as waived), with formal (2,134 s at 2 jobs) running beside lint,
 elab and the tests. The times are those of the loaded machine. Later commits change documents, the
-known-issues list and the reference model's committed-through round after a backward jump of a new
-stream (not run since).
+known-issues list and the reference model's committed-through round after a jump of a new stream,
+with which `stream_restart_backwards_d3` and `gap_half_range_d3` pass on commit 69e38a2 (`make
+top-stream_restart_backwards_d3`, `make top-gap_half_range_d3`).
 
 The full design is over 40,000 cells, so `make pnr` lays it out unit by unit from one config and
 SDC (`syn/flow/config.mk`, `syn/constraints.sdc`), and the top is timed whole by `make synth` only.
