@@ -459,7 +459,7 @@ added R12-1 to R12-6.
        the buffers that fixed part of it pushed setup to -36.1 ps on ``i_engine_node_wr_mask``, and
        repair stopped.
      - high
-     - Open. The lane backend is laid out whole, so the engine-to-peel writes are internal and one
+     - The lane backend is laid out whole, so the engine-to-peel writes are internal and one
        clock-tree synthesis places both ends. Two layouts at full size on the previous SDC failed in
        clock-tree synthesis, where hold repair left 3,015 and 2,805 endpoints short and detailed
        placement could not place 78 and 52 of the hold buffers. Most endpoints were inputs timed with
@@ -474,12 +474,13 @@ added R12-1 to R12-6.
        spread. Hold misses by 6.2 ps at the fast corner on three endpoints (total -12.9 ps), inputs
        from the predecoder (``i_pre_job``, ``i_pre_load``) into engine flops clocked 40 to 60 ps after
        the reference. The flow repairs hold on estimated parasitics with a 20 ps margin, which the
-       extracted wires of these three paths used up. These were the two counted layouts on this
-       SDC, so the miss stands in the README's known issues. A third layout would take a larger
-       hold margin for this unit.
-     - ``make pnr PNR_UNITS=rk_lane_backend`` on the SDC of R10-2 (first layout failed in clock-tree
-       synthesis, second routed, hold -6.2 ps), and on the previous SDC two layouts failed in
-       clock-tree synthesis and the peel unit's fifth layout was stopped in detailed routing
+       extracted wires of these three paths used up. On the SDC of R12-1 the unit takes a 40 ps
+       hold margin, and its layout routed with no DRC violation and meets setup (+43.7 ps slow) and
+       hold (+7.2 ps fast). Closed.
+     - ``make pnr PNR_UNITS=rk_lane_backend`` on the SDC of R12-1 (routed, met), on the SDC of R10-2
+       (first layout failed in clock-tree synthesis, second routed, hold -6.2 ps), and on the
+       previous SDC two layouts failed in clock-tree synthesis and the peel unit's fifth layout was
+       stopped in detailed routing
    * - R8-6
      - A LOGICAL_RESP read while a request was outstanding showed the previous response's result,
        invalid and expired bits beside busy, so a host that skipped bit 4 took an old result. The
@@ -693,7 +694,8 @@ added R12-1 to R12-6.
        defect compressor, the host registers, the local predecoder, the Pauli frame, the window
        manager, the weight unit and the power controller meet every port share. The lane backend
        meets setup on every share and misses hold on three inputs (R8-5), and the ingress misses
-       setup on ``o_basis_taken`` (DR-19).
+       setup on ``o_basis_taken`` (DR-19). The layouts on the SDC of R12-1, which adds the
+       block-port routes to these shares, are given there.
      - The SDC's read check, ``make pnr`` of every unit on this SDC, the Pauli frame timed by
        ``make pnr-sta`` (README, Measured results)
    * - R10-2
@@ -707,10 +709,10 @@ added R12-1 to R12-6.
        reference flops within the skew allowance of 50 ps. The check first planned, that every flop
        of a unit lies within the allowance of its reference, was dropped. Every port path is timed
        to or from its own flop on the propagated tree, so a flop far from the reference costs that
-       unit slack and hides nothing, and the routed backend spreads 111 ps at the fast corner and
-       175 ps at the slow one, mostly in its flops. ``sta.tcl`` reports each tree and fails a unit
+       unit slack and hides nothing, and the routed backend spreads 123 ps at the fast corner and
+       185 ps at the slow one, mostly in its flops. ``sta.tcl`` reports each tree and fails a unit
        whose reference has no clock arrival, and the README gives each reference's insertion delay
-       for the integrator. The backend's three hold misses (R8-5) are such a case, inputs caught by
+       for the integrator. The backend's three hold misses (R8-5) were such a case, inputs caught by
        flops 40 to 60 ps after the reference. Closed for the port clock, which every routed unit
        uses. Their timing is in R10-1.
      - ``make pnr`` of every unit on this SDC (README, Measured results), with the tree of each in

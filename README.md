@@ -108,7 +108,7 @@ not been made again on the present RTL.
 | Top-level tests on the netlist (Verilator), self-checking against the model | pass | `gap_late_short` passes (31,473 cycles, both lanes, the predecoder, egress stalls and a logical readout, 139 s with its dump), `four_patch_d15` passes (60,134 cycles, four d = 15 patches at p = 0.1%, 72 windows, p99.9 latency 495 cycles, engine duty 9.6% (X) and 10.4% (Z), 267 s with its dump), netlist build 1,779 s and 4.9 GB, netlist of commit a851bce | `make gls-top`, `make power-quiet` |
 | Power at the slow corner before placement, `gap_late_short` on the netlist, 31,471 cycles | | 36.50 mW (internal 17.52, switching 0.20, leakage 18.79), macros 33.79 mW (92.6%), clock-gated units 35.20 mW (96.4%), logic shared with free-running flops 0.004 mW, netlist of commit a851bce | `make power` |
 | Quiet-chip power, same corner, four d = 15 patches at p = 0.1% (`four_patch_d15`), 60,134 cycles | | 48.61 mW (internal 29.48, switching 0.36, leakage 18.77), macros 45.33 mW (93.3%), clock-gated units 47.31 mW (97.3%), logic shared with free-running flops 0.004 mW, netlist of commit a851bce | `make power-quiet` |
-| Unit layouts on the current SDC | routed, no DRC, slack >= 0 | six of nine units routed on the SDC with the block-port routes (R12-1), all with no DRC. Five meet timing, the ingress misses setup on `o_basis_taken` by 926.8 ps (known issues). The lane backend, the Pauli frame and the weight unit have not been laid out again on it (table and notes below) | `make pnr` |
+| Unit layouts on the current SDC | routed, no DRC, slack >= 0 | seven of nine units routed on the SDC with the block-port routes (R12-1), all with no DRC. Six meet timing, the ingress misses setup on `o_basis_taken` by 926.8 ps (known issues). The Pauli frame and the weight unit have not been laid out again on it (table and notes below) | `make pnr` |
 
 The lint, test, coverage, residual, formal and planted-fault figures come from one `.ci/run` on a
 clean clone of commit 8a96404, which carries the mends of R12-3 to R12-6, with an empty HOME and the
@@ -163,12 +163,12 @@ both 1,000 ps terms and the skew. When `make synth` times the top whole, its gat
 of the design and the route terms are 0.
 
 The rows marked present SDC were laid out on the SDC with the block-port routes of R12-1 and
-`syn/flow/config.mk` as committed, each from RTL that the unit still has: the defect compressor
-and the local predecoder at commit 60721cb, the host registers and the power controller at commit
-b1856a7, the ingress at commit c0015ce and the window manager at commit 688578f. `make pnr-sta` on
-commit 69e38a2 gives each of them the slacks of its `make pnr`. The other rows come from the SDC
-before R12-1 and the RTL of commit 9ae91a7, and layouts of the lane backend, the Pauli frame and
-the weight unit on the present SDC were running when these figures were taken. Setup is the worse of the two corners' worst slack,
+`syn/flow/config.mk` as committed, each from RTL that the unit still has: the defect compressor, the
+local predecoder and the lane backend at commit 60721cb, the host registers and the power controller
+at commit b1856a7, the ingress at commit c0015ce and the window manager at commit 688578f. `make
+pnr-sta` with the SDC and `sta.tcl` of commit 69e38a2 gives each of them the slacks of its `make pnr`. The other rows come from
+the SDC before R12-1 and the RTL of commit 9ae91a7, and layouts of the Pauli frame and the weight
+unit on the present SDC were running when these figures were taken. Setup is the worse of the two corners' worst slack,
 hold the worse of the two, both from the signoff STA of `make pnr` on the routed design with
 extracted parasitics. The reference delay is the clock arrival at the unit's reference flop at the
 slow and the fast corner, which the top must balance across units, and the spread is that of every
@@ -176,7 +176,7 @@ flop and macro clock pin of the unit at the fast corner.
 
 | Unit | Cells | Area (µm²) | Utilization | Setup WNS | Hold WNS | Router DRC | Reference delay, slow / fast | Spread, fast | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| Lane backend | 40,251 (58 macros) | 21,064 (macros 15,961) | 27% | +106.7 ps (slow) | -6.2 ps (fast) | 0 | 537.4 to 567.1 / 296.2 to 313.3 ps | 111.3 ps | hold missed on three inputs (R8-5) |
+| Lane backend (present SDC) | 42,538 (58 macros) | 21,229 (macros 15,961) | 27% | +43.7 ps (slow) | +7.2 ps (fast) | 0 | 527.0 to 554.8 / 288.4 to 303.6 ps | 122.7 ps | met |
 | Defect compressor (present SDC) | 3,189 | 414 | 44% | +324.5 ps (slow) | +15.6 ps (fast) | 0 | 132.1 to 146.5 / 72.0 to 78.3 ps | 12.0 ps | met |
 | Host registers and statistics (present SDC) | 9,312 | 1,249 | 42% | +265.3 ps (slow) | +20.5 ps (fast) | 0 | 151.5 to 163.2 / 89.0 to 95.2 ps | 15.1 ps | met |
 | Ingress (present SDC) | 28,847 (1 macro) | 4,398 (macros 275) | 42% | -926.8 ps (slow) | +6.6 ps (fast) | 0 | 244.2 to 258.7 / 151.0 to 160.2 ps | 19.2 ps | setup missed on `o_basis_taken` (known issues) |
@@ -186,8 +186,11 @@ flop and macro clock pin of the unit at the fast corner.
 | Weight table and configuration | 34,108 (4 macros) | 5,818 (macros 1,101) | 42% | +105.2 ps (slow) | +21.8 ps (fast) | 0 | 271.6 to 286.2 / 164.3 to 173.9 ps | 37.9 ps | met |
 | Power and deadline controller (present SDC) | 22,378 | 3,023 | 41% | +52.2 ps (slow) | +16.0 ps (fast) | 0 | 178.6 to 190.1 / 111.3 to 118.1 ps | 16.8 ps | met |
 
-The lane backend's detailed router takes 1 h 17 min with four threads and a peak of 24.2 GB, more
-than the 23 GB of the machine it ran on, so it needs a machine of its own with swap or more memory.
+The lane backend takes a hold margin of 40 ps in `syn/flow/config.mk`, because the extracted wires
+of its inputs from the predecoder used up the flow's 20 ps (R8-5). Its detailed router took 2 h 49
+min with four threads and a resident peak of 23.5 GB beside a testbench build and `make synth`,
+more than the 23 GB of the machine it ran on, so it needs a machine of its own with swap or more
+memory.
 The window manager's router peaked at 15.0 GB with three threads, and the weight unit's at about
 11 GB, so two such routers beside a testbench build outgrew the machine, and the weight unit's was
 stopped while the window manager's finished. The window manager and the weight unit were taken up
@@ -249,14 +252,8 @@ The rest of the list is here.
   reset value is therefore 200, which costs the quiet patches beside a burst some latency (results
   table). What is left: the peeler's scan still spends a cycle on every visited entry, the next
   frontier is not prefetched during the fuse, and a union takes 3 cycles on the one node-RAM read port.
-- `make pnr` does not pass. Six units have been laid out on the present SDC with the block-port
-  routes of R12-1, and the lane backend, the Pauli frame and the weight unit must be laid out again
-  on it. On the SDC before it every unit was routed with no DRC violation and seven
-  of the nine met timing at both corners. The lane backend, in the second of its two counted layouts on that SDC, routed with no DRC violation and
-  meets setup, but misses hold by 6.2 ps at the fast corner on three inputs from the predecoder
-  (`i_pre_job`, `i_pre_load`, total -12.9 ps), whose flops are clocked 40 to 60 ps after its reference
-  flop. Hold was repaired on estimated parasitics with the flow's 20 ps margin, which the extracted
-  wires of these paths used up (R8-5). The ingress, laid out on both SDCs, routed each time with no
+- `make pnr` does not pass. Seven units have been laid out on the present SDC with the block-port
+  routes of R12-1, and the Pauli frame and the weight unit must be laid out again on it. The ingress, laid out on both SDCs, routed each time with no
   DRC violation and meets hold and every register-to-register path, but misses setup on
   `o_basis_taken`. On the present SDC it misses by 926.8 ps at the slow corner and 123.2 ps at the
   fast one (total -3,700.4 ps), and every other path of the unit meets setup with 45.5 ps or more.
@@ -314,8 +311,8 @@ The rest of the list is here.
   them.
 - Hold before clock-tree synthesis misses in `make synth` by 13.0 ps at AXI4-Lite inputs of the
   host registers and by 2.3 ps between registers (results table). The
-  layouts repair hold after clock-tree synthesis, and every unit that routed on the current SDC but
-  the lane backend (hold -6.2 ps, above) reached positive hold with the flow's 20 ps margin.
+  layouts repair hold after clock-tree synthesis, and every unit laid out on the present SDC reached
+  positive hold, the lane backend with a 40 ps margin and the others with the flow's 20 ps.
 - The lane budget gives every window behind the engine its own deadline (interface specification,
   Budget). A window counts from the cycle the window manager lists its close, so a window whose
   closing round is still in the round buffer when the count of the window ahead stops is not
