@@ -676,8 +676,9 @@ added R12-1 to R12-6.
        Open. The lane backend's pass-through paths (its engine wake and the readies it passes to
        the predecoder) meet setup in its routed layout, and so do the predecoder's. The ingress
        fails. Its ``o_basis_taken`` comes out of the round choice through about 1,600 ps of logic,
-       also from ``i_cfg_change``, and misses by 986.9 ps at the slow corner. It must be registered,
-       which moves the cycle in which a start clears the basis, and the ingress laid out again.
+       also from ``i_cfg_change``, and misses by 926.8 ps at the slow corner on the SDC of R12-1.
+       It must be registered, which moves the cycle in which a start clears the basis, and the
+       ingress laid out again.
      - Port timing of every unit before placement against the SDC (not a make target), and
        ``make pnr`` of ``rk_lane_backend``, ``rk_predecoder``, ``rk_defect_compressor``,
        ``rk_host_regs`` and ``rk_ingress`` on this SDC
@@ -696,8 +697,8 @@ added R12-1 to R12-6.
        meets setup on every share and misses hold on three inputs (R8-5), and the ingress misses
        setup on ``o_basis_taken`` (DR-19). The layouts on the SDC of R12-1, which adds the
        block-port routes to these shares, are given there.
-     - The SDC's read check, ``make pnr`` of every unit on this SDC, the Pauli frame timed by
-       ``make pnr-sta`` (README, Measured results)
+     - The SDC's read check, ``make pnr`` of every unit on this SDC and on that of R12-1 (README,
+       Measured results)
    * - R10-2
      - Inputs and outputs were timed from the ideal edge while the unit's own flops see the
        propagated tree, so max input paths were optimistic by the unit's insertion delay (270 to
@@ -715,8 +716,8 @@ added R12-1 to R12-6.
        for the integrator. The backend's three hold misses (R8-5) were such a case, inputs caught by
        flops 40 to 60 ps after the reference. Closed for the port clock, which every routed unit
        uses. Their timing is in R10-1.
-     - ``make pnr`` of every unit on this SDC (README, Measured results), with the tree of each in
-       its ``sta.tcl`` report, that of the Pauli frame from ``make pnr-sta``
+     - ``make pnr`` of every unit on this SDC and on that of R12-1 (README, Measured results), with
+       the tree of each in its ``sta.tcl`` report
    * - R11-1
      - The job list is full, so a window close of a patch comes late, and the next two rounds of the
        patch leave the round buffer before a PATCH_CFG write that changes the distance. The close
@@ -745,11 +746,11 @@ added R12-1 to R12-6.
        and wire and 300 ps for ``i_rst_n`` from its one pin to the reset input of every unit, and
        the unit takes the rest of the cycle. The SDC stops if a route would leave a unit less than
        1,000 ps after the whole skew. When the top is timed whole its gates and wire are part of
-       the design and the route is 0. Open. The defect compressor, the local predecoder and the
-       host registers are laid out on this SDC and meet it, the other six units have not been laid
-       out on it yet, and
-       ``make synth`` meets setup on every block port (+142.8 ps to ``o_syn_tready``, commit
-       60721cb).
+       the design and the route is 0. Every unit is laid out on this SDC. Eight meet it at both
+       corners, and the ingress misses setup on ``o_basis_taken`` only, a path of DR-19 that the
+       README lists among its known issues. ``make synth`` meets setup on every block port
+       (+178.3 ps to the AXI4-Lite readies and valids and ``o_irq``, commit 69e38a2). Closed for
+       the budget.
      - The SDC's read check, ``make pnr`` of every unit on this SDC, and ``make synth`` of the top
        whole
    * - R12-2

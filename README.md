@@ -104,11 +104,11 @@ not been made again on the present RTL.
 | Cells and area of the full design, ASAP7 | | 259,857 cells, 73,306 µm² of which macros 38,802 µm², 141 macros, 37,714 flops, 17 clock gates, commit 69e38a2 | `make synth` |
 | Setup slack at 384 MHz, slow corner, before placement | >= 0 | +178.3 ps (to the AXI4-Lite readies and valids and `o_irq`), +394.8 ps between registers, and +178.3 ps with every net timed, commit 69e38a2. Paths through the 60 RAM write-mask nets over the slew limit are left to the layouts, and the other 32 nets over it (RAM read addresses and a read index of the peeler's stack) stay timed | `make synth` |
 | Hold slack, fast corner, before clock-tree synthesis | >= 0 | -13.0 ps at AXI4-Lite inputs of the host registers, -2.3 ps between registers, total -3,042 ps, and -13.0 ps with every net timed, commit 69e38a2 | `make synth` |
-| Control outputs of the netlist known after reset from X (Icarus) | every cycle after reset | all, in each of the 5,723 cycles checked after a 4-cycle reset, STATUS.ready at cycle 2,056, 6 windows committed, 417 s and 0.93 GB, netlist of commit 73a6552, whose RTL is that of a851bce | `make gls-reset` |
-| Top-level tests on the netlist (Verilator), self-checking against the model | pass | `gap_late_short` passes (31,473 cycles, both lanes, the predecoder, egress stalls and a logical readout, 139 s with its dump), `four_patch_d15` passes (60,134 cycles, four d = 15 patches at p = 0.1%, 72 windows, p99.9 latency 495 cycles, engine duty 9.6% (X) and 10.4% (Z), 267 s with its dump), netlist build 1,779 s and 4.9 GB, netlist of commit a851bce | `make gls-top`, `make power-quiet` |
-| Power at the slow corner before placement, `gap_late_short` on the netlist, 31,471 cycles | | 36.50 mW (internal 17.52, switching 0.20, leakage 18.79), macros 33.79 mW (92.6%), clock-gated units 35.20 mW (96.4%), logic shared with free-running flops 0.004 mW, netlist of commit a851bce | `make power` |
-| Quiet-chip power, same corner, four d = 15 patches at p = 0.1% (`four_patch_d15`), 60,134 cycles | | 48.61 mW (internal 29.48, switching 0.36, leakage 18.77), macros 45.33 mW (93.3%), clock-gated units 47.31 mW (97.3%), logic shared with free-running flops 0.004 mW, netlist of commit a851bce | `make power-quiet` |
-| Unit layouts on the current SDC | routed, no DRC, slack >= 0 | seven of nine units routed on the SDC with the block-port routes (R12-1), all with no DRC. Six meet timing, the ingress misses setup on `o_basis_taken` by 926.8 ps (known issues). The Pauli frame and the weight unit have not been laid out again on it (table and notes below) | `make pnr` |
+| Control outputs of the netlist known after reset from X (Icarus) | every cycle after reset | all, in each of the 5,723 cycles checked after a 4-cycle reset, STATUS.ready at cycle 2,056, 6 windows committed, 121 s and 0.96 GB, netlist of commit 69e38a2 | `make gls-reset` |
+| Top-level tests on the netlist (Verilator), self-checking against the model | pass | `gap_late_short` passes (31,473 cycles, both lanes, the predecoder, egress stalls and a logical readout, 217 s with its dump), `four_patch_d15` passes (60,134 cycles, four d = 15 patches at p = 0.1%, 72 windows, p99.9 latency 495 cycles, engine duty 9.6% (X) and 10.4% (Z), 417 s with its dump), netlist build 4,012 s and 5.3 GB beside two layouts, netlist of commit 69e38a2 | `make gls-top`, `make power-quiet` |
+| Power at the slow corner before placement, `gap_late_short` on the netlist, 31,475 cycles | | 36.57 mW (internal 17.56, switching 0.20, leakage 18.80), macros 33.79 mW (92.4%), clock-gated units 35.26 mW (96.4%), logic shared with free-running flops 0.004 mW, netlist of commit 69e38a2 | `make power` |
+| Quiet-chip power, same corner, four d = 15 patches at p = 0.1% (`four_patch_d15`), 60,136 cycles | | 48.52 mW (internal 29.36, switching 0.37, leakage 18.78), macros 45.20 mW (93.2%), clock-gated units 47.22 mW (97.3%), logic shared with free-running flops 0.004 mW, netlist of commit 69e38a2 | `make power-quiet` |
+| Unit layouts on the current SDC | routed, no DRC, slack >= 0 | every unit routed on the SDC with the block-port routes (R12-1) with no DRC violation. Eight of nine meet setup and hold at both corners, and the ingress misses setup on `o_basis_taken` by 926.8 ps (known issues) | `make pnr` |
 
 The lint, test, coverage, residual, formal and planted-fault figures come from one `.ci/run` on a
 clean clone of commit 8a96404, which carries the mends of R12-3 to R12-6, with an empty HOME and the
@@ -162,13 +162,12 @@ at its pin. A path from `i_rst_n` to one of these outputs lies inside the top an
 both 1,000 ps terms and the skew. When `make synth` times the top whole, its gates and wire are part
 of the design and the route terms are 0.
 
-The rows marked present SDC were laid out on the SDC with the block-port routes of R12-1 and
-`syn/flow/config.mk` as committed, each from RTL that the unit still has: the defect compressor, the
-local predecoder and the lane backend at commit 60721cb, the host registers and the power controller
-at commit b1856a7, the ingress at commit c0015ce and the window manager at commit 688578f. `make
-pnr-sta` with the SDC and `sta.tcl` of commit 69e38a2 gives each of them the slacks of its `make pnr`. The other rows come from
-the SDC before R12-1 and the RTL of commit 9ae91a7, and layouts of the Pauli frame and the weight
-unit on the present SDC were running when these figures were taken. Setup is the worse of the two corners' worst slack,
+Every unit was laid out on the SDC with the block-port routes of R12-1 and `syn/flow/config.mk` as
+committed, each from RTL that the unit still has: the defect compressor, the local predecoder and
+the lane backend at commit 60721cb, the host registers and the power controller at commit b1856a7,
+the ingress at commit c0015ce, the window manager at commit 688578f, and the Pauli frame and the
+weight unit at commit 69e38a2. `make pnr-sta` with the SDC and `sta.tcl` of commit 69e38a2 gives
+the first seven the slacks of their `make pnr`. Setup is the worse of the two corners' worst slack,
 hold the worse of the two, both from the signoff STA of `make pnr` on the routed design with
 extracted parasitics. The reference delay is the clock arrival at the unit's reference flop at the
 slow and the fast corner, which the top must balance across units, and the spread is that of every
@@ -176,28 +175,26 @@ flop and macro clock pin of the unit at the fast corner.
 
 | Unit | Cells | Area (µm²) | Utilization | Setup WNS | Hold WNS | Router DRC | Reference delay, slow / fast | Spread, fast | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| Lane backend (present SDC) | 42,538 (58 macros) | 21,229 (macros 15,961) | 27% | +43.7 ps (slow) | +7.2 ps (fast) | 0 | 527.0 to 554.8 / 288.4 to 303.6 ps | 122.7 ps | met |
-| Defect compressor (present SDC) | 3,189 | 414 | 44% | +324.5 ps (slow) | +15.6 ps (fast) | 0 | 132.1 to 146.5 / 72.0 to 78.3 ps | 12.0 ps | met |
-| Host registers and statistics (present SDC) | 9,312 | 1,249 | 42% | +265.3 ps (slow) | +20.5 ps (fast) | 0 | 151.5 to 163.2 / 89.0 to 95.2 ps | 15.1 ps | met |
-| Ingress (present SDC) | 28,847 (1 macro) | 4,398 (macros 275) | 42% | -926.8 ps (slow) | +6.6 ps (fast) | 0 | 244.2 to 258.7 / 151.0 to 160.2 ps | 19.2 ps | setup missed on `o_basis_taken` (known issues) |
-| Local predecoder (present SDC) | 23,969 (4 macros) | 4,252 (macros 1,101) | 26% | +234.2 ps (slow) | +11.8 ps (fast) | 0 | 222.7 to 238.6 / 146.1 to 157.2 ps | 56.8 ps | met |
-| Window manager (present SDC) | 39,731 (12 macros) | 9,005 (macros 3,302) | 41% | +159.7 ps (slow) | +13.8 ps (fast) | 0 | 313.0 to 330.5 / 195.4 to 206.3 ps | 61.3 ps | met |
-| Pauli frame | 28,524 | 4,057 | 40% | +204.2 ps (slow) | +17.9 ps (fast) | 0 | 205.4 to 218.0 / 128.0 to 136.1 ps | 29.3 ps | met (`make pnr-sta`, see below) |
-| Weight table and configuration | 34,108 (4 macros) | 5,818 (macros 1,101) | 42% | +105.2 ps (slow) | +21.8 ps (fast) | 0 | 271.6 to 286.2 / 164.3 to 173.9 ps | 37.9 ps | met |
-| Power and deadline controller (present SDC) | 22,378 | 3,023 | 41% | +52.2 ps (slow) | +16.0 ps (fast) | 0 | 178.6 to 190.1 / 111.3 to 118.1 ps | 16.8 ps | met |
+| Lane backend | 42,538 (58 macros) | 21,229 (macros 15,961) | 27% | +43.7 ps (slow) | +7.2 ps (fast) | 0 | 527.0 to 554.8 / 288.4 to 303.6 ps | 122.7 ps | met |
+| Defect compressor | 3,189 | 414 | 44% | +324.5 ps (slow) | +15.6 ps (fast) | 0 | 132.1 to 146.5 / 72.0 to 78.3 ps | 12.0 ps | met |
+| Host registers and statistics | 9,312 | 1,249 | 42% | +265.3 ps (slow) | +20.5 ps (fast) | 0 | 151.5 to 163.2 / 89.0 to 95.2 ps | 15.1 ps | met |
+| Ingress | 28,847 (1 macro) | 4,398 (macros 275) | 42% | -926.8 ps (slow) | +6.6 ps (fast) | 0 | 244.2 to 258.7 / 151.0 to 160.2 ps | 19.2 ps | setup missed on `o_basis_taken` (known issues) |
+| Local predecoder | 23,969 (4 macros) | 4,252 (macros 1,101) | 26% | +234.2 ps (slow) | +11.8 ps (fast) | 0 | 222.7 to 238.6 / 146.1 to 157.2 ps | 56.8 ps | met |
+| Window manager | 39,731 (12 macros) | 9,005 (macros 3,302) | 41% | +159.7 ps (slow) | +13.8 ps (fast) | 0 | 313.0 to 330.5 / 195.4 to 206.3 ps | 61.3 ps | met |
+| Pauli frame | 28,429 | 4,050 | 39% | +209.5 ps (slow) | +14.9 ps (fast) | 0 | 206.0 to 218.4 / 128.5 to 136.5 ps | 19.4 ps | met |
+| Weight table and configuration | 33,935 (4 macros) | 5,806 (macros 1,101) | 41% | +60.0 ps (slow) | +20.8 ps (fast) | 0 | 270.9 to 285.8 / 163.3 to 172.9 ps | 30.3 ps | met |
+| Power and deadline controller | 22,378 | 3,023 | 41% | +52.2 ps (slow) | +16.0 ps (fast) | 0 | 178.6 to 190.1 / 111.3 to 118.1 ps | 16.8 ps | met |
 
 The lane backend takes a hold margin of 40 ps in `syn/flow/config.mk`, because the extracted wires
 of its inputs from the predecoder used up the flow's 20 ps (R8-5). Its detailed router took 2 h 49
 min with four threads and a resident peak of 23.5 GB beside a testbench build and `make synth`,
 more than the 23 GB of the machine it ran on, so it needs a machine of its own with swap or more
 memory.
-The window manager's router peaked at 15.0 GB with three threads, and the weight unit's at about
-11 GB, so two such routers beside a testbench build outgrew the machine, and the weight unit's was
-stopped while the window manager's finished. The window manager and the weight unit were taken up
-again from their global routes of an earlier start on the same RTL and SDC, which `make pnr` resumes
-from. The Pauli frame's
-figures come from `make pnr-sta` on its routed design, because the STA at the end of its `make pnr`
-stopped on its reference pin, whose name has brackets, before `sta.tcl` read such names whole.
+The window manager's router took 2 h 44 min and 14.8 GB, the weight unit's 1 h 24 min and 11.4 GB
+and the Pauli frame's 1 h 13 min and 9.3 GB, each with three threads. Each unit ran as its own
+`make pnr PNR_UNITS=...` in its own clone, so the gate-level and power steps at the end of each
+call stopped for want of a netlist, and they were run from the `make synth` of commit 69e38a2
+instead (results table).
 
 The gate-level runs take the flattened netlist of `make synth`, of the commits that the results
 table names. Icarus runs the reset from X (`make gls-reset`) with the installed ASAP7 cell models,
@@ -213,9 +210,9 @@ The Verilator build leaves the cell models out of the trace, so the VCD carries 
 netlist only. The installed OpenSTA's `read_vcd` takes pin names, so the power step writes the net
 of every pin from the netlist it has read and rewrites the VCD with every pin on its net's variable
 (`dv/gls/vcd_pins.py`). The activity is the netlist's own. In both dumps every one of the netlist's
-869,038 pins was annotated, and the clock period measured from the dump was the SDC period of 2,604
+924,879 pins was annotated, and the clock period measured from the dump was the SDC period of 2,604
 ps. Each dump runs from the start of the test at cycle 9 to its end, so `make power` covers cycles 9
-to 31,480 and `make power-quiet` cycles 9 to 60,143.
+to 31,484 and `make power-quiet` cycles 9 to 60,145.
 
 The power figures are taken before placement, so they have no clock tree and no wire capacitance,
 and the switching part counts pin capacitance only. The clock-gated units' share counts every flop
@@ -252,15 +249,15 @@ The rest of the list is here.
   reset value is therefore 200, which costs the quiet patches beside a burst some latency (results
   table). What is left: the peeler's scan still spends a cycle on every visited entry, the next
   frontier is not prefetched during the fuse, and a union takes 3 cycles on the one node-RAM read port.
-- `make pnr` does not pass. Seven units have been laid out on the present SDC with the block-port
-  routes of R12-1, and the Pauli frame and the weight unit must be laid out again on it. The ingress, laid out on both SDCs, routed each time with no
-  DRC violation and meets hold and every register-to-register path, but misses setup on
-  `o_basis_taken`. On the present SDC it misses by 926.8 ps at the slow corner and 123.2 ps at the
+- `make pnr` does not pass. Every unit has been laid out on the present SDC with the block-port
+  routes of R12-1, and every one but the ingress meets timing. The ingress, laid out on both SDCs,
+  routed each time with no DRC violation and meets hold and every register-to-register path, but
+  misses setup on `o_basis_taken`. On the present SDC it misses by 926.8 ps at the slow corner and 123.2 ps at the
   fast one (total -3,700.4 ps), and every other path of the unit meets setup with 45.5 ps or more.
   The pulse comes out of the round choice through about 1,600 ps of logic, from the unit's flops and
   from `i_cfg_change`, so the path also passes through from an input (DR-19). It must be registered
   in the RTL, which moves the cycle in which a start clears the basis (interface specification,
-  Start basis), and the ingress laid out a second time. Neither has been done.
+  Start basis), and the ingress laid out again. Neither has been done.
 - The branch coverage of `rk_host_regs` (86.1%, 279 of 324) and `rk_host_stats` (86.7%, 26 of 30) is
   still below 90% in `make coverage`, which counts a branch once for every instance of its file, in
   the CI run of the results table. `tb_host_regs` takes every branch of both files (108 of 108 and 10
