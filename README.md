@@ -187,9 +187,9 @@ flop and macro clock pin of the unit at the fast corner.
 
 The lane backend takes a hold margin of 40 ps in `syn/flow/config.mk`, because the extracted wires
 of its inputs from the predecoder used up the flow's 20 ps (R8-5). Its detailed router took 2 h 49
-min with four threads and a resident peak of 23.5 GB beside a testbench build and `make synth`,
-more than the 23 GB of the machine it ran on, so it needs a machine of its own with swap or more
-memory.
+min with four threads beside a testbench build and `make synth`, with a resident peak of 23.5 GB
+and 6.5 GB more in swap at one reading, on a machine of 23 GiB with 24 GiB of swap. It needs a
+machine of its own with swap or more memory.
 The window manager's router took 2 h 44 min and 14.8 GB, the weight unit's 1 h 24 min and 11.4 GB
 and the Pauli frame's 1 h 13 min and 9.3 GB, each with three threads. Each unit ran as its own
 `make pnr PNR_UNITS=...` in its own clone, so the gate-level and power steps at the end of each
@@ -252,8 +252,9 @@ The rest of the list is here.
 - `make pnr` does not pass. Every unit has been laid out on the present SDC with the block-port
   routes of R12-1, and every one but the ingress meets timing. The ingress, laid out on both SDCs,
   routed each time with no DRC violation and meets hold and every register-to-register path, but
-  misses setup on `o_basis_taken`. On the present SDC it misses by 926.8 ps at the slow corner and 123.2 ps at the
-  fast one (total -3,700.4 ps), and every other path of the unit meets setup with 45.5 ps or more.
+  misses setup on `o_basis_taken`. On the present SDC it misses by 926.8 ps at the slow corner and
+  123.2 ps at the fast one (total -3,700.4 ps), and every other path of the unit meets setup with
+  45.5 ps or more.
   The pulse comes out of the round choice through about 1,600 ps of logic, from the unit's flops and
   from `i_cfg_change`, so the path also passes through from an input (DR-19). It must be registered
   in the RTL, which moves the cycle in which a start clears the basis (interface specification,
