@@ -111,15 +111,13 @@ not been made again on the present RTL.
 | Unit layouts on the current SDC | routed, no DRC, slack >= 0 | every unit routed on the SDC with the block-port routes (R12-1) with no DRC violation. Eight of nine meet setup and hold at both corners, and the ingress misses setup on `o_basis_taken` by 926.8 ps (known issues) | `make pnr` |
 
 The lint, test, coverage, residual, formal and planted-fault figures come from one `.ci/run` on a
-clean clone of commit 8a96404, which carries the mends of R12-3 to R12-6, with an empty HOME and the
-default job counts, on the 8-core machine while four layouts and other simulations ran beside it.
-It passed: lint 84 s, elab 81 s, `make test` 6,052 s (126 tests passing, `tb_lane_targets`, the four
-`first_window_*` tests, `stream_restart_backwards_d3` and `gap_half_range_d3` failing as listed),
-coverage 20 s, residual 2 s and mutants 1,358 s (35 run, 33 killed, rows 22 and 36 surviving as waived), with formal (2,134 s at 2 jobs) running beside lint,
-elab and the tests. The times are those of the loaded machine. Later commits change documents, the
-known-issues list and the reference model's committed-through round after a jump of a new stream,
-with which `stream_restart_backwards_d3` and `gap_half_range_d3` pass on commit 69e38a2 (`make
-top-stream_restart_backwards_d3`, `make top-gap_half_range_d3`).
+clean clone of commit b9f56b2, with an empty HOME, `TOP_JOBS=4` (half the default, to leave memory
+for a layout's router) and the other job counts at their defaults, on the 8-core machine with the
+weight unit's last layout steps and a gate-level power run beside it for its first minutes. It
+passed in 4,340 s: lint 16 s, elab 17 s, `make test` 3,672 s (128 tests passing, `tb_lane_targets`
+and the four `first_window_*` tests failing as listed), coverage 13 s, residual 2 s and mutants
+616 s (35 run, 33 killed, rows 22 and 36 surviving as waived), with formal (679 s at 2 jobs) running
+beside lint, elab and the tests. Later commits change documents only.
 
 The full design is over 40,000 cells, so `make pnr` lays it out unit by unit from one config and
 SDC (`syn/flow/config.mk`, `syn/constraints.sdc`), and the top is timed whole by `make synth` only.
