@@ -26,8 +26,6 @@ module rk_ingress
     output det_beat_t                    o_det_beat,
     // Statistics
     output logic                         o_ev_dropped,
-    output logic                         o_ev_lost,
-    output round_t                       o_ev_lost_count,
     output logic       [            6:0] o_ev_outside_bits,
     output logic                         o_busy
 );
@@ -163,8 +161,6 @@ module rk_ingress
 
   logic ev_dropped_r;
   logic [DROP_OWED_W-1:0] drop_owed_r;
-  logic ev_lost_r;
-  round_t ev_lost_count_r;
   logic [OUTSIDE_W-1:0] outside_r;
 
   logic [NUM_PATCHES-1:0] enabled;
@@ -674,25 +670,15 @@ module rk_ingress
     if (!i_rst_n) begin
       drop_owed_r  <= '0;
       ev_dropped_r <= 1'b0;
-      ev_lost_r    <= 1'b0;
       outside_r    <= '0;
     end else begin
       ev_dropped_r <= (drops_due != '0);
       drop_owed_r  <= (drops_due != '0) ? drops_due - 1'b1 : '0;
-      ev_lost_r    <= commit && header_r.gap;
       outside_r    <= out_pop ? out_entry.outside : '0;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (commit && header_r.gap) begin
-      ev_lost_count_r <= header_r.gap_size;
-    end
-  end
-
   assign o_ev_dropped = ev_dropped_r;
-  assign o_ev_lost = ev_lost_r;
-  assign o_ev_lost_count = ev_lost_count_r;
   assign o_ev_outside_bits = outside_r;
 
   // Rounds past the buffer keep the unit clocked, so that their take by the window manager is seen.
@@ -706,7 +692,7 @@ module rk_ingress
   end
 
   assign o_busy = in_packet_r || (slot_count_r != '0) || s1_valid_r || s2_valid_r ||
-      (out_count != '0) || ev_dropped_r || (drop_owed_r != '0) || ev_lost_r ||
+      (out_count != '0) || ev_dropped_r || (drop_owed_r != '0) ||
       (outside_r != '0) || |(stream_open_r & ~enabled) || passed_any;
 
   // ASSERTIONS
@@ -821,9 +807,6 @@ module rk_ingress
   tally_t left_r;
   tally_t pulses_r;
   tally_t held;
-  tally_t lost_pulsed_r;
-  tally_t lost_left_r;
-  tally_t lost_dropped_r;
 
   assign out_start = o_det_valid && i_det_ready && (o_det_beat.beat == '0);
   assign out_patch = o_det_beat.patch;
@@ -839,9 +822,6 @@ module rk_ingress
       ended_r <= '0;
       left_r <= '0;
       pulses_r <= '0;
-      lost_pulsed_r <= '0;
-      lost_left_r <= '0;
-      lost_dropped_r <= '0;
     end else begin
       if (read_drop) begin
         read_dropped_r[head_patch] <= 1'b1;
@@ -856,11 +836,6 @@ module rk_ingress
       ended_r <= ended_r + tally_t'(packet_end);
       left_r <= left_r + tally_t'(round_done);
       pulses_r <= pulses_r + tally_t'(o_ev_dropped);
-      lost_pulsed_r <= lost_pulsed_r + (o_ev_lost ? tally_t'(o_ev_lost_count) : '0);
-      lost_left_r <= lost_left_r + ((out_start && o_det_beat.gap) ?
-          tally_t'(o_det_beat.gap_size) : '0);
-      lost_dropped_r <= lost_dropped_r + ((read_drop && head_desc.header.gap) ?
-          tally_t'(head_desc.header.gap_size) : '0);
     end
   end
 
@@ -877,9 +852,6 @@ module rk_ingress
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ended_r == left_r + pulses_r + held);
   a_drops_counted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_busy |-> ended_r == left_r + pulses_r);
-  a_lost_counted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !o_busy |-> lost_pulsed_r == lost_left_r + lost_dropped_r);
 
   // Start basis and prepared reference
   a_basis_taken_one_patch :

@@ -103,8 +103,6 @@ module rk_scd_top
   logic det_ready_raw;
   det_beat_t det_beat;
   logic ev_dropped;
-  logic ev_lost;
-  round_t ev_lost_count;
   logic [6:0] ev_outside_bits;
 
   rk_ingress u_ingress (
@@ -126,8 +124,6 @@ module rk_scd_top
       .i_det_ready      (det_ready_raw && unit_en[UNIT_COMPRESSOR]),
       .o_det_beat       (det_beat),
       .o_ev_dropped     (ev_dropped),
-      .o_ev_lost        (ev_lost),
-      .o_ev_lost_count  (ev_lost_count),
       .o_ev_outside_bits(ev_outside_bits),
       .o_busy           (unit_busy[UNIT_INGRESS])
   );
@@ -174,6 +170,8 @@ module rk_scd_top
   stamp_t stamp_time;
   logic ev_ring_overflow;
   logic ev_window_dropped;
+  logic ev_lost;
+  round_t ev_lost_count;
 
   rk_window_manager u_window (
       .i_clk             (window_clk),
@@ -205,6 +203,8 @@ module rk_scd_top
       .o_stamp_time      (stamp_time),
       .o_ev_ring_overflow(ev_ring_overflow),
       .o_ev_dropped      (ev_window_dropped),
+      .o_ev_lost         (ev_lost),
+      .o_ev_lost_count   (ev_lost_count),
       .o_busy            (unit_busy[UNIT_WINDOW])
   );
 
@@ -454,7 +454,7 @@ module rk_scd_top
     events.overrun_x = ev_overrun[TYPE_X] && unit_en[UNIT_ENGINE_X];
     events.overrun_z = ev_overrun[TYPE_Z] && unit_en[UNIT_ENGINE_Z];
     events.failed_window = ev_failed_window && unit_en[UNIT_FRAME];
-    events.lost_rounds = ev_lost && unit_en[UNIT_INGRESS];
+    events.lost_rounds = ev_lost && unit_en[UNIT_WINDOW];
     events.lost_count = ev_lost_count;
     events.dropped_packet = 2'(ev_dropped && unit_en[UNIT_INGRESS]) +
         2'(ev_window_dropped && unit_en[UNIT_WINDOW]);

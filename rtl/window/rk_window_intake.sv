@@ -46,6 +46,8 @@ module rk_window_intake
     // Status
     output logic                         o_overflow,
     output logic                         o_dropped,
+    output logic                         o_lost,
+    output round_t                       o_lost_count,
     output logic                         o_busy
 );
 
@@ -72,6 +74,8 @@ module rk_window_intake
   stamp_t last_stamp_r;
   logic overflow_r;
   logic dropped_r;
+  logic lost_r;
+  round_t lost_count_r;
 
   // RING POINTERS
   dptr_t dwr_r[NUM_PATCHES][NUM_TYPES];
@@ -147,6 +151,7 @@ module rk_window_intake
   logic overflow;
   logic open_reference;
   logic drop_round;
+  logic lost_rounds;
   logic advance;
 
   // Resync requests from a second failed window wait for the patch's round in flight.
@@ -173,6 +178,7 @@ module rk_window_intake
     overflow = 1'b0;
     open_reference = 1'b0;
     drop_round = 1'b0;
+    lost_rounds = 1'b0;
     advance = 1'b0;
     if (intake_r == IN_SEAL) begin
       if (i_seal_ready) begin
@@ -202,9 +208,11 @@ module rk_window_intake
         evt_accept = 1'b0;
       end else if (!open_r[evt_patch] || i_evt.first) begin
         // A round that left the round buffer before its patch's disable took effect ends here.
+        // Its gap, if it shows one, is counted only when the round opens a stream.
         resync = open_r[evt_patch] || resync_req[evt_patch];
         open_reference = evt_active.enable;
         drop_round = !evt_active.enable;
+        lost_rounds = evt_active.enable && i_evt.gap;
         evt_accept = 1'b1;
       end else if (resync_req[evt_patch]) begin
         resync = 1'b1;
@@ -334,6 +342,7 @@ module rk_window_intake
       last_stamp_r <= '0;
       overflow_r <= 1'b0;
       dropped_r <= 1'b0;
+      lost_r <= 1'b0;
       for (int p = 0; p < NUM_PATCHES; p++) begin
         win_count_r[p] <= '0;
         win_first_r[p] <= '0;
@@ -356,6 +365,7 @@ module rk_window_intake
     end else begin
       overflow_r <= overflow;
       dropped_r  <= drop_round;
+      lost_r     <= lost_rounds;
 
       // Seal handshake
       if (seal_done) begin
@@ -522,6 +532,13 @@ module rk_window_intake
     end
   end
 
+  // Gap of the round that opened a stream
+  always_ff @(posedge i_clk) begin
+    if (lost_rounds) begin
+      lost_count_r <= i_evt.gap_size;
+    end
+  end
+
   // OUTPUTS
   assign o_close_valid = seal_done;
   assign o_close_patch = evt_patch;
@@ -531,6 +548,8 @@ module rk_window_intake
   assign o_eclosed = eclosed_r;
   assign o_overflow = overflow_r;
   assign o_dropped = dropped_r;
+  assign o_lost = lost_r;
+  assign o_lost_count = lost_count_r;
   assign o_stream_idle = ~open_r;
 
   always_comb begin
@@ -538,7 +557,7 @@ module rk_window_intake
       o_round_taken[p] = i_evt_valid && evt_accept && evt_is_end && (evt_patch == patch_t'(p));
     end
   end
-  assign o_busy = (intake_r == IN_SEAL) || (|disc_valid_r) || overflow_r || dropped_r;
+  assign o_busy = (intake_r == IN_SEAL) || (|disc_valid_r) || overflow_r || dropped_r || lost_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -554,11 +573,14 @@ module rk_window_intake
   ));
   a_list_room_at_seal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_seal_valid |-> i_list_has_room);
+  // Lost rounds only with a round that opens a stream, never with a dropped one
+  a_lost_opens :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      lost_rounds |-> evt_accept && evt_is_end && i_evt.first && open_reference && !drop_round);
 
   // Prepared start
   a_prepared_one_type :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      open_reference |-> i_evt.prepared != '1);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) open_reference |-> i_evt.prepared != '1);
   a_erasure_has_type :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       evt_write && evt_is_erasure |-> i_evt.types != '0);

@@ -37,6 +37,8 @@ module rk_window_manager
     // Statistics
     output logic                         o_ev_ring_overflow,
     output logic                         o_ev_dropped,
+    output logic                         o_ev_lost,
+    output round_t                       o_ev_lost_count,
     output logic                         o_busy
 );
 
@@ -122,7 +124,6 @@ module rk_window_manager
   logic [RAM_DATA_W-1:0] ring_wr_data;
   logic [RAM_DATA_W-1:0] ring_wr_mask;
   logic overflow;
-  logic dropped;
   logic intake_busy;
 
   rk_window_intake u_intake (
@@ -162,7 +163,9 @@ module rk_window_manager
       .o_ring_wr_data  (ring_wr_data),
       .o_ring_wr_mask  (ring_wr_mask),
       .o_overflow      (overflow),
-      .o_dropped       (dropped),
+      .o_dropped       (o_ev_dropped),
+      .o_lost          (o_ev_lost),
+      .o_lost_count    (o_ev_lost_count),
       .o_busy          (intake_busy)
   );
 
@@ -356,7 +359,6 @@ module rk_window_manager
 
   // OUTPUTS
   assign o_ev_ring_overflow = overflow;
-  assign o_ev_dropped = dropped;
 
   // Close entries leave from flops, because the close decision reads the patch configuration in the
   // same cycle. The power controller lists a close one cycle after its job list insert.
