@@ -145,8 +145,9 @@ added R12-1 to R12-6.
      - A logical request for the final round of a stream is answered with a frame that already holds
        corrections of the next stream.
      - high
-     - The frame keeps the logical parity per round for the last 32 committed rounds and answers with the
-       corrections up to the named round. An older round is answered with the expired flag.
+     - The frame keeps the logical parity per round for the 32 rounds up to the committed-through round
+       and answers with the corrections up to the named round. An older round is answered with the
+       expired flag.
      - top ``logical_after_restart_d3``, ``tb_pauli_frame``
    * - R2-5
      - A distance written between two streams waits for a window close, so the first window of the new

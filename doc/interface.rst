@@ -969,15 +969,16 @@ history, the committed-through round and the invalid flag of its patch in the cy
 of the TLAST word of its update packet. A response therefore never comes before the frame consumer has
 accepted the update packet it depends on, and a stalled frame stream holds back the requests that wait
 for it. The frame keeps, per patch and basis, the parity of the committed corrections on the logical
-support for each of the last 32 committed rounds and the parity of everything older. The result is the
-raw outcome XOR the parity of all corrections up to and including the named round. If the named round is
-older than the held history, expired is set and the result uses all corrections older than the held
-rounds. Invalid is set if a window of the patch failed or was discarded since the patch's last frame
-clear. Round numbers are compared modulo 2^16 against the patch's committed-through round. Every
-update packet that covers at least one round sets it to the packet's last round, which is the end of
-the commit region for a window, failed or not, and the last discarded round for a discard. When the
-committed rounds of a new stream jump backwards or forwards by 32 or more, every held round is folded
-into the older parity.
+support for each of the 32 rounds up to the committed-through round, whether a window committed it or
+not, and the parity of everything older. A round that no window committed holds no correction of its
+own. The result is the raw outcome XOR the parity of all corrections up to and including the named
+round. If the named round is 32 or more rounds behind the committed-through round, expired is set and
+the result uses all corrections older than the held rounds. Invalid is set if a window of the patch
+failed or was discarded since the patch's last frame clear. Round numbers are compared modulo 2^16
+against the patch's committed-through round. Every update packet that covers at least one round sets it
+to the packet's last round, which is the end of the commit region for a window, failed or not, and the
+last discarded round for a discard. When the committed rounds of a new stream jump backwards or forwards
+by 32 or more, every held round is folded into the older parity.
 
 Requests that meet
 ------------------
