@@ -197,9 +197,11 @@ diff = (round - e) modulo 2^16.
      - dropped
      - dropped-packet counter, ``IRQ_DROPPED_PACKET``
 
-A dropped packet changes no state besides the counters. A packet longer than 8 beats is consumed up to
-its TLAST. When a patch is disabled, rounds of it that still wait in the round buffer are dropped and
-counted, even if the patch is enabled again before they are reached, because their reference is gone.
+A dropped packet changes no state besides the counters, and it counts no lost rounds, also when its
+round number shows a gap, wherever in the block it is dropped. A packet longer than 8 beats is
+consumed up to its TLAST. When a patch is disabled, rounds of it that still wait in the round buffer
+are dropped and counted, even if the patch is enabled again before they are reached, because their
+reference is gone.
 
 While a change of enable, distance, mode or start basis is pending for a patch, a round of that patch leaves the
 round buffer only after the window manager has taken the patch's previous round. The round is then
@@ -729,8 +731,8 @@ counters before F. Between the two bounds the order is free.
      - T <= H - 1
    * - lost rounds
      - TLAST of the packet that shows the gap
-     - T >= H
-     - T <= H - 1
+     - T >= H - 6
+     - F <= H + 1, F as for outside bits
    * - dropped packets, dropped at the write side
      - TLAST of the dropped packet
      - T >= H
@@ -879,7 +881,7 @@ Counters
      - update packets with status ok or failed, by their latency. A discard has no closing round and
        takes no latency sample.
    * - lost rounds
-     - the sum of every gap size
+     - the sum of the gap sizes of the packets that show a gap and are not dropped
    * - dropped packets
      - packets dropped at the write side and rounds dropped at the read side of the round buffer
    * - engine-enabled cycles X, Z
