@@ -61,8 +61,6 @@ module ingress_harness
   logic                         det_valid;
   det_beat_t                    det_beat;
   logic                         ev_dropped;
-  logic                         ev_lost;
-  round_t                       ev_lost_count;
   logic       [            6:0] ev_outside_bits;
   logic                         busy;
   logic       [NUM_PATCHES-1:0] round_taken;
@@ -94,8 +92,6 @@ module ingress_harness
       .i_det_ready      (i_det_ready),
       .o_det_beat       (det_beat),
       .o_ev_dropped     (ev_dropped),
-      .o_ev_lost        (ev_lost),
-      .o_ev_lost_count  (ev_lost_count),
       .o_ev_outside_bits(ev_outside_bits),
       .o_busy           (busy),
       .o_basis_taken    (),
@@ -357,12 +353,10 @@ module ingress_harness
     end
   end
 
-  // DROPS AND LOST ROUNDS
+  // DROPS
   tally_t drops_seen_r;
   tally_t drops_due_r;
   tally_t drops_owed;
-  logic   lost_due_r;
-  round_t lost_size_r;
 
   assign drops_owed = drops_due_r + tally_t'(queue_count_r) - drops_seen_r;
 
@@ -370,13 +364,25 @@ module ingress_harness
     if (!i_rst_n) begin
       drops_seen_r <= '0;
       drops_due_r  <= '0;
-      lost_due_r   <= 1'b0;
-      lost_size_r  <= '0;
     end else begin
       drops_seen_r <= drops_seen_r + tally_t'(ev_dropped);
       drops_due_r  <= drops_due_r + tally_t'(write_drop) + tally_t'(read_drops);
-      lost_due_r   <= accept && verdict.gap;
-      lost_size_r  <= verdict.gap_size;
+    end
+  end
+
+  // GAP OF THE ROUND LEAVING
+  // Later beats must repeat the gap of the first, because the round end that the window manager
+  // counts lost rounds from takes the header of the last beat.
+  logic   det_fire;
+  logic   carried_gap_r;
+  round_t carried_size_r;
+
+  assign det_fire = det_valid && i_det_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (out_start) begin
+      carried_gap_r  <= det_beat.gap;
+      carried_size_r <= det_beat.gap_size;
     end
   end
 
@@ -386,7 +392,7 @@ module ingress_harness
   logic room_ok;
   logic drops_ok;
   logic drops_bound_ok;
-  logic lost_ok;
+  logic gap_ok;
   logic patch_ok;
 
   always_comb begin
@@ -395,7 +401,14 @@ module ingress_harness
     room_ok = !accept || (queue_count_r - removed < MODEL_COUNT_W'(MODEL_DEPTH));
     drops_ok = busy || ((drops_owed == '0) && idle_ok);
     drops_bound_ok = (drops_owed <= tally_t'(DROP_SLACK));
-    lost_ok = (ev_lost == lost_due_r) && (!lost_due_r || (ev_lost_count == lost_size_r));
+    if (!det_fire) begin
+      gap_ok = 1'b1;
+    end else if (det_beat.beat == '0) begin
+      gap_ok = det_beat.gap ? leave_found && (det_beat.gap_size == queue_r[leave_index].gap_size) :
+          (det_beat.gap_size == '0);
+    end else begin
+      gap_ok = {det_beat.gap, det_beat.gap_size} == {carried_gap_r, carried_size_r};
+    end
     patch_ok = !det_valid || (32'(det_beat.patch) < USED_PATCHES);
   end
 
@@ -410,8 +423,8 @@ module ingress_harness
   assert property (@(posedge i_clk) !i_rst_n || drops_ok);
   a_drops_bounded :
   assert property (@(posedge i_clk) !i_rst_n || drops_bound_ok);
-  a_lost_counted :
-  assert property (@(posedge i_clk) !i_rst_n || lost_ok);
+  a_gap_carried :
+  assert property (@(posedge i_clk) !i_rst_n || gap_ok);
   a_det_patch :
   assert property (@(posedge i_clk) !i_rst_n || patch_ok);
 
@@ -439,9 +452,11 @@ module ingress_harness
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !busy |-> drops_owed == '0 && idle_ok);
   a_drops_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) drops_owed <= tally_t'(DROP_SLACK));
-  a_lost_counted :
+  a_gap_carried :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ev_lost == lost_due_r && (!lost_due_r || ev_lost_count == lost_size_r));
+      det_fire |-> ((det_beat.beat != '0) ? {det_beat.gap, det_beat.gap_size} ==
+      {carried_gap_r, carried_size_r} : (det_beat.gap ? leave_found &&
+      det_beat.gap_size == queue_r[leave_index].gap_size : det_beat.gap_size == '0)));
   a_det_patch :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       det_valid |-> 32'(det_beat.patch) < USED_PATCHES);
