@@ -63,8 +63,6 @@ module tb_front;
   logic det_ready_raw;
   det_beat_t det_beat;
   logic ev_dropped;
-  logic ev_lost;
-  round_t ev_lost_count;
   logic [6:0] ev_outside_bits;
   logic ingress_busy;
   logic evt_valid;
@@ -101,8 +99,6 @@ module tb_front;
       .i_det_ready      (det_ready_raw && en_lat[UNIT_COMPRESSOR_EN]),
       .o_det_beat       (det_beat),
       .o_ev_dropped     (ev_dropped),
-      .o_ev_lost        (ev_lost),
-      .o_ev_lost_count  (ev_lost_count),
       .o_ev_outside_bits(ev_outside_bits),
       .o_busy           (ingress_busy)
   );
@@ -193,8 +189,7 @@ module tb_front;
   det_beat_t cur_beats[BEATS_PER_PACKET];
   int cur_beat;
   evt_t exp_evts[$];
-  round_t exp_lost[$];
-  round_t dut_lost[$];
+  int gap_ends;  // round ends with the gap flag, compared in full
   int exp_drops;
   int dut_drops;
   longint exp_outside;
@@ -248,8 +243,7 @@ module tb_front;
     cur_round = null;
     cur_beat  = 0;
     exp_evts.delete();
-    exp_lost.delete();
-    dut_lost.delete();
+    gap_ends = 0;
     exp_drops = 0;
     dut_drops = 0;
     exp_outside = 0;
@@ -309,7 +303,6 @@ module tb_front;
     exp_rounds.push_back(r);
     m_open[p] = !m_pkt_final;
     m_expected[p] = m_pkt_round + 1'b1;
-    if (gap) exp_lost.push_back(diff);
     accepted_packets++;
   endfunction
 
@@ -480,6 +473,7 @@ module tb_front;
     end
     if (want.kind == EVT_DEFECT_X) exp_defect_x++;
     if (want.kind == EVT_DEFECT_Z) exp_defect_z++;
+    if (want.kind == EVT_ROUND_END && want.gap) gap_ends++;
   endfunction
 
   // The weight unit clears the basis in force in the cycle after the pulse
@@ -589,7 +583,6 @@ module tb_front;
       if (evt_fire) monitor_evt();
       if (evt_fire) close_window();
       if (ev_dropped && en_lat[UNIT_INGRESS_EN]) dut_drops++;
-      if (ev_lost && en_lat[UNIT_INGRESS_EN]) dut_lost.push_back(ev_lost_count);
       if (en_lat[UNIT_INGRESS_EN]) dut_outside += longint'(ev_outside_bits);
       else if (ev_outside_bits != '0) fail("outside-bit count while the ingress is gated");
       if (ev_defect_x && en_lat[UNIT_COMPRESSOR_EN]) dut_defect_x++;
@@ -706,12 +699,6 @@ module tb_front;
       fail($sformatf("%s: basis taken for patch %0d by no start", name, dut_taken_patch[0]));
     if (exp_drops != dut_drops)
       fail($sformatf("%s: dropped %0d, expected %0d", name, dut_drops, exp_drops));
-    if (exp_lost.size() != dut_lost.size())
-      fail($sformatf(
-           "%s: %0d lost-round reports, expected %0d", name, dut_lost.size(), exp_lost.size()));
-    foreach (exp_lost[k]) begin
-      if (exp_lost[k] != dut_lost[k]) fail($sformatf("%s: lost-round count differs", name));
-    end
     if (exp_outside != dut_outside)
       fail($sformatf("%s: outside bits %0d, expected %0d", name, dut_outside, exp_outside));
     if (exp_defect_x != dut_defect_x || exp_defect_z != dut_defect_z)
@@ -726,8 +713,8 @@ module tb_front;
     for (int p = 0; p < NUM_PATCHES; p++) begin
       if (patch_idle[p] != !m_open[p]) fail($sformatf("%s: patch %0d idle flag wrong", name, p));
     end
-    $display("%s: ok (drops %0d, lost reports %0d, outside bits %0d, defects %0d/%0d)", name,
-             dut_drops, dut_lost.size(), dut_outside, dut_defect_x, dut_defect_z);
+    $display("%s: ok (drops %0d, gap rounds %0d, outside bits %0d, defects %0d/%0d)", name,
+             dut_drops, gap_ends, dut_outside, dut_defect_x, dut_defect_z);
   endtask
 
   task automatic set_enable(int p, bit enable);
@@ -959,13 +946,19 @@ module tb_front;
     check_phase("final then new stream");
 
     // Gaps, including the largest one
-    src_next[2] = src_next[2] + 16'd3;
-    send_round(2);
-    send_round(2);
-    src_next[2] = src_next[2] + 16'h7fff;
-    send_round(2);
-    send_round(2);
-    check_phase("gap");
+    begin
+      int gaps_before;
+      gaps_before = gap_ends;
+      src_next[2] = src_next[2] + 16'd3;
+      send_round(2);
+      send_round(2);
+      src_next[2] = src_next[2] + 16'h7fff;
+      send_round(2);
+      send_round(2);
+      check_phase("gap");
+      if (gap_ends - gaps_before != 2)
+        fail($sformatf("gap: %0d gap rounds came out, expected 2", gap_ends - gaps_before));
+    end
 
     // Late and duplicate rounds
     send_raw(3, src_next[3] - 1'b1, 8);

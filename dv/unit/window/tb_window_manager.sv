@@ -36,6 +36,9 @@ module tb_window_manager;
   window_id_t stamp_id;
   stamp_t stamp_time;
   logic ring_overflow;
+  logic ev_dropped;
+  logic ev_lost;
+  round_t ev_lost_count;
   logic busy;
 
   rk_window_manager u_dut (
@@ -67,6 +70,9 @@ module tb_window_manager;
       .o_stamp_id        (stamp_id),
       .o_stamp_time      (stamp_time),
       .o_ev_ring_overflow(ring_overflow),
+      .o_ev_dropped      (ev_dropped),
+      .o_ev_lost         (ev_lost),
+      .o_ev_lost_count   (ev_lost_count),
       .o_busy            (busy)
   );
 
@@ -100,6 +106,11 @@ module tb_window_manager;
   int one_type_overflows = 0;
   int carried_cuts = 0;  // windows closed before a resynchronisation that start with a cut
   int unchecked_loads = 0;
+  int lost_pulses = 0;
+  int lost_rounds = 0;
+  int lost_closed = 0;  // gap round ends that found the stream closed
+  int dropped_rounds = 0;
+  int dropped_gaps = 0;  // gap round ends of a disabled patch
 
   function automatic void fail(input string msg);
     errors++;
@@ -163,6 +174,11 @@ module tb_window_manager;
   int m_last_stamp;
   int m_expect_overflow;
 
+  // Statistics due in the cycle after a round end is taken
+  bit m_lost_due;
+  round_t m_lost_due_count;
+  bit m_drop_due;
+
   // LANE SIDE STATE
   window_rec lane_jobs[NUM_TYPES][$];  // accepted, not yet done
   load_t lane_expect[NUM_TYPES][$];
@@ -203,6 +219,8 @@ module tb_window_manager;
     end
     m_last_stamp = 0;
     m_expect_overflow = 0;
+    m_lost_due = 0;
+    m_drop_due = 0;
   endfunction
 
   function automatic int outstanding_windows(int p, int t);
@@ -404,11 +422,22 @@ module tb_window_manager;
     // Round end
     m_mid[p] = 0;
     m_last_stamp = int'(e.stamp);
+
+    // Spec: a round of a disabled patch is dropped and counts no lost rounds, and every other
+    // round that shows a gap adds its gap size.
+    if (!active_cfg[p].enable) begin
+      m_drop_due = 1;
+      dropped_rounds++;
+      if (e.gap) dropped_gaps++;
+    end else if (e.gap) begin
+      m_lost_due = 1;
+      m_lost_due_count = e.gap_size;
+      if (!m_open[p]) lost_closed++;
+    end
     if (!m_open[p] || e.first) begin
       if (m_open[p] || m_resync_pending[p]) model_resync(p, m_count[p], int'(e.stamp));
       // A round of a disabled patch opens no stream
-      if (!e.final_round && active_cfg[p].enable)
-        model_open(p, int'(e.round), e.prepared);
+      if (!e.final_round && active_cfg[p].enable) model_open(p, int'(e.round), e.prepared);
     end else if (m_resync_pending[p] && !sealed) begin
       model_resync(p, m_count[p] + 1, int'(e.stamp));
     end else begin
@@ -780,6 +809,22 @@ module tb_window_manager;
         if (job_valid[t] && job_ready[t]) check_job(t, job[t]);
       end
 
+      // Lost rounds and drops of the round end taken in the cycle before
+      if (ev_lost !== m_lost_due) begin
+        fail($sformatf("lost-rounds pulse %b, expected %b", ev_lost, m_lost_due));
+      end else if (ev_lost && ev_lost_count !== m_lost_due_count) begin
+        fail($sformatf("lost-rounds count %0d, expected %0d", ev_lost_count, m_lost_due_count));
+      end
+      if (ev_dropped !== m_drop_due) begin
+        fail($sformatf("dropped-round pulse %b, expected %b", ev_dropped, m_drop_due));
+      end
+      if (ev_lost) begin
+        lost_pulses++;
+        lost_rounds += int'(ev_lost_count);
+      end
+      m_lost_due = 0;
+      m_drop_due = 0;
+
       // The model follows the intake, which takes events from the skid buffer behind the port.
       if (u_dut.intake_valid && u_dut.intake_ready) begin
         model_event(u_dut.intake_evt, seal_valid && seal_ready);
@@ -805,15 +850,23 @@ module tb_window_manager;
           end
         end
         if (w == null) begin
-          fail($sformatf("stamp of patch %0d seq %0d, which no closed window waits for",
-                         stamp_id.patch, stamp_id.seq));
+          fail($sformatf(
+               "stamp of patch %0d seq %0d, which no closed window waits for",
+               stamp_id.patch,
+               stamp_id.seq
+               ));
         end else begin
           if (w.job.close_time != stamp_time)
-            fail($sformatf("stamp of patch %0d seq %0d at %0d, closed at %0d", stamp_id.patch,
-                           stamp_id.seq, stamp_time, w.job.close_time));
+            fail($sformatf(
+                 "stamp of patch %0d seq %0d at %0d, closed at %0d",
+                 stamp_id.patch,
+                 stamp_id.seq,
+                 stamp_time,
+                 w.job.close_time
+                 ));
           if (w.taken[TYPE_X] || w.taken[TYPE_Z])
-            fail($sformatf("stamp of patch %0d seq %0d after a lane took it", stamp_id.patch,
-                           stamp_id.seq));
+            fail($sformatf(
+                 "stamp of patch %0d seq %0d after a lane took it", stamp_id.patch, stamp_id.seq));
           w.stamped = 1;
           stamped_windows++;
         end
@@ -1067,6 +1120,62 @@ module tb_window_manager;
     finish_streams(1);
     drain("enable_after_late_disable");
 
+    // Gap rounds of a disabled patch, the first straight behind the flush of the disable, are
+    // dropped and count no lost rounds.
+    begin
+      int dropped_before;
+      int lost_before;
+      dropped_before = dropped_gaps;
+      lost_before = lost_pulses;
+      active_cfg[0] = make_cfg(1, 3, 1, 0, 0);
+      pending_cfg[0] = active_cfg[0];
+      for (int r = 0; r < 3; r++) send_round(0);
+      wait_events();
+      pending_cfg[0] = make_cfg(0, 3, 1, 0, 0);
+      send_round(0);
+      send_round(0, 0, 4);
+      send_round(0);
+      send_round(0, 0, 200);
+      drain("disabled_gaps");
+      if (active_cfg[0].enable) fail("disabled gaps: the flush did not take the disable");
+      if (dropped_gaps - dropped_before != 2)
+        fail($sformatf(
+             "disabled gaps: %0d gap rounds dropped, expected 2", dropped_gaps - dropped_before));
+      if (lost_pulses != lost_before) fail("disabled gaps: lost rounds counted");
+    end
+    src_open[0] = 0;
+    wait_cycles(5);
+
+    // A gap straight after the flush of a distance change finds the stream closed and counts
+    begin
+      int closed_before;
+      int rounds_before;
+      closed_before  = lost_closed;
+      rounds_before  = lost_rounds;
+      active_cfg[0]  = make_cfg(1, 3, 1, 0, 0);
+      pending_cfg[0] = active_cfg[0];
+      for (int r = 0; r < 3; r++) send_round(0);
+      wait_events();
+      pending_cfg[0] = make_cfg(1, 5, 1, 0, 0);
+      send_round(0);
+      wait_events();
+      wait_cycles(40);
+      if (!stream_idle[0] || active_cfg[0] != pending_cfg[0])
+        fail("gap after a flush: the distance change did not close the stream");
+      send_round(0, 0, 6);
+      for (int r = 0; r < 4; r++) send_round(0);
+      finish_streams(1);
+      drain("gap_after_flush");
+      if (lost_closed - closed_before != 1 || lost_rounds - rounds_before != 6)
+        fail($sformatf(
+             "gap after a flush: %0d gaps of a closed stream and %0d rounds counted",
+             lost_closed - closed_before,
+             lost_rounds - rounds_before
+             ));
+    end
+    pending_cfg[0] = make_cfg(1, 3, 0, 0, 0);
+    active_cfg[0] = pending_cfg[0];
+
     // Ring overflow: lane X holds its jobs while one patch sends dense rounds
     lane_hold[TYPE_X] = 1;
     for (int r = 0; r < 60; r++) send_round(3, 0, 0, 12);
@@ -1107,7 +1216,7 @@ module tb_window_manager;
         fail($sformatf("resync_cut_chain_%0d: no closed window took a cut", k));
       if (k == 2 && overflows == overflowed) fail("resync_cut_chain_2: no ring overflow");
     end
-    toggle_min = 0;
+    toggle_min  = 0;
 
     // New streams that jump back and forth, and a gap of 2^15 - 1 rounds
     src_next[0] = 1000;
@@ -1225,6 +1334,9 @@ module tb_window_manager;
     $display("cuts carried across a resynchronisation %0d, round-0 loads left unchecked %0d",
              carried_cuts, unchecked_loads);
     $display(
+        "lost rounds %0d in %0d pulses (%0d into a closed stream), dropped rounds %0d (%0d with a gap)",
+        lost_rounds, lost_pulses, lost_closed, dropped_rounds, dropped_gaps);
+    $display(
         "prepared: closed bottoms %0d in flushes %0d (%0d with an open top), split erasure rounds %0d, one-type erasures loaded %0d skipped %0d overflowed %0d",
         prepared_bottoms, prepared_flushes, prepared_open_flushes, split_erasure_rounds,
         one_type_loads, one_type_skips, one_type_overflows);
@@ -1232,7 +1344,8 @@ module tb_window_manager;
         carried_cuts > 0 &&
         deferred_closes == 3 &&
         prepared_bottoms > 0 && prepared_open_flushes > 0 && split_erasure_rounds > 0 &&
-        one_type_loads > 0 && one_type_skips > 0 && one_type_overflows > 0) begin
+        one_type_loads > 0 && one_type_skips > 0 && one_type_overflows > 0 &&
+        lost_pulses > 0 && lost_closed > 0 && dropped_rounds > 0 && dropped_gaps > 0) begin
       $display("TEST PASSED");
       $finish;
     end else begin
