@@ -1192,8 +1192,10 @@ module tb_window_manager;
     pending_cfg[0] = active_cfg[0];
     toggle_min = 1;
     for (int k = 0; k < 3; k++) begin
-      int carried = carried_cuts;
-      int overflowed = overflows;
+      int carried;
+      int overflowed;
+      carried = carried_cuts;
+      overflowed = overflows;
       lane_hold = '{1, 1};
       if (k == 0) begin
         for (int r = 0; r < 10; r++) send_round(0);
