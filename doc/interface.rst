@@ -197,11 +197,10 @@ diff = (round - e) modulo 2^16.
      - dropped
      - dropped-packet counter, ``IRQ_DROPPED_PACKET``
 
-A dropped packet changes no state besides the counters, and it counts no lost rounds, also when its
-round number shows a gap, wherever in the block it is dropped. A packet longer than 8 beats is
-consumed up to its TLAST. When a patch is disabled, rounds of it that still wait in the round buffer
-are dropped and counted, even if the patch is enabled again before they are reached, because their
-reference is gone.
+A dropped packet changes no state besides the counters. It counts no lost rounds, even when its round
+number shows a gap and wherever the block drops it. A packet longer than 8 beats is consumed up to its
+TLAST. When a patch is disabled, rounds of it that still wait in the round buffer are dropped and
+counted, even if the patch is enabled again before they are reached, because their reference is gone.
 
 While a change of enable, distance, mode or start basis is pending for a patch, a round of that patch leaves the
 round buffer only after the window manager has taken the patch's previous round. The round is then
@@ -881,7 +880,7 @@ Counters
      - update packets with status ok or failed, by their latency. A discard has no closing round and
        takes no latency sample.
    * - lost rounds
-     - the sum of the gap sizes of the packets that show a gap and are not dropped
+     - the sum of the gap sizes of accepted packets
    * - dropped packets
      - packets dropped at the write side and rounds dropped at the read side of the round buffer
    * - engine-enabled cycles X, Z
