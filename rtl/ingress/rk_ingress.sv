@@ -348,6 +348,7 @@ module rk_ingress
   logic [NUM_PATCHES-1:0] queue_ready;
   logic [NUM_PATCHES-1:0][SLOT_W-1:0] queue_slot;
   logic [NUM_PATCHES-1:0][ARRIVAL_W-1:0] queue_age;
+  logic [NUM_PATCHES-1:0] pick_onehot;
   patch_t pick_patch;
   logic [SLOT_W-1:0] head_slot;
 
@@ -358,12 +359,19 @@ module rk_ingress
       queue_held[p]  = i_cfg_change[p] && (passed_r[p] != '0);
       queue_ready[p] = (queue_count_r[p] != '0) && !queue_held[p];
     end
-    pick_patch = '0;
-    for (int p = NUM_PATCHES - 1; p >= 0; p--) begin
-      if (queue_ready[p]) pick_patch = patch_t'(p);
-    end
+
+    // Oldest ready patch, the lowest on a tie. The ages do not depend on the hold, so every pair is
+    // compared at once and only the ready bits pass through to the pick.
     for (int p = 0; p < NUM_PATCHES; p++) begin
-      if (queue_ready[p] && (queue_age[p] > queue_age[pick_patch])) pick_patch = patch_t'(p);
+      pick_onehot[p] = queue_ready[p];
+      for (int q = 0; q < NUM_PATCHES; q++) begin
+        if (q < p) pick_onehot[p] &= !(queue_ready[q] && (queue_age[q] >= queue_age[p]));
+        if (q > p) pick_onehot[p] &= !(queue_ready[q] && (queue_age[q] > queue_age[p]));
+      end
+    end
+    pick_patch = '0;
+    for (int p = 0; p < NUM_PATCHES; p++) begin
+      if (pick_onehot[p]) pick_patch |= patch_t'(p);
     end
   end
 
@@ -765,6 +773,9 @@ module rk_ingress
   a_hold_passes_others :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (issue_beat_r == '0) && (|queue_ready) |-> head_valid && !queue_held[head_patch]);
+  a_pick_one_patch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $onehot0(pick_onehot) && ((|pick_onehot) == (|queue_ready)));
   a_no_commit_when_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       commit |-> (slot_count_r != SLOT_COUNT_W'(NUM_SLOTS)) || release_slot);
