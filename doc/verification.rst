@@ -721,9 +721,11 @@ every offset must give the outcome that the specification states there. Only ins
 either outcome accepted, and every sweep must reach both stated outcomes. H is the cycle of the
 write's AW and W handshake and T the TLAST handshake of the event, both seen at the ports. A
 counter is loaded with a nonzero count before each probe, so that a clear that did nothing cannot
-pass for an event counted after it. The first four tests below pass on the current design. In
+pass for an event counted after it. The first five tests below pass on the current design. In
 ``stats_clear_lane`` the design lost the defects from H = T + 9 or T + 10 and the escalations from
-T + 36, inside the free ranges, and counted the overrun up to H = T + 444.
+T + 36, inside the free ranges, and counted the overrun up to H = T + 444. In
+``stats_clear_lost_rounds`` every gap reached the counters in T + 18, so it was counted up to
+H = T + 16 and its bit was kept by a W1C up to H = T + 17, with F in T + 71.
 
 - ``stats_clear_egress`` places STATS_CLEAR from H = T - 6 to T + 6 around the granted TLAST of a
   late update packet (committed windows, late windows, histogram bin) and of a discard (failed
@@ -737,6 +739,15 @@ T + 36, inside the free ranges, and counted the overrun up to H = T + 444.
   as above. The overrun of a d = 15 window with a 300-cycle budget is found by bisection. With only
   the overrun interrupt enabled, ``o_irq`` shows the cycle X in which the overrun bit is set. X must
   lie from T + 18 to F + 1, and the overrun must be counted exactly when X >= H + 3.
+- ``stats_clear_lost_rounds`` sends a gap packet of 1 to 24 rounds in the open stream of a
+  single-round d = 3 patch, followed back to back by the round that closes the next window, whose
+  first header is F. STATS_CLEAR is placed from H = T - 24 to H = F + 3 around the gap packet's
+  TLAST T. The gap must be counted up to H = T + 6 and lost from H = F - 1, and the count must equal
+  the model's. A second sweep places a W1C of the lost-rounds bit over the same range, which must
+  keep the bit up to H = T + 7 and clear it from H = F. With only that interrupt enabled, ``o_irq``
+  shows the cycle X in which the bit is set. X must lie from T + 9 to F + 1, the clear must count
+  the gap exactly when X >= H + 3 and the W1C must keep the bit exactly when X >= H + 2. A bit that
+  ends clear with no rise of ``o_irq`` is a lost event and fails.
 - ``frame_clear_meets_commit`` places FRAME_CLEAR from H = T - 5 to T + 4 around the granted TLAST
   of a window with toggles and of a discard. The frame words and a logical response must match the
   model with the clear first exactly when T >= H + 2, and the model with the packet first

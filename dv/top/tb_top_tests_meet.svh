@@ -603,6 +603,231 @@ task automatic test_stats_clear_lane();
   drain();
 endtask
 
+// STATS_CLEAR AND W1C AGAINST A GAP
+
+// Port cycles of the probed gaps, each taken relative to the TLAST handshake of its gap packet
+class rk_gap_spread;
+  int least[string];
+  int most[string];
+
+  function void add(string name, longint value);
+    if (!least.exists(name) || value < least[name]) least[name] = int'(value);
+    if (!most.exists(name) || value > most[name]) most[name] = int'(value);
+  endfunction
+
+  function string text(string name);
+    if (!least.exists(name)) return "none";
+    if (least[name] == most[name]) return $sformatf("T + %0d", least[name]);
+    return $sformatf("T + %0d to T + %0d", least[name], most[name]);
+  endfunction
+endclass
+
+localparam int GAP_LEAD = 40;  // cycles from the probe's start to the gap packet's first beat
+
+// Patch 0 runs single-round windows at d = 3. A gap packet with its TLAST handshake in T is
+// followed back to back by the next round, which closes the first window after it, so that F is
+// the first header of that window. The probe's write (STATS_CLEAR, or a W1C of the lost-rounds
+// bit) is placed at H = T + offset. A loading gap first leaves the counter nonzero. The ingress may
+// take a wake cycle, so T is learned from the previous probe and the offset as placed is returned.
+task automatic gap_probe(rk_sweep sweep, rk_gap_spread spread, bit w1c, int offset, inout int lead,
+                         output longint placed);
+  rk_syn_packet gap_packet;
+  rk_syn_packet next_packet;
+  rk_syn_packet packets[$];
+  longint start;
+  longint taken;
+  longint armed;
+  longint ar_cycle;
+  longint tlast;
+  longint rise;
+  longint header = -1;
+  longint discard = -1;
+  longint lost_before;
+  longint events;
+  bit [31:0] total;
+  bit [31:0] count_before;
+  bit [31:0] count_after;
+  bit [31:0] status;
+  int skipped = 1 + test_rng.below(24);
+  int outcome;
+  int stated;
+  string name;
+
+  // Loading gap
+  void'(plants[0].next_round());
+  send_and_wait(plant_round(0));
+  wait_cycles(200);
+  read_reg(REG_CNT_LOST_ROUNDS, count_before);
+  arm_irq(IRQ_LOST_ROUNDS, armed);
+
+  // Gap packet and the round after it
+  repeat (skipped) void'(plants[0].next_round());
+  gap_packet = plant_round(0);
+  next_packet = plant_round(0);
+  packets = '{gap_packet, next_packet};
+  lost_before = model.cnt_lost_rounds;
+  @(negedge clk);
+  start = cycle + GAP_LEAD;
+  fork
+    offer_at(packets, start);
+    if (w1c) axil_write_at(REG_IRQ_STATUS, 32'(1) << IRQ_LOST_ROUNDS, start + lead + offset, taken);
+    else
+      fork
+        axil_write_at(REG_STATS_CLEAR, 1, start + lead + offset, taken);
+        read_reg_at(REG_CNT_TOTAL_CYCLES, start + lead + offset + 1 + (offset & 7), total,
+                    ar_cycle);
+      join
+  join
+  wait_cycles(200);
+
+  // Port cycles of the probe
+  tlast  = gap_packet.accept_cycle;
+  lead   = int'(tlast - start);
+  placed = taken - tlast;
+  rise   = irq_rise_after(armed);
+  foreach (port_updates[k]) begin
+    if (port_updates[k].patch != 0 || port_updates[k].header < tlast) continue;
+    if (port_updates[k].status == STATUS_DISCARDED) begin
+      if (discard < 0) discard = port_updates[k].header;
+    end else if (header < 0) header = port_updates[k].header;
+  end
+  name   = $sformatf("%s at H = T%s%0d", sweep.name, (placed < 0) ? "" : "+", placed);
+  events = model.cnt_lost_rounds - lost_before;
+  if (events != skipped)
+    error($sformatf("%s: the model counted %0d of %0d skipped rounds", name, events, skipped));
+  if (header < 0 || discard < 0) begin
+    error($sformatf("%s: no discard or window header after the gap packet at %0d", name, tlast));
+    return;
+  end
+  spread.add("discard header", discard - tlast);
+  spread.add("window header F", header - tlast);
+
+  // The event reaches the counters in rise - 1, which must lie from T + 8 to F
+  if (rise < 0) error($sformatf("%s: o_irq never rose for the gap", name));
+  else begin
+    spread.add("counters reached", rise - 1 - tlast);
+    if (rise < tlast + 9 || rise > header + 1)
+      error($sformatf(
+            "%s: lost-rounds bit set in T + %0d, outside T + 9 to F + 1 (T + %0d)",
+            name,
+            rise - tlast,
+            header + 1 - tlast
+            ));
+  end
+
+  // A STATS_CLEAR counts the event when its bit is set in H + 3 or later, and a W1C keeps it
+  // when the bit is set in H + 2 or later.
+  read_reg(REG_CNT_LOST_ROUNDS, count_after);
+  if (w1c) begin
+    read_reg(REG_IRQ_STATUS, status);
+    if (count_after != count_before + events)
+      error($sformatf(
+            "%s: %0d lost rounds after %0d, expected %0d more",
+            name,
+            count_after,
+            count_before,
+            events
+            ));
+    if (status[IRQ_LOST_ROUNDS]) outcome = 1;
+    else if (rise >= 0) outcome = 0;
+    else outcome = -1;
+    if (rise >= 0 && outcome != (rise >= taken + 2))
+      error($sformatf(
+            "%s: the bit, set in H + %0d, was %s", name, rise - taken, outcome ? "kept" : "cleared"
+            ));
+    stated = stated_outcome(placed, 7, header - tlast);
+  end else begin
+    check_total_after_clear(total, ar_cycle, taken);
+    outcome = counter_outcome(sweep.name, int'(placed), count_before, count_after, int'(events));
+    if (rise >= 0 && outcome >= 0 && outcome != (rise >= taken + 3))
+      error($sformatf(
+            "%s: the bit was set in H + %0d and the event %s",
+            name,
+            rise - taken,
+            outcome ? "counted" : "lost"
+            ));
+    stated = stated_outcome(placed, 6, header - 1 - tlast);
+  end
+  sweep.add(int'(placed), outcome, stated);
+endtask
+
+// Offsets from well before T to past the latest F seen. A probe placed off its offset by the
+// ingress wake cycle is kept and the offset tried again.
+task automatic gap_sweep(rk_sweep sweep, rk_gap_spread spread, bit w1c, inout int lead);
+  int offset = -24;
+  int last = 0;
+  int misses = 0;
+  longint placed;
+  while (offset <= last + 3) begin
+    gap_probe(sweep, spread, w1c, offset, lead, placed);
+    if (spread.most.exists("window header F")) last = spread.most["window header F"];
+    if (placed == offset) offset++;
+    else if (++misses > 8) begin
+      error($sformatf("%s: the write missed its offset %0d times", sweep.name, misses));
+      return;
+    end
+    if (offset > 400) begin
+      error($sformatf("%s: no window header within 400 cycles of the gap", sweep.name));
+      return;
+    end
+  end
+endtask
+
+// Earliest and latest offsets of each outcome
+function automatic void gap_sweep_extent(rk_sweep sweep, string first_word, string after_word);
+  int low[2] = '{1_000_000, 1_000_000};
+  int high[2] = '{-1_000_000, -1_000_000};
+  string text[2];
+  foreach (sweep.offsets[k]) begin
+    int o = sweep.outcomes[k];
+    if (o < 0) continue;
+    if (sweep.offsets[k] < low[o]) low[o] = sweep.offsets[k];
+    if (sweep.offsets[k] > high[o]) high[o] = sweep.offsets[k];
+  end
+  foreach (text[o]) begin
+    if (low[o] > high[o]) text[o] = "at no offset";
+    else text[o] = $sformatf("at offsets %0d to %0d", low[o], high[o]);
+  end
+  $display("FIGURE sweep %s: %s %s, %s %s (offset H - T)", sweep.name, first_word, text[1],
+           after_word, text[0]);
+endfunction
+
+task automatic test_stats_clear_lost_rounds();
+  rk_sweep cleared = new("lost rounds against STATS_CLEAR");
+  rk_sweep kept = new("W1C of the lost-rounds bit");
+  rk_gap_spread spread = new();
+  int lead = 8;
+  configure(0, 1, 1, 3);
+  wait_ready();
+  run_patch(0, 3, 0);
+  drain();
+  total_reads_checked = 0;
+
+  gap_sweep(cleared, spread, 0, lead);
+  gap_sweep(kept, spread, 1, lead);
+  judge_sweep(cleared);
+  judge_sweep(kept);
+  gap_sweep_extent(cleared, "counted", "lost");
+  gap_sweep_extent(kept, "kept", "cleared");
+  $display("FIGURE gap probes: counters reached %s", spread.text("counters reached"));
+  $display("FIGURE gap probes: discard header %s", spread.text("discard header"));
+  $display("FIGURE gap probes: window header F %s", spread.text("window header F"));
+  if (total_reads_checked != cleared.offsets.size())
+    error($sformatf(
+          "only %0d of %0d total-cycle reads came after the clear",
+          total_reads_checked,
+          cleared.offsets.size()
+          ));
+
+  // The model's counters are resynchronised by a clear that meets nothing
+  write_reg(REG_IRQ_ENABLE, 0);
+  write_reg(REG_IRQ_STATUS, 32'hFF);
+  wait_cycles(100);
+  write_reg(REG_STATS_CLEAR, 1);
+  run_patch(0, 3, 1, 0, 0);
+  drain();
+endtask
+
 // FRAME_CLEAR AGAINST A COMMIT
 
 // The design must match one of two copies of the model: the window applied and then cleared, or
@@ -2001,6 +2226,7 @@ endtask
 
 `RK_TEST("stats_clear_egress", test_stats_clear_egress())
 `RK_TEST("stats_clear_lane", test_stats_clear_lane())
+`RK_TEST("stats_clear_lost_rounds", test_stats_clear_lost_rounds())
 `RK_TEST("frame_clear_meets_commit", test_frame_clear_meets_commit())
 `RK_TEST("logical_meets_commit", test_logical_meets_commit())
 `RK_TEST("frame_clear_meets_read", test_frame_clear_meets_read())
