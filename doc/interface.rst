@@ -730,7 +730,7 @@ counters before F. Between the two bounds the order is free.
      - T <= H - 1
    * - lost rounds
      - TLAST of the packet that shows the gap
-     - T >= H - 6
+     - T >= H - 14
      - F <= H + 1, F as for outside bits
    * - dropped packets, dropped at the write side
      - TLAST of the dropped packet

@@ -742,12 +742,12 @@ H = T + 16 and its bit was kept by a W1C up to H = T + 17, with F in T + 71.
 - ``stats_clear_lost_rounds`` sends a gap packet of 1 to 24 rounds in the open stream of a
   single-round d = 3 patch, followed back to back by the round that closes the next window, whose
   first header is F. STATS_CLEAR is placed from H = T - 24 to H = F + 3 around the gap packet's
-  TLAST T. The gap must be counted up to H = T + 6 and lost from H = F - 1, and the count must equal
-  the model's. A second sweep places a W1C of the lost-rounds bit over the same range, which must
-  keep the bit up to H = T + 7 and clear it from H = F. With only that interrupt enabled, ``o_irq``
-  shows the cycle X in which the bit is set. X must lie from T + 9 to F + 1, the clear must count
-  the gap exactly when X >= H + 3 and the W1C must keep the bit exactly when X >= H + 2. A bit that
-  ends clear with no rise of ``o_irq`` is a lost event and fails.
+  TLAST T. The gap must be counted up to H = T + 14 and lost from H = F - 1, and the count must
+  equal the model's. A second sweep places a W1C of the lost-rounds bit over the same range, which
+  must keep the bit up to H = T + 15 and clear it from H = F. With only that interrupt enabled,
+  ``o_irq`` shows the cycle X in which the bit is set. X must lie from T + 17 to F + 1, the clear
+  must count the gap exactly when X >= H + 3 and the W1C must keep the bit exactly when X >= H + 2.
+  A bit that ends clear with no rise of ``o_irq`` is a lost event and fails.
 - ``frame_clear_meets_commit`` places FRAME_CLEAR from H = T - 5 to T + 4 around the granted TLAST
   of a window with toggles and of a discard. The frame words and a logical response must match the
   model with the clear first exactly when T >= H + 2, and the model with the packet first

@@ -702,13 +702,13 @@ task automatic gap_probe(rk_sweep sweep, rk_gap_spread spread, bit w1c, int offs
   spread.add("discard header", discard - tlast);
   spread.add("window header F", header - tlast);
 
-  // The event reaches the counters in rise - 1, which must lie from T + 8 to F
+  // The event reaches the counters in rise - 1, which must lie from T + 16 to F
   if (rise < 0) error($sformatf("%s: o_irq never rose for the gap", name));
   else begin
     spread.add("counters reached", rise - 1 - tlast);
-    if (rise < tlast + 9 || rise > header + 1)
+    if (rise < tlast + 17 || rise > header + 1)
       error($sformatf(
-            "%s: lost-rounds bit set in T + %0d, outside T + 9 to F + 1 (T + %0d)",
+            "%s: lost-rounds bit set in T + %0d, outside T + 17 to F + 1 (T + %0d)",
             name,
             rise - tlast,
             header + 1 - tlast
@@ -735,7 +735,7 @@ task automatic gap_probe(rk_sweep sweep, rk_gap_spread spread, bit w1c, int offs
       error($sformatf(
             "%s: the bit, set in H + %0d, was %s", name, rise - taken, outcome ? "kept" : "cleared"
             ));
-    stated = stated_outcome(placed, 7, header - tlast);
+    stated = stated_outcome(placed, 15, header - tlast);
   end else begin
     check_total_after_clear(total, ar_cycle, taken);
     outcome = counter_outcome(sweep.name, int'(placed), count_before, count_after, int'(events));
@@ -746,7 +746,7 @@ task automatic gap_probe(rk_sweep sweep, rk_gap_spread spread, bit w1c, int offs
             rise - taken,
             outcome ? "counted" : "lost"
             ));
-    stated = stated_outcome(placed, 6, header - 1 - tlast);
+    stated = stated_outcome(placed, 14, header - 1 - tlast);
   end
   sweep.add(int'(placed), outcome, stated);
 endtask
