@@ -1315,19 +1315,23 @@ package rk_ref_model_pkg;
     // A disable holds the patch's next round, which is then dropped uncounted, when H <= L - 4, or
     // H = L - 3 with the weight unit awake (settle_cfg_wake). L is T2 + 2 when the round's first
     // beat follows the TLAST of a fast close and T2 + 1 otherwise. A round past the hold has its
-    // events and outside bits counted at the old distance before the window manager drops it.
+    // events and outside bits counted at the old distance before the window manager drops it. A
+    // round that shows a gap against the old stream has no events, and as a dropped packet it counts
+    // no lost rounds.
     local function bit past_hold(rk_syn_packet pkt);
       int p = pkt.patch;
       int d = disable_distance[p];
       bit behind_fast = fast_close_at >= 0 && pkt.first_cycle == fast_close_at + 1;
       longint lead = pkt.accept_cycle + (behind_fast ? 2 : 1) - disable_taken[p];  // L - H
+      bit [15:0] diff = pkt.round - expected_round[p];
+      bit gap = diff != 0 && diff < 16'h8000;
       if (lead >= 4) begin
         disable_taken[p] = -1;
         return 0;
       end
       for (int s = 0; s < NUM_TYPES; s++) begin
         stab_bits_t outcome = pkt.outcomes[s] & plaq_mask(s, d);
-        late_defects[p][s] = count_bits({128'b0, outcome ^ previous[p][s]});
+        late_defects[p][s] = gap ? 0 : count_bits({128'b0, outcome ^ previous[p][s]});
         previous[p][s] = outcome;
       end
       late_outside[p] = outside_bits(pkt, d);
