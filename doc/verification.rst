@@ -278,6 +278,16 @@ runs in ``make test``. The figures are given under Threshold run below.
        tests a 7-error chain of patch 1 (d = 15, single-round mode) keeps a growth engine busy, and
        every disable must be answered at H + 4. A later round is dropped and an enable opens a new
        stream. Each case starts from reset and checks every counter and every later window
+   * - ``lost_behind_disable_d3``, ``lost_behind_disable_late_d3``
+     - a disable pending in good time when round 106 closes window 0 of a d = 3 stream, and round
+       109 behind it, back to back and 3,000 cycles later. The round skips two rounds but is
+       dropped, so it counts no lost rounds, no event and no outside bit, and IRQ_STATUS holds the
+       dropped-packet bit alone. Both update packets of the flush window must match the model
+   * - ``lost_past_hold_disable_d3``
+     - the same gap round behind a fast close of round 106, with the disable written at T + 9,
+       after L - 3 of round 109 and before the close is taken. The round has passed the round
+       buffer, so its outside bits are counted before the window manager drops it, and it counts
+       no event and no lost rounds
    * - ``cfg_before_first_packet``
      - enable, disable, distance and mode written to an idle patch 7 and 2 cycles before the first
        beat of its next packet, and a dropped packet followed by the next one 1 and 3 cycles after
