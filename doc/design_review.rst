@@ -19,7 +19,8 @@ R9-1. A reading of the prepared start and of the layout timing budget, by a revi
 in either, added DR-15 to DR-19, and a reading of the SDC's port budgets added R10-1 and R10-2. A reading of the ingress and the window
 manager for a change of distance that comes into force late added R11-1. A reading of the laid-out
 block, its block ports' budget, the timing in ``make synth`` and the top tests against the ports
-added R12-1 to R12-6.
+added R12-1 to R12-6. A top test of a gap packet behind the flush window of a pending disable added
+R13-1.
 
 .. list-table::
    :header-rows: 1
@@ -815,3 +816,19 @@ added R12-1 to R12-6.
      - low
      - The previous outcomes are stored masked with the lattice in force.
      - ``tb_front``, top ``flush_reference_outside_d3``
+   * - R13-1
+     - Patch 0 at d = 3 has a disable pending. Round 106 closes the flush window, and round 109
+       follows at once, before the window manager has taken the close. The ingress judged round 109
+       a gap of 2 in an open stream and counted its lost rounds with ``IRQ_LOST_ROUNDS`` when it
+       wrote the packet to the round buffer, and the read side then dropped it for the disabled
+       patch. The lost-round counter read 2, or 0 when round 109 came later. A round that passed
+       the round buffer before the disable came into force was counted the same way and then
+       dropped by the window manager.
+     - medium
+     - The window manager counts a gap's lost rounds when it takes the end of the gap round and
+       the round opens a stream, so a round dropped anywhere in the block counts none. The gap size
+       travels with the round. The lost-round row of the statistics-clear table gives the bounds
+       of the later count (interface specification, Statistics clear).
+     - top ``lost_behind_disable_d3``, ``lost_behind_disable_late_d3``,
+       ``lost_past_hold_disable_d3``, ``stats_clear_lost_rounds``, ``tb_window_manager``, the
+       ingress proof's ``a_gap_carried`` and the assertion ``a_lost_opens``
