@@ -101,9 +101,9 @@ not been made again on the present RTL.
 | Cover points of the test plan hit | all | 96 of 96 | `make coverage` |
 | Planted faults killed | all, at most 2 waived | 33 of 35 killed, 2 waived as equivalent (lane, row 22, and power, row 36), in the CI run of the paragraph below | `make mutants` |
 | Window order, union-find roots and merges, ingress order and drop counts, predecoder leave order and pairs | proved | every proof, cover and harness simulation passes, bounded at the depths given in `formal/README.rst` and `formal/predecoder/README.rst`, in the run of the paragraph below | `make formal` |
-| Cells and area of the full design, ASAP7 | | 259,857 cells, 73,306 µm² of which macros 38,802 µm², 141 macros, 37,714 flops, 17 clock gates, commit 69e38a2 | `make synth` |
-| Setup slack at 384 MHz, slow corner, before placement | >= 0 | +178.3 ps (to the AXI4-Lite readies and valids and `o_irq`), +394.8 ps between registers, and +178.3 ps with every net timed, commit 69e38a2. Paths through the 60 RAM write-mask nets over the slew limit are left to the layouts, and the other 32 nets over it (RAM read addresses and a read index of the peeler's stack) stay timed | `make synth` |
-| Hold slack, fast corner, before clock-tree synthesis | >= 0 | -13.0 ps at AXI4-Lite inputs of the host registers, -2.3 ps between registers, total -3,042 ps, and -13.0 ps with every net timed, commit 69e38a2 | `make synth` |
+| Cells and area of the full design, ASAP7 | | 263,900 cells, 73,786 µm² of which macros 38,802 µm², 141 macros, 38,157 flops, 17 clock gates, commit 4b51701 | `make synth` |
+| Setup slack at 384 MHz, slow corner, before placement | >= 0 | +188.1 ps (to `o_syn_tready`, and +212.1 ps to the AXI4-Lite readies and valids and `o_irq`), +358.5 ps between registers, and +188.1 ps with every net timed, commit 4b51701. Paths through the 60 RAM write-mask nets over the slew limit are left to the layouts, and the other 32 nets over it (RAM read addresses and a read index of the peeler's stack) stay timed | `make synth` |
+| Hold slack, fast corner, before clock-tree synthesis | >= 0 | -13.0 ps at AXI4-Lite inputs of the host registers, -2.3 ps between registers, total -3,032 ps, and -13.0 ps with every net timed, commit 4b51701 | `make synth` |
 | Control outputs of the netlist known after reset from X (Icarus) | every cycle after reset | all, in each of the 5,723 cycles checked after a 4-cycle reset, STATUS.ready at cycle 2,056, 6 windows committed, 121 s and 0.96 GB, netlist of commit 69e38a2 | `make gls-reset` |
 | Top-level tests on the netlist (Verilator), self-checking against the model | pass | `gap_late_short` passes (31,473 cycles, both lanes, the predecoder, egress stalls and a logical readout, 217 s with its dump), `four_patch_d15` passes (60,134 cycles, four d = 15 patches at p = 0.1%, 72 windows, p99.9 latency 495 cycles, engine duty 9.6% (X) and 10.4% (Z), 417 s with its dump), netlist build 4,012 s and 5.3 GB beside two layouts, netlist of commit 69e38a2 | `make gls-top`, `make power-quiet` |
 | Power at the slow corner before placement, `gap_late_short` on the netlist, 31,475 cycles | | 36.57 mW (internal 17.56, switching 0.20, leakage 18.80), macros 33.79 mW (92.4%), clock-gated units 35.26 mW (96.4%), logic shared with free-running flops 0.004 mW, netlist of commit 69e38a2 | `make power` |
@@ -178,7 +178,7 @@ flop and macro clock pin of the unit at the fast corner.
 | Host registers and statistics | 9,312 | 1,249 | 42% | +265.3 ps (slow) | +20.5 ps (fast) | 0 | 151.5 to 163.2 / 89.0 to 95.2 ps | 15.1 ps | met |
 | Ingress | 28,847 (1 macro) | 4,398 (macros 275) | 42% | -926.8 ps (slow) | +6.6 ps (fast) | 0 | 244.2 to 258.7 / 151.0 to 160.2 ps | 19.2 ps | setup missed on `o_basis_taken` (known issues) |
 | Local predecoder | 23,969 (4 macros) | 4,252 (macros 1,101) | 26% | +234.2 ps (slow) | +11.8 ps (fast) | 0 | 222.7 to 238.6 / 146.1 to 157.2 ps | 56.8 ps | met |
-| Window manager | 39,731 (12 macros) | 9,005 (macros 3,302) | 41% | +159.7 ps (slow) | +13.8 ps (fast) | 0 | 313.0 to 330.5 / 195.4 to 206.3 ps | 61.3 ps | met |
+| Window manager | 39,943 (12 macros) | 9,050 (macros 3,302) | 41% | +178.2 ps (slow) | +26.7 ps (fast) | 0 | 260.1 to 277.4 / 162.4 to 173.3 ps | 68.1 ps | met |
 | Pauli frame | 28,429 | 4,050 | 39% | +209.5 ps (slow) | +14.9 ps (fast) | 0 | 206.0 to 218.4 / 128.5 to 136.5 ps | 19.4 ps | met |
 | Weight table and configuration | 33,935 (4 macros) | 5,806 (macros 1,101) | 41% | +60.0 ps (slow) | +20.8 ps (fast) | 0 | 270.9 to 285.8 / 163.3 to 172.9 ps | 30.3 ps | met |
 | Power and deadline controller | 22,378 | 3,023 | 41% | +52.2 ps (slow) | +16.0 ps (fast) | 0 | 178.6 to 190.1 / 111.3 to 118.1 ps | 16.8 ps | met |
@@ -188,7 +188,7 @@ of its inputs from the predecoder used up the flow's 20 ps (R8-5). Its detailed 
 min with four threads beside a testbench build and `make synth`, with a resident peak of 23.5 GB
 and 6.5 GB more in swap at one reading, on a machine of 23 GiB with 24 GiB of swap. It needs a
 machine of its own with swap or more memory.
-The window manager's router took 2 h 44 min and 14.8 GB, the weight unit's 1 h 24 min and 11.4 GB
+The window manager's router took 1 h 31 min and 14.3 GB, the weight unit's 1 h 24 min and 11.4 GB
 and the Pauli frame's 1 h 13 min and 9.3 GB, each with three threads. Each unit ran as its own
 `make pnr PNR_UNITS=...` in its own clone, so the gate-level and power steps at the end of each
 call stopped for want of a netlist, and they were run from the `make synth` of commit 69e38a2
@@ -217,22 +217,24 @@ and the switching part counts pin capacitance only. The clock-gated units' share
 and macro behind a clock gate, the gates and the logic that feeds only those endpoints. Nearly all
 of both totals is the fake macros' own figures (known issues).
 
-Cells and area per unit from `make synth` on commit 69e38a2 (units mapped again with their hierarchy
+Cells and area per unit from `make synth` on commit 4b51701 (units mapped again with their hierarchy
 kept):
 
 | Unit | Cells | Area (µm²) |
 | --- | --- | --- |
-| Decode lane 0 (with predecoder 18,297, backend 33,783: engine unit 15,307, peel unit 17,307, commit unit 1,169) | 52,086 | 24,416 |
-| Window manager | 35,832 | 8,806 |
-| Weight table and configuration | 29,203 | 5,547 |
-| Pauli frame | 22,715 | 3,562 |
-| Ingress | 22,288 | 3,809 |
-| Power and deadline controller | 19,700 | 2,594 |
-| Host registers and statistics | 6,129 | 1,001 |
-| Defect compressor | 1,807 | 273 |
+| Decode lane 0 (with predecoder 18,478, backend 33,895: engine unit 15,363, peel unit 17,363, commit unit 1,169) | 52,379 | 24,442 |
+| Window manager | 35,798 | 8,810 |
+| Weight table and configuration | 29,662 | 5,593 |
+| Pauli frame | 22,717 | 3,557 |
+| Ingress | 22,183 | 3,796 |
+| Power and deadline controller | 20,513 | 2,645 |
+| Host registers and statistics | 6,124 | 1,003 |
+| Defect compressor | 1,804 | 267 |
 
 The power controller grew from 11,944 cells with the close-order list of R8-13. Lane 1 is within 2%
-of lane 0. The sums differ a little from the flat netlist.
+of lane 0. The sums differ a little from the flat netlist. Units whose RTL did not change between
+commits 69e38a2 and 4b51701 came out of the two runs up to 4% apart (the power controller 19,700
+and 20,513 cells), which we have not looked into.
 
 ## Known issues
 
@@ -286,6 +288,10 @@ The rest of the list is here.
   300 cycles before the closing one and fewer than 8 windows are held. A fast close after a shorter
   quiet span is judged slow, so a disable written 3 or 4 cycles before that later cycle would be
   predicted wrongly. No test places one there.
+- The reference model takes a round that arrives behind a disable too late to hold it (a round past
+  the hold) before it judges the round order, so for a late or duplicate round there it counts the
+  round's detection events and outside bits, while the block drops such a packet at the write side
+  and counts it only as a dropped packet. No test sends one.
 - The power figures come from the netlist before placement (gate-level paragraph above). A figure
   with the clock trees and wire parasitics needs a routed layout of the whole design, which
   `make pnr` does not make, so the power of the laid-out chip is not known.
