@@ -677,10 +677,10 @@ R13-1.
        SDC, and the reset terms that made several readies pass through were moved out of the units.
        Open. The lane backend's pass-through paths (its engine wake and the readies it passes to
        the predecoder) meet setup in its routed layout, and so do the predecoder's. The ingress
-       fails. Its ``o_basis_taken`` comes out of the round choice through about 1,600 ps of logic,
-       also from ``i_cfg_change``, and misses by 926.8 ps at the slow corner on the SDC of R12-1.
-       It must be registered, which moves the cycle in which a start clears the basis, and the
-       ingress laid out again.
+       fails. Its ``o_basis_taken`` comes out of the round choice through about 1,670 ps of logic,
+       also from ``i_cfg_change``, and misses by 461.5 ps at the slow corner on the SDC of R12-1,
+       with the queue ages compared in parallel. It must be registered, which moves the cycle in
+       which a start clears the basis, and the ingress laid out again.
      - Port timing of every unit before placement against the SDC (not a make target), and
        ``make pnr`` of ``rk_lane_backend``, ``rk_predecoder``, ``rk_defect_compressor``,
        ``rk_host_regs`` and ``rk_ingress`` on this SDC

@@ -94,7 +94,7 @@ not been made again on the present RTL.
 | Predecoder adds no logical failure, same errors on and off | none added | none added: 320 of 320 runs pass (d = 7 and 9 at p = 0.5% and 0.1%, 40 seeds each, one patch per run with and without the predecoder). Over 1,920 paired stream ends 0 added, 0 removed, failures with and without 39 and 39, 10 and 10, 13 and 13, 1 and 1. Left out are 96 stream ends with a residual syndrome, 1 with a failed window and 2 with a discard. Seed 26 at d = 9, p = 0.5% with the predecoder failed two X windows in a row past the bound (counts 1,272 and 1,268 against 1,265 and 1,258) and resynchronised, and the new stream matched the model. Same figures as on the lane before the budget change | `make predecoder-compare` |
 | Same, on the reference model alone, also counting windows that decode differently | none added | 1,920 stream ends, 0 added, 0 removed, the same failure counts, no window decoded differently | `make predecoder-compare COMPARE_MODEL=1` |
 | Predecoder throughput, heavy d = 15 windows (p = 0.3%) | <= 2 cycles per defect | 1.68 (X), 1.62 (Z) | `make run-tb_predecoder` |
-| Logical failures per round at p = 0.1%, d = 5, 7, 9 | falling with d, RTL equal to the model | memory experiments in a prepared basis, half X and half Z: 1.3e-6, 3.6e-8 and 0 (95% intervals 8.9e-7 to 2.0e-6, 3.9e-9 to 5.9e-7 and 0 to 8.7e-6), RTL equal to the model in every stratum and basis, predecoder off, 375,500 experiments in 88 minutes at 6 jobs on commit 2b0ca0d. The lanes, the predecoder and the window manager are unchanged since, while the ingress, the weight unit, the power controller, the Pauli frame, the host registers and the top have changed for the port budgets, and the run has not been made again. The point rates fall with d. The intervals of d = 5 and 7 do not overlap, those of d = 5 and 9 and of d = 7 and 9 overlap. The rates rest on the decoder's guarantee of (d - 1)/2 faults, now including the prepared type's first window, and no experiment broke it. Flips of the measured type are reported beside the rate (verification document, Threshold run) | `make threshold` |
+| Logical failures per round at p = 0.1%, d = 5, 7, 9 | falling with d, RTL equal to the model | memory experiments in a prepared basis, half X and half Z: 1.3e-6, 3.6e-8 and 0 (95% intervals 8.9e-7 to 2.0e-6, 3.9e-9 to 5.9e-7 and 0 to 8.7e-6), RTL equal to the model in every stratum and basis, predecoder off, 375,500 experiments in 88 minutes at 6 jobs on commit 2b0ca0d. The lanes and the predecoder are unchanged since, while the ingress, the weight unit, the power controller, the Pauli frame, the host registers and the top have changed for the port budgets, the ingress, the window manager and the top for the lost-round count, and the run has not been made again. The point rates fall with d. The intervals of d = 5 and 7 do not overlap, those of d = 5 and 9 and of d = 7 and 9 overlap. The rates rest on the decoder's guarantee of (d - 1)/2 faults, now including the prepared type's first window, and no experiment broke it. Flips of the measured type are reported beside the rate (verification document, Threshold run) | `make threshold` |
 | Lane window time at d = 15, p = 0.1%, mean | <= 150 cycles | 181 (X), 182 (Z), in the CI run of the paragraph below | `make run-tb_lane_targets` |
 | Lane window time, 99.9th percentile | <= 340 cycles | 429 (X), 460 (Z), same run | `make run-tb_lane_targets` |
 | Line and branch coverage of the shipped RTL | >= 90% each | 99.0% of lines (3,262 of 3,295), 96.5% of branches (5,243 of 5,434), in the CI run of the paragraph below. Every file is above 90% but `rk_engine_ports`, `rk_host_stats` (86.7% of branches) and `rk_host_regs` (86.1% of branches) (see known issues) | `make coverage` |
@@ -108,7 +108,7 @@ not been made again on the present RTL.
 | Top-level tests on the netlist (Verilator), self-checking against the model | pass | `gap_late_short` passes (31,473 cycles, both lanes, the predecoder, egress stalls and a logical readout, 217 s with its dump), `four_patch_d15` passes (60,134 cycles, four d = 15 patches at p = 0.1%, 72 windows, p99.9 latency 495 cycles, engine duty 9.6% (X) and 10.4% (Z), 417 s with its dump), netlist build 4,012 s and 5.3 GB beside two layouts, netlist of commit 69e38a2 | `make gls-top`, `make power-quiet` |
 | Power at the slow corner before placement, `gap_late_short` on the netlist, 31,475 cycles | | 36.57 mW (internal 17.56, switching 0.20, leakage 18.80), macros 33.79 mW (92.4%), clock-gated units 35.26 mW (96.4%), logic shared with free-running flops 0.004 mW, netlist of commit 69e38a2 | `make power` |
 | Quiet-chip power, same corner, four d = 15 patches at p = 0.1% (`four_patch_d15`), 60,136 cycles | | 48.52 mW (internal 29.36, switching 0.37, leakage 18.78), macros 45.20 mW (93.2%), clock-gated units 47.22 mW (97.3%), logic shared with free-running flops 0.004 mW, netlist of commit 69e38a2 | `make power-quiet` |
-| Unit layouts on the current SDC | routed, no DRC, slack >= 0 | every unit routed on the SDC with the block-port routes (R12-1) with no DRC violation. Eight of nine meet setup and hold at both corners, and the ingress misses setup on `o_basis_taken` by 926.8 ps (known issues) | `make pnr` |
+| Unit layouts on the current SDC | routed, no DRC, slack >= 0 | every unit routed on the SDC with the block-port routes (R12-1) with no DRC violation. Eight of nine meet setup and hold at both corners, and the ingress misses setup on `o_basis_taken` by 461.5 ps at the slow corner (known issues) | `make pnr` |
 
 The lint, test, coverage, residual, formal and planted-fault figures come from one `.ci/run` on a
 clean clone of commit b9f56b2, with an empty HOME, `TOP_JOBS=4` (half the default, to leave memory
@@ -163,9 +163,10 @@ of the design and the route terms are 0.
 Every unit was laid out on the SDC with the block-port routes of R12-1 and `syn/flow/config.mk` as
 committed, each from RTL that the unit still has: the defect compressor, the local predecoder and
 the lane backend at commit 60721cb, the host registers and the power controller at commit b1856a7,
-the ingress at commit c0015ce, the window manager at commit 688578f, and the Pauli frame and the
-weight unit at commit 69e38a2. `make pnr-sta` with the SDC and `sta.tcl` of commit 69e38a2 gives
-the first seven the slacks of their `make pnr`. Setup is the worse of the two corners' worst slack,
+the Pauli frame and the weight unit at commit 69e38a2, the window manager at commit 3afd1c2 and the
+ingress at commit 4b51701. The SDC and `sta.tcl` are those of commit 69e38a2 for every unit, and
+`make pnr-sta` with them gives the five units laid out before that commit the slacks of their `make
+pnr`. Setup is the worse of the two corners' worst slack,
 hold the worse of the two, both from the signoff STA of `make pnr` on the routed design with
 extracted parasitics. The reference delay is the clock arrival at the unit's reference flop at the
 slow and the fast corner, which the top must balance across units, and the spread is that of every
@@ -176,7 +177,7 @@ flop and macro clock pin of the unit at the fast corner.
 | Lane backend | 42,538 (58 macros) | 21,229 (macros 15,961) | 27% | +43.7 ps (slow) | +7.2 ps (fast) | 0 | 527.0 to 554.8 / 288.4 to 303.6 ps | 122.7 ps | met |
 | Defect compressor | 3,189 | 414 | 44% | +324.5 ps (slow) | +15.6 ps (fast) | 0 | 132.1 to 146.5 / 72.0 to 78.3 ps | 12.0 ps | met |
 | Host registers and statistics | 9,312 | 1,249 | 42% | +265.3 ps (slow) | +20.5 ps (fast) | 0 | 151.5 to 163.2 / 89.0 to 95.2 ps | 15.1 ps | met |
-| Ingress | 28,847 (1 macro) | 4,398 (macros 275) | 42% | -926.8 ps (slow) | +6.6 ps (fast) | 0 | 244.2 to 258.7 / 151.0 to 160.2 ps | 19.2 ps | setup missed on `o_basis_taken` (known issues) |
+| Ingress | 28,423 (1 macro) | 4,362 (macros 275) | 42% | -461.5 ps (slow) | +12.0 ps (fast) | 0 | 237.8 to 251.4 / 145.2 to 153.7 ps | 29.9 ps | setup missed on `o_basis_taken` (known issues) |
 | Local predecoder | 23,969 (4 macros) | 4,252 (macros 1,101) | 26% | +234.2 ps (slow) | +11.8 ps (fast) | 0 | 222.7 to 238.6 / 146.1 to 157.2 ps | 56.8 ps | met |
 | Window manager | 39,943 (12 macros) | 9,050 (macros 3,302) | 41% | +178.2 ps (slow) | +26.7 ps (fast) | 0 | 260.1 to 277.4 / 162.4 to 173.3 ps | 68.1 ps | met |
 | Pauli frame | 28,429 | 4,050 | 39% | +209.5 ps (slow) | +14.9 ps (fast) | 0 | 206.0 to 218.4 / 128.5 to 136.5 ps | 19.4 ps | met |
@@ -250,15 +251,14 @@ The rest of the list is here.
   table). What is left: the peeler's scan still spends a cycle on every visited entry, the next
   frontier is not prefetched during the fuse, and a union takes 3 cycles on the one node-RAM read port.
 - `make pnr` does not pass. Every unit has been laid out on the present SDC with the block-port
-  routes of R12-1, and every one but the ingress meets timing. The ingress, laid out on both SDCs,
-  routed each time with no DRC violation and meets hold and every register-to-register path, but
-  misses setup on `o_basis_taken`. On the present SDC it misses by 926.8 ps at the slow corner and
-  123.2 ps at the fast one (total -3,700.4 ps), and every other path of the unit meets setup with
-  45.5 ps or more.
-  The pulse comes out of the round choice through about 1,600 ps of logic, from the unit's flops and
-  from `i_cfg_change`, so the path also passes through from an input (DR-19). It must be registered
-  in the RTL, which moves the cycle in which a start clears the basis (interface specification,
-  Start basis), and the ingress laid out again. Neither has been done.
+  routes of R12-1, and every one but the ingress meets timing. The ingress routed with no DRC
+  violation and meets hold, every register-to-register path and setup at the fast corner, but misses
+  setup on `o_basis_taken` by 461.5 ps at the slow corner (total -1,820.9 ps), and every other path
+  of the unit meets setup with 68.8 ps or more. The pulse comes out of the round choice through
+  about 1,670 ps of logic from the queue heads, slot and descriptor reads, and it also passes through
+  from `i_cfg_change` (DR-19). It must be registered in the RTL, which moves the cycle in which a
+  start clears the basis (interface specification, Start basis), and the ingress laid out again.
+  Neither has been done.
 - The branch coverage of `rk_host_regs` (86.1%, 279 of 324) and `rk_host_stats` (86.7%, 26 of 30) is
   still below 90% in `make coverage`, which counts a branch once for every instance of its file, in
   the CI run of the results table. `tb_host_regs` takes every branch of both files (108 of 108 and 10
