@@ -97,27 +97,27 @@ not been made again on the present RTL.
 | Logical failures per round at p = 0.1%, d = 5, 7, 9 | falling with d, RTL equal to the model | memory experiments in a prepared basis, half X and half Z: 1.3e-6, 3.6e-8 and 0 (95% intervals 8.9e-7 to 2.0e-6, 3.9e-9 to 5.9e-7 and 0 to 8.7e-6), RTL equal to the model in every stratum and basis, predecoder off, 375,500 experiments in 88 minutes at 6 jobs on commit 2b0ca0d. The lanes and the predecoder are unchanged since, while the ingress, the weight unit, the power controller, the Pauli frame, the host registers and the top have changed for the port budgets, the ingress, the window manager and the top for the lost-round count, and the run has not been made again. The point rates fall with d. The intervals of d = 5 and 7 do not overlap, those of d = 5 and 9 and of d = 7 and 9 overlap. The rates rest on the decoder's guarantee of (d - 1)/2 faults, now including the prepared type's first window, and no experiment broke it. Flips of the measured type are reported beside the rate (verification document, Threshold run) | `make threshold` |
 | Lane window time at d = 15, p = 0.1%, mean | <= 150 cycles | 181 (X), 182 (Z), in the CI run of the paragraph below | `make run-tb_lane_targets` |
 | Lane window time, 99.9th percentile | <= 340 cycles | 429 (X), 460 (Z), same run | `make run-tb_lane_targets` |
-| Line and branch coverage of the shipped RTL | >= 90% each | 99.0% of lines (3,262 of 3,295), 96.5% of branches (5,243 of 5,434), in the CI run of the paragraph below. Every file is above 90% but `rk_engine_ports`, `rk_host_stats` (86.7% of branches) and `rk_host_regs` (86.1% of branches) (see known issues) | `make coverage` |
+| Line and branch coverage of the shipped RTL | >= 90% each | 99.0% of lines (3,267 of 3,300), 96.5% of branches (5,249 of 5,438), in the CI run of the paragraph below. Every file is above 90% but `rk_engine_ports`, `rk_host_stats` (86.7% of branches) and `rk_host_regs` (86.1% of branches) (see known issues) | `make coverage` |
 | Cover points of the test plan hit | all | 96 of 96 | `make coverage` |
 | Planted faults killed | all, at most 2 waived | 33 of 35 killed, 2 waived as equivalent (lane, row 22, and power, row 36), in the CI run of the paragraph below | `make mutants` |
 | Window order, union-find roots and merges, ingress order and drop counts, predecoder leave order and pairs | proved | every proof, cover and harness simulation passes, bounded at the depths given in `formal/README.rst` and `formal/predecoder/README.rst`, in the run of the paragraph below | `make formal` |
 | Cells and area of the full design, ASAP7 | | 263,900 cells, 73,786 µm² of which macros 38,802 µm², 141 macros, 38,157 flops, 17 clock gates, commit 4b51701 | `make synth` |
 | Setup slack at 384 MHz, slow corner, before placement | >= 0 | +188.1 ps (to `o_syn_tready`, and +212.1 ps to the AXI4-Lite readies and valids and `o_irq`), +358.5 ps between registers, and +188.1 ps with every net timed, commit 4b51701. Paths through the 60 RAM write-mask nets over the slew limit are left to the layouts, and the other 32 nets over it (RAM read addresses and a read index of the peeler's stack) stay timed | `make synth` |
 | Hold slack, fast corner, before clock-tree synthesis | >= 0 | -13.0 ps at AXI4-Lite inputs of the host registers, -2.3 ps between registers, total -3,032 ps, and -13.0 ps with every net timed, commit 4b51701 | `make synth` |
-| Control outputs of the netlist known after reset from X (Icarus) | every cycle after reset | all, in each of the 5,723 cycles checked after a 4-cycle reset, STATUS.ready at cycle 2,056, 6 windows committed, 121 s and 0.96 GB, netlist of commit 69e38a2 | `make gls-reset` |
-| Top-level tests on the netlist (Verilator), self-checking against the model | pass | `gap_late_short` passes (31,473 cycles, both lanes, the predecoder, egress stalls and a logical readout, 217 s with its dump), `four_patch_d15` passes (60,134 cycles, four d = 15 patches at p = 0.1%, 72 windows, p99.9 latency 495 cycles, engine duty 9.6% (X) and 10.4% (Z), 417 s with its dump), netlist build 4,012 s and 5.3 GB beside two layouts, netlist of commit 69e38a2 | `make gls-top`, `make power-quiet` |
-| Power at the slow corner before placement, `gap_late_short` on the netlist, 31,475 cycles | | 36.57 mW (internal 17.56, switching 0.20, leakage 18.80), macros 33.79 mW (92.4%), clock-gated units 35.26 mW (96.4%), logic shared with free-running flops 0.004 mW, netlist of commit 69e38a2 | `make power` |
-| Quiet-chip power, same corner, four d = 15 patches at p = 0.1% (`four_patch_d15`), 60,136 cycles | | 48.52 mW (internal 29.36, switching 0.37, leakage 18.78), macros 45.20 mW (93.2%), clock-gated units 47.22 mW (97.3%), logic shared with free-running flops 0.004 mW, netlist of commit 69e38a2 | `make power-quiet` |
+| Control outputs of the netlist known after reset from X (Icarus) | every cycle after reset | all, in each of the 5,723 cycles checked after a 4-cycle reset, STATUS.ready at cycle 2,056, 6 windows committed, 95 s and 0.96 GB, netlist of commit 4b51701 | `make gls-reset` |
+| Top-level tests on the netlist (Verilator), self-checking against the model | pass | `gap_late_short` passes (31,473 cycles, both lanes, the predecoder, egress stalls and a logical readout, 158 s with its dump), `four_patch_d15` passes (60,134 cycles, four d = 15 patches at p = 0.1%, 72 windows, p99.9 latency 495 cycles, engine duty 9.6% (X) and 10.4% (Z), 258 s with its dump), netlist build 3,266 s and 5.2 GB beside a layout and a CI run, netlist of commit 4b51701 | `make gls-top`, `make power-quiet` |
+| Power at the slow corner before placement, `gap_late_short` on the netlist, 31,475 cycles | | 36.59 mW (internal 17.57, switching 0.21, leakage 18.81), macros 33.79 mW (92.4%), clock-gated units 35.28 mW (96.4%), logic shared with free-running flops 0.004 mW, netlist of commit 4b51701 | `make power` |
+| Quiet-chip power, same corner, four d = 15 patches at p = 0.1% (`four_patch_d15`), 60,136 cycles | | 48.51 mW (internal 29.35, switching 0.37, leakage 18.79), macros 45.18 mW (93.1%), clock-gated units 47.21 mW (97.3%), logic shared with free-running flops 0.004 mW, netlist of commit 4b51701 | `make power-quiet` |
 | Unit layouts on the current SDC | routed, no DRC, slack >= 0 | every unit routed on the SDC with the block-port routes (R12-1) with no DRC violation. Eight of nine meet setup and hold at both corners, and the ingress misses setup on `o_basis_taken` by 461.5 ps at the slow corner (known issues) | `make pnr` |
 
 The lint, test, coverage, residual, formal and planted-fault figures come from one `.ci/run` on a
-clean clone of commit b9f56b2, with an empty HOME, `TOP_JOBS=4` (half the default, to leave memory
+clean clone of commit 870e242, with an empty HOME, `TOP_JOBS=4` (half the default, to leave memory
 for a layout's router) and the other job counts at their defaults, on the 8-core machine with the
-weight unit's last layout steps and a gate-level power run beside it for its first minutes. It
-passed in 4,340 s: lint 16 s, elab 17 s, `make test` 3,672 s (128 tests passing, `tb_lane_targets`
-and the four `first_window_*` tests failing as listed), coverage 13 s, residual 2 s and mutants
-616 s (35 run, 33 killed, rows 22 and 36 surviving as waived), with formal (679 s at 2 jobs) running
-beside lint, elab and the tests. Later commits change documents only.
+ingress's layout and the gate-level netlist build beside it. It passed in 2,984 s: lint 16 s, elab
+12 s, `make test` 2,553 s (132 tests passing, `tb_lane_targets` and the four `first_window_*` tests
+failing as listed), coverage 9 s, residual 1 s and mutants 388 s (35 run, 33 killed, rows 22 and 36
+surviving as waived), with formal (440 s at 2 jobs) running beside lint, elab and the tests. Later
+commits change documents only.
 
 The full design is over 40,000 cells, so `make pnr` lays it out unit by unit from one config and
 SDC (`syn/flow/config.mk`, `syn/constraints.sdc`), and the top is timed whole by `make synth` only.
@@ -189,10 +189,10 @@ of its inputs from the predecoder used up the flow's 20 ps (R8-5). Its detailed 
 min with four threads beside a testbench build and `make synth`, with a resident peak of 23.5 GB
 and 6.5 GB more in swap at one reading, on a machine of 23 GiB with 24 GiB of swap. It needs a
 machine of its own with swap or more memory.
-The window manager's router took 1 h 31 min and 14.3 GB, the weight unit's 1 h 24 min and 11.4 GB
+The window manager's router took 1 h 31 min and 14.3 GB, the ingress's 39 min and 9.5 GB, the weight unit's 1 h 24 min and 11.4 GB
 and the Pauli frame's 1 h 13 min and 9.3 GB, each with three threads. Each unit ran as its own
 `make pnr PNR_UNITS=...` in its own clone, so the gate-level and power steps at the end of each
-call stopped for want of a netlist, and they were run from the `make synth` of commit 69e38a2
+call stopped for want of a netlist, and they were run from the `make synth` of commit 4b51701
 instead (results table).
 
 The gate-level runs take the flattened netlist of `make synth`, of the commits that the results
