@@ -1301,7 +1301,7 @@ package rk_ref_model_pkg;
       end
     endfunction
 
-    local function int outside_bits(rk_syn_packet pkt, int d);
+    function int outside_bits(rk_syn_packet pkt, int d);
       int n = count_bits(pkt.erasures & ~qubit_mask(d));
       for (int s = 0; s < NUM_TYPES; s++)
       n += count_bits({128'b0, pkt.outcomes[s] & ~plaq_mask(s, d)});

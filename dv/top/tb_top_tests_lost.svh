@@ -35,12 +35,6 @@ function automatic rk_syn_packet lost_gap_round();
   return pkt;
 endfunction
 
-function automatic int bits_outside(rk_syn_packet pkt, int d);
-  int n = count_bits(pkt.erasures & ~qubit_mask(d));
-  for (int s = 0; s < NUM_TYPES; s++) n += count_bits({128'b0, pkt.outcomes[s] & ~plaq_mask(s, d)});
-  return n;
-endfunction
-
 // Interrupt bits of the events the model has counted since reset
 function automatic bit [7:0] irq_from_model();
   bit [7:0] bits = '0;
@@ -267,7 +261,7 @@ task automatic test_lost_past_hold_disable();
           ));
   lost_expect_flush_packets(name, frame_check, closing.accept_cycle, windows_before);
   wait_cycles(ROUND_CYCLES);
-  lost_verdict(name, defects_before, outside_before, bits_outside(gap, 3));
+  lost_verdict(name, defects_before, outside_before, model.outside_bits(gap, 3));
 endtask
 
 `RK_TEST("lost_behind_disable_d3", test_lost_behind_disable(0))
