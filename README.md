@@ -117,7 +117,8 @@ ingress's layout and the gate-level netlist build beside it. It passed in 2,984 
 12 s, `make test` 2,553 s (132 tests passing, `tb_lane_targets` and the four `first_window_*` tests
 failing as listed), coverage 9 s, residual 1 s and mutants 388 s (35 run, 33 killed, rows 22 and 36
 surviving as waived), with formal (440 s at 2 jobs) running beside lint, elab and the tests. Later
-commits change documents only.
+commits change documents, and one testbench helper that the three `lost_*` tests now take from the
+model, after which those tests, `gap_late_short` and `late_disable_d3` passed again.
 
 The full design is over 40,000 cells, so `make pnr` lays it out unit by unit from one config and
 SDC (`syn/flow/config.mk`, `syn/constraints.sdc`), and the top is timed whole by `make synth` only.
