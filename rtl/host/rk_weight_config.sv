@@ -91,6 +91,12 @@ module rk_weight_config
   assign cmd_weight = (i_wcmd.kind == WCMD_SPACE) || (i_wcmd.kind == WCMD_TIME);
   assign cmd_config = (i_wcmd.kind == WCMD_CONFIG);
 
+  // A time edge is named by its plaquette bits alone, as in the table, so L and L + 128 are one edge.
+  function automatic logic same_location(input logic time_edge, input qubit_t a, input qubit_t b);
+    return (a[STAB_W-1:0] == b[STAB_W-1:0]) &&
+        (time_edge || (a[QUBIT_W-1:STAB_W] == b[QUBIT_W-1:STAB_W]));
+  endfunction
+
   // SEAL
   logic seal_fire;
 
@@ -106,7 +112,8 @@ module rk_weight_config
           !(seal_fire && (i_seal_patch == i_wcmd.patch)) &&
           (entry_stype_r[i_wcmd.patch][e] == i_wcmd.stype) &&
           (entry_time_r[i_wcmd.patch][e] == (i_wcmd.kind == WCMD_TIME)) &&
-          (entry_location_r[i_wcmd.patch][e] == i_wcmd.location);
+          same_location((i_wcmd.kind == WCMD_TIME), entry_location_r[i_wcmd.patch][e],
+                        i_wcmd.location);
     end
 
     cmd_slot = '0;
@@ -412,6 +419,24 @@ module rk_weight_config
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Two unsealed entries of one edge that are both still to be written
+  logic open_entries_alias;
+
+  always_comb begin
+    open_entries_alias = 1'b0;
+    for (int p = 0; p < NUM_PATCHES; p++) begin
+      for (int a = 0; a < ENTRIES; a++) begin
+        for (int b = a + 1; b < ENTRIES; b++) begin
+          open_entries_alias |= entry_valid_r[p][a] && !entry_sealed_r[p][a] &&
+              !entry_stale_r[p][a] && entry_valid_r[p][b] && !entry_sealed_r[p][b] &&
+              !entry_stale_r[p][b] && (entry_stype_r[p][a] == entry_stype_r[p][b]) &&
+              (entry_time_r[p][a] == entry_time_r[p][b]) &&
+              same_location(entry_time_r[p][a], entry_location_r[p][a], entry_location_r[p][b]);
+        end
+      end
+    end
+  end
+
   a_wcmd_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_wcmd_valid));
   a_seal_known :
@@ -422,6 +447,8 @@ module rk_weight_config
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_fire |=> o_wcmd_done);
   a_error_with_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wcmd_error |-> o_wcmd_done);
+  a_one_open_entry_per_edge :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !open_entries_alias);
   a_insert_into_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       cmd_insert |-> !entry_valid_r[i_wcmd.patch][cmd_slot]);
