@@ -383,24 +383,25 @@ module tb_weight_config;
     return cmd;
   endfunction
 
+  // A time location draws bit 7 as well, and one time write in four names the edge of an open
+  // entry by its other location, so that L and L + 128 of one edge meet before a close.
   function automatic wcmd_t random_weight_command(input int patch);
     bit time_kind;
+    int stype;
+    int location;
+    int open_locations[$];
     time_kind = $urandom_range(1);
+    stype = $urandom_range(1);
+    location = $urandom_range(0, 255);
+    foreach (exp_pending[patch][n]) begin
+      if (!exp_pending[patch][n].sealed && exp_pending[patch][n].time_kind &&
+          exp_pending[patch][n].stype == stype)
+        open_locations.push_back(exp_pending[patch][n].location);
+    end
+    if (time_kind && open_locations.size() > 0 && $urandom_range(3) == 0)
+      location = open_locations[$urandom_range(0, open_locations.size()-1)] ^ 128;
     return weight_command(
-        patch,
-        $urandom_range(
-            1
-        ),
-        time_kind,
-        time_kind ? $urandom_range(
-            0, 127
-        ) : $urandom_range(
-            0, 255
-        ),
-        ($urandom_range(
-            15
-        ) == 0) ? 0 : $urandom_range(
-            1, 7)
+        patch, stype, time_kind, location, ($urandom_range(15) == 0) ? 0 : $urandom_range(1, 7)
     );
   endfunction
 
@@ -1270,6 +1271,45 @@ module tb_weight_config;
     check_tables("same edge");
   endtask
 
+  // Two writes whose locations differ only in bit 7, the second into a lower slot than the first.
+  // A sealed entry holds slot 0 while the first write takes slot 1, and the lane frees slot 0 by
+  // applying its window before the second write.
+  task automatic write_location_pair(input int patch, input int lane, input bit time_kind,
+                                     input int location, input int first_weight,
+                                     input int second_weight, input string what);
+    string name;
+    int other;
+    name  = $sformatf("%s, lane %0d", what, lane);
+    other = location ^ 128;
+    check(exp_pending[patch].size() == 0, {name, ": pending buffer empty"});
+    send_command(weight_command(patch, lane, 0, 1 * 16 + 1, 2), {name, ": sealed entry"});
+    send_seal(patch, {name, ": earlier close"});
+    send_command(weight_command(patch, lane, time_kind, location, first_weight), {name, ": first"});
+    run_apply(lane, patch, {name, ": earlier apply"});
+
+    send_command(weight_command(patch, lane, time_kind, other, second_weight), {name, ": second"});
+    send_seal(patch, {name, ": close"});
+    run_apply(lane, patch, {name, ": apply"});
+    check_tables(name);
+
+    // Both locations go back to the reset weight, so that a failure here stays out of later checks.
+    send_command(weight_command(patch, lane, time_kind, location, 2), {name, ": restore first"});
+    send_command(weight_command(patch, lane, time_kind, other, 2), {name, ": restore second"});
+    send_seal(patch, {name, ": restore close"});
+    drain_applies(patch, {name, ": drain"});
+    wait_idle(name);
+    check_tables({name, ": restored"});
+  endtask
+
+  // L and L + 128 name one time edge, so the later write holds. Rows r and r + 8 are two space edges.
+  task automatic test_location_bit7();
+    for (int lane = 0; lane < NUM_TYPES; lane++) begin
+      write_location_pair(0, lane, 1, (2 + lane) * 8 + 1, 1, 6, "time edge L then L + 128");
+      write_location_pair(0, lane, 1, 128 + (2 + lane) * 8 + 1, 3, 5, "time edge L + 128 then L");
+      write_location_pair(0, lane, 0, 2 * 16 + 3 + lane, 4, 7, "space rows r and r + 8");
+    end
+  endtask
+
   task automatic test_random(input int rounds);
     for (int n = 0; n < rounds; n++) begin
       int choice;
@@ -1456,6 +1496,7 @@ module tb_weight_config;
     test_basis_read_timing();
     test_empty_apply();
     test_same_edge_twice();
+    test_location_bit7();
     test_random(600);
     test_reset_in_traffic();
     test_random(300);
