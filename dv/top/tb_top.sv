@@ -728,6 +728,7 @@ module tb_top;
   `include "tb_top_tests_prepared_meet.svh"
   `include "tb_top_tests_flush_reference.svh"
   `include "tb_top_tests_lost.svh"
+  `include "tb_top_tests_weights.svh"
   `include "tb_top_cover.svh"
 
   initial begin : main
