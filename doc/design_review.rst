@@ -20,7 +20,7 @@ in either, added DR-15 to DR-19, and a reading of the SDC's port budgets added R
 manager for a change of distance that comes into force late added R11-1. A reading of the laid-out
 block, its block ports' budget, the timing in ``make synth`` and the top tests against the ports
 added R12-1 to R12-6. A top test of a gap packet behind the flush window of a pending disable added
-R13-1.
+R13-1. A run with two WEIGHT_CMD writes that name one time edge by two locations added R14-1.
 
 .. list-table::
    :header-rows: 1
@@ -832,3 +832,17 @@ R13-1.
      - top ``lost_behind_disable_d3``, ``lost_behind_disable_late_d3``,
        ``lost_past_hold_disable_d3``, ``stats_clear_lost_rounds``, ``tb_window_manager``, the
        ingress proof's ``a_gap_carried`` and the assertion ``a_lost_opens``
+   * - R14-1
+     - Patch 0 at d = 5. An X WEIGHT_CMD to time-edge location 1 is taken while an older entry,
+       sealed to the window before, holds the lowest pending slot. The Z lane then takes that
+       window and frees the slot, and a second write to location 129 (the same edge, bit 15
+       ignored) takes it. The pending buffer compared the locations whole, so both writes stayed
+       live, and the lane applied them lowest slot first. The earlier write held, the X weights
+       were not all equal and the predecoder escalated both defects of an isolated pair.
+     - high
+     - A time edge's pending entry is keyed by the plaquette bits that the table uses, so the later
+       write marks the earlier one stale whatever their slots. The assertion
+       ``a_one_open_entry_per_edge`` checks that no two unsealed live entries name one edge.
+     - ``tb_weight_config`` (L and L + 128 in both orders, space rows r and r + 8, random pairs),
+       top ``weight_time_alias_d5``, ``weight_time_alias_swapped_d5`` and
+       ``weight_time_alias_dense_d5``
