@@ -101,13 +101,13 @@ not been made again on the present RTL.
 | Cover points of the test plan hit | all | 96 of 96 | `make coverage` |
 | Planted faults killed | all, at most 2 waived | 33 of 35 killed, 2 waived as equivalent (lane, row 22, and power, row 36), in the CI run of the paragraph below | `make mutants` |
 | Window order, union-find roots and merges, ingress order and drop counts, predecoder leave order and pairs | proved | every proof, cover and harness simulation passes, bounded at the depths given in `formal/README.rst` and `formal/predecoder/README.rst`, in the run of the paragraph below | `make formal` |
-| Cells and area of the full design, ASAP7 | | 263,900 cells, 73,786 µm² of which macros 38,802 µm², 141 macros, 38,157 flops, 17 clock gates, commit 4b51701 | `make synth` |
-| Setup slack at 384 MHz, slow corner, before placement | >= 0 | +188.1 ps (to `o_syn_tready`, and +212.1 ps to the AXI4-Lite readies and valids and `o_irq`), +358.5 ps between registers, and +188.1 ps with every net timed, commit 4b51701. Paths through the 60 RAM write-mask nets over the slew limit are left to the layouts, and the other 32 nets over it (RAM read addresses and a read index of the peeler's stack) stay timed | `make synth` |
-| Hold slack, fast corner, before clock-tree synthesis | >= 0 | -13.0 ps at AXI4-Lite inputs of the host registers, -2.3 ps between registers, total -3,032 ps, and -13.0 ps with every net timed, commit 4b51701 | `make synth` |
-| Control outputs of the netlist known after reset from X (Icarus) | every cycle after reset | all, in each of the 5,723 cycles checked after a 4-cycle reset, STATUS.ready at cycle 2,056, 6 windows committed, 95 s and 0.96 GB, netlist of commit 4b51701 | `make gls-reset` |
-| Top-level tests on the netlist (Verilator), self-checking against the model | pass | `gap_late_short` passes (31,473 cycles, both lanes, the predecoder, egress stalls and a logical readout, 158 s with its dump), `four_patch_d15` passes (60,134 cycles, four d = 15 patches at p = 0.1%, 72 windows, p99.9 latency 495 cycles, engine duty 9.6% (X) and 10.4% (Z), 258 s with its dump), netlist build 3,266 s and 5.2 GB beside a layout and a CI run, netlist of commit 4b51701 | `make gls-top`, `make power-quiet` |
-| Power at the slow corner before placement, `gap_late_short` on the netlist, 31,475 cycles | | 36.59 mW (internal 17.57, switching 0.21, leakage 18.81), macros 33.79 mW (92.4%), clock-gated units 35.28 mW (96.4%), logic shared with free-running flops 0.004 mW, netlist of commit 4b51701 | `make power` |
-| Quiet-chip power, same corner, four d = 15 patches at p = 0.1% (`four_patch_d15`), 60,136 cycles | | 48.51 mW (internal 29.35, switching 0.37, leakage 18.79), macros 45.18 mW (93.1%), clock-gated units 47.21 mW (97.3%), logic shared with free-running flops 0.004 mW, netlist of commit 4b51701 | `make power-quiet` |
+| Cells and area of the full design, ASAP7 | | 264,073 cells, 73,833 µm² of which macros 38,802 µm², 141 macros, 38,157 flops, 17 clock gates, commit 1c8280a | `make synth` |
+| Setup slack at 384 MHz, slow corner, before placement | >= 0 | +170.3 ps (to the AXI4-Lite readies and valids and `o_frm_tvalid`, +173.5 ps to `o_irq` and +191.0 ps to `o_syn_tready`), +618.5 ps between registers, and +170.3 ps with every net timed, commit 1c8280a. Paths through the 60 RAM write-mask nets over the slew limit are left to the layouts, and the other 30 nets over it (RAM read addresses and a read index of the peeler's stack) stay timed | `make synth` |
+| Hold slack, fast corner, before clock-tree synthesis | >= 0 | -9.3 ps at AXI4-Lite inputs of the host registers, -2.3 ps between registers, total -3,006 ps, and -9.3 ps with every net timed, commit 1c8280a | `make synth` |
+| Control outputs of the netlist known after reset from X (Icarus) | every cycle after reset | all, in each of the 5,723 cycles checked after a 4-cycle reset, STATUS.ready at cycle 2,056, 6 windows committed, 92 s and 0.97 GB, netlist of commit 1c8280a | `make gls-reset` |
+| Top-level tests on the netlist (Verilator), self-checking against the model | pass | `gap_late_short` passes (31,473 cycles, both lanes, the predecoder, egress stalls and a logical readout, 182 s with its dump), `four_patch_d15` passes (60,134 cycles, four d = 15 patches at p = 0.1%, 72 windows, p99.9 latency 495 cycles, engine duty 9.6% (X) and 10.4% (Z), 398 s with its dump), netlist build 3,473 s and 5.4 GB beside a layout and testbench builds, netlist of commit 1c8280a | `make gls-top`, `make power-quiet` |
+| Power at the slow corner before placement, `gap_late_short` on the netlist, 31,475 cycles | | 36.59 mW (internal 17.57, switching 0.21, leakage 18.81), macros 33.79 mW (92.4%), clock-gated units 35.28 mW (96.4%), logic shared with free-running flops 0.004 mW, netlist of commit 1c8280a | `make power` |
+| Quiet-chip power, same corner, four d = 15 patches at p = 0.1% (`four_patch_d15`), 60,136 cycles | | 48.51 mW (internal 29.35, switching 0.37, leakage 18.79), macros 45.18 mW (93.1%), clock-gated units 47.22 mW (97.3%), logic shared with free-running flops 0.004 mW, netlist of commit 1c8280a | `make power-quiet` |
 | Unit layouts on the current SDC | routed, no DRC, slack >= 0 | every unit routed on the SDC with the block-port routes (R12-1) with no DRC violation. Eight of nine meet setup and hold at both corners, and the ingress misses setup on `o_basis_taken` by 461.5 ps at the slow corner (known issues) | `make pnr` |
 
 The lint, test, coverage, residual, formal and planted-fault figures come from one `.ci/run` on a
@@ -164,8 +164,8 @@ of the design and the route terms are 0.
 Every unit was laid out on the SDC with the block-port routes of R12-1 and `syn/flow/config.mk` as
 committed, each from RTL that the unit still has: the defect compressor, the local predecoder and
 the lane backend at commit 60721cb, the host registers and the power controller at commit b1856a7,
-the Pauli frame and the weight unit at commit 69e38a2, the window manager at commit 3afd1c2 and the
-ingress at commit 4b51701. The SDC and `sta.tcl` are those of commit 69e38a2 for every unit, and
+the Pauli frame at commit 69e38a2, the window manager at commit 3afd1c2, the ingress at commit
+4b51701 and the weight unit at commit 1c8280a. The SDC and `sta.tcl` are those of commit 69e38a2 for every unit, and
 `make pnr-sta` with them gives the five units laid out before that commit the slacks of their `make
 pnr`. Setup is the worse of the two corners' worst slack,
 hold the worse of the two, both from the signoff STA of `make pnr` on the routed design with
@@ -182,7 +182,7 @@ flop and macro clock pin of the unit at the fast corner.
 | Local predecoder | 23,969 (4 macros) | 4,252 (macros 1,101) | 26% | +234.2 ps (slow) | +11.8 ps (fast) | 0 | 222.7 to 238.6 / 146.1 to 157.2 ps | 56.8 ps | met |
 | Window manager | 39,943 (12 macros) | 9,050 (macros 3,302) | 41% | +178.2 ps (slow) | +26.7 ps (fast) | 0 | 260.1 to 277.4 / 162.4 to 173.3 ps | 68.1 ps | met |
 | Pauli frame | 28,429 | 4,050 | 39% | +209.5 ps (slow) | +14.9 ps (fast) | 0 | 206.0 to 218.4 / 128.5 to 136.5 ps | 19.4 ps | met |
-| Weight table and configuration | 33,935 (4 macros) | 5,806 (macros 1,101) | 41% | +60.0 ps (slow) | +20.8 ps (fast) | 0 | 270.9 to 285.8 / 163.3 to 172.9 ps | 30.3 ps | met |
+| Weight table and configuration | 34,288 (4 macros) | 5,829 (macros 1,101) | 42% | +67.2 ps (slow) | +8.9 ps (fast) | 0 | 246.2 to 259.8 / 152.0 to 160.5 ps | 49.3 ps | met |
 | Power and deadline controller | 22,378 | 3,023 | 41% | +52.2 ps (slow) | +16.0 ps (fast) | 0 | 178.6 to 190.1 / 111.3 to 118.1 ps | 16.8 ps | met |
 
 The lane backend takes a hold margin of 40 ps in `syn/flow/config.mk`, because the extracted wires
@@ -190,10 +190,10 @@ of its inputs from the predecoder used up the flow's 20 ps (R8-5). Its detailed 
 min with four threads beside a testbench build and `make synth`, with a resident peak of 23.5 GB
 and 6.5 GB more in swap at one reading, on a machine of 23 GiB with 24 GiB of swap. It needs a
 machine of its own with swap or more memory.
-The window manager's router took 1 h 31 min and 14.3 GB, the ingress's 39 min and 9.5 GB, the weight unit's 1 h 24 min and 11.4 GB
-and the Pauli frame's 1 h 13 min and 9.3 GB, each with three threads. Each unit ran as its own
+The window manager's router took 1 h 31 min and 14.3 GB, the ingress's 39 min and 9.5 GB and the Pauli frame's 1 h 13 min and 9.3 GB,
+each with three threads, and the weight unit's 34 min and 12.2 GB with four. Each unit ran as its own
 `make pnr PNR_UNITS=...` in its own clone, so the gate-level and power steps at the end of each
-call stopped for want of a netlist, and they were run from the `make synth` of commit 4b51701
+call stopped for want of a netlist, and they were run from the `make synth` of commit 1c8280a
 instead (results table).
 
 The gate-level runs take the flattened netlist of `make synth`, of the commits that the results
@@ -210,7 +210,7 @@ The Verilator build leaves the cell models out of the trace, so the VCD carries 
 netlist only. The installed OpenSTA's `read_vcd` takes pin names, so the power step writes the net
 of every pin from the netlist it has read and rewrites the VCD with every pin on its net's variable
 (`dv/gls/vcd_pins.py`). The activity is the netlist's own. In both dumps every one of the netlist's
-924,879 pins was annotated, and the clock period measured from the dump was the SDC period of 2,604
+940,641 pins was annotated, and the clock period measured from the dump was the SDC period of 2,604
 ps. Each dump runs from the start of the test at cycle 9 to its end, so `make power` covers cycles 9
 to 31,484 and `make power-quiet` cycles 9 to 60,145.
 
@@ -219,24 +219,26 @@ and the switching part counts pin capacitance only. The clock-gated units' share
 and macro behind a clock gate, the gates and the logic that feeds only those endpoints. Nearly all
 of both totals is the fake macros' own figures (known issues).
 
-Cells and area per unit from `make synth` on commit 4b51701 (units mapped again with their hierarchy
+Cells and area per unit from `make synth` on commit 1c8280a (units mapped again with their hierarchy
 kept):
 
 | Unit | Cells | Area (µm²) |
 | --- | --- | --- |
-| Decode lane 0 (with predecoder 18,478, backend 33,895: engine unit 15,363, peel unit 17,363, commit unit 1,169) | 52,379 | 24,442 |
-| Window manager | 35,798 | 8,810 |
-| Weight table and configuration | 29,662 | 5,593 |
+| Decode lane 0 (with predecoder 18,448, backend 33,893: engine unit 15,363, peel unit 17,361, commit unit 1,169) | 52,347 | 24,433 |
+| Window manager | 35,873 | 8,816 |
+| Weight table and configuration | 29,539 | 5,584 |
 | Pauli frame | 22,717 | 3,557 |
 | Ingress | 22,183 | 3,796 |
-| Power and deadline controller | 20,513 | 2,645 |
+| Power and deadline controller | 20,535 | 2,649 |
 | Host registers and statistics | 6,124 | 1,003 |
 | Defect compressor | 1,804 | 267 |
 
 The power controller grew from 11,944 cells with the close-order list of R8-13. Lane 1 is within 2%
 of lane 0. The sums differ a little from the flat netlist. Units whose RTL did not change between
 commits 69e38a2 and 4b51701 came out of the two runs up to 4% apart (the power controller 19,700
-and 20,513 cells), which we have not looked into.
+and 20,513 cells), which we have not looked into. The setup slack between registers likewise
+came out +358.5 ps at commit 4b51701 and +618.5 ps at commit 1c8280a, whose RTL differs in the
+weight unit alone, and we have not traced which path moved.
 
 ## Known issues
 
@@ -312,7 +314,7 @@ The rest of the list is here.
   the design, so `held_count`, `predecoder_switch`, the long run and a traced budget test fail on the
   netlist by design. The gate-level runs use `gap_late_short` and `four_patch_d15`, which have none of
   them.
-- Hold before clock-tree synthesis misses in `make synth` by 13.0 ps at AXI4-Lite inputs of the
+- Hold before clock-tree synthesis misses in `make synth` by 9.3 ps at AXI4-Lite inputs of the
   host registers and by 2.3 ps between registers (results table). The
   layouts repair hold after clock-tree synthesis, and every unit laid out on the present SDC reached
   positive hold, the lane backend with a 40 ps margin and the others with the flow's 20 ps.
