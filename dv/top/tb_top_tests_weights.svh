@@ -51,8 +51,13 @@ endtask
 
 function automatic void expect_closes(string name, int round, int closes);
   if (model.seq[0] != closes)
-    error($sformatf("%s: the model has closed %0d windows after round %0d, the case has %0d", name,
-                    model.seq[0], round, closes));
+    error($sformatf(
+          "%s: the model has closed %0d windows after round %0d, the case has %0d",
+          name,
+          model.seq[0],
+          round,
+          closes
+          ));
 endfunction
 
 // SAME EDGE BEFORE ONE CLOSE
@@ -114,14 +119,20 @@ task automatic test_weight_time_alias(bit swapped);
   close_2 = pkt.accept_cycle;
   expect_closes(name, 40, 3);
   if (model.weight_time[0][0][x_plaquette] != later_weight)
-    error($sformatf("%s: the model applies X time weight %0d to plaquette %0d, the later write gives %0d",
-                    name, model.weight_time[0][0][x_plaquette], x_plaquette, later_weight));
+    error($sformatf(
+          "%s: the model applies X time weight %0d to plaquette %0d, the later write gives %0d",
+          name,
+          model.weight_time[0][0][x_plaquette],
+          x_plaquette,
+          later_weight
+          ));
   drain();
 
   // The Z lane must still have been on window 0 when the first X write came
   if (!alias_header_at[1].exists(0) || alias_header_at[1][0] <= taken[1])
-    error($sformatf("%s: case not built, the Z lane's window 0 left before the X write at %0d",
-                    name, taken[1]));
+    error($sformatf(
+          "%s: case not built, the Z lane's window 0 left before the X write at %0d", name, taken[1]
+          ));
   $display("FIGURE %s: TLAST of rounds 30, 35, 40 at %0d, %0d, %0d", name, close_0, close_1,
            close_2);
   $display("FIGURE %s: WEIGHT_CMD %08h at %0d, %08h at %0d, %08h at %0d", name, z_reset_write,
@@ -132,8 +143,7 @@ task automatic test_weight_time_alias(bit swapped);
   read_reg(REG_CNT_ESCALATIONS_X, escalations_x);
   $display("FIGURE %s: escalations X %0d, model %0d", name, escalations_x,
            model.cnt_escalations[0]);
-  if (!swapped)
-    expect_counter(REG_CNT_ESCALATIONS_X, 0, model.cnt_escalations[0], "escalations X");
+  if (!swapped) expect_counter(REG_CNT_ESCALATIONS_X, 0, model.cnt_escalations[0], "escalations X");
   else expect_reg(REG_CNT_ESCALATIONS_X, 32'(model.cnt_escalations[0]));
 endtask
 
@@ -178,8 +188,11 @@ function automatic void check_alias_tables(int closes);
     for (int b = 0; b < 128; b++) wrong += model.weight_time[0][s][b] != alias_time[s][b];
   end
   if (wrong != 0)
-    error($sformatf("the model's tables at close %0d differ from the writes in order in %0d entries",
-                    closes, wrong));
+    error($sformatf(
+          "the model's tables at close %0d differ from the writes in order in %0d entries",
+          closes,
+          wrong
+          ));
 endfunction
 
 // Windows close in twos. The even close finds both lanes idle, and a few writes follow it that
@@ -245,8 +258,9 @@ task automatic test_weight_time_alias_dense();
     // Both lanes take the odd window, freeing the slots sealed to it
     for (int s = 0; s < NUM_TYPES; s++) begin
       wait_lane_header(s, odd_seq, header);
-      if (alias_header_at[s].exists((odd_seq - 1) & 255) &&
-          alias_header_at[s][(odd_seq-1)&255] > first_done)
+      if (alias_header_at[s].exists(
+              (odd_seq - 1) & 255
+          ) && alias_header_at[s][(odd_seq-1)&255] > first_done)
         spread = 1;
     end
 
@@ -270,8 +284,9 @@ task automatic test_weight_time_alias_dense();
   send_and_wait(plant_round(0, 1));
   drain();
 
-  $display("FIGURE %0d pairs in %0d periods, %0d of them with a lane still on the even window at the first write",
-           pairs_written, periods, pairs_spread);
+  $display(
+      "FIGURE %0d pairs in %0d periods, %0d of them with a lane still on the even window at the first write",
+      pairs_written, periods, pairs_spread);
   if (pairs_spread == 0) error("case not built, no lane was busy at the first write of a pair");
 endtask
 
