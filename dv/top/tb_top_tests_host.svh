@@ -513,6 +513,7 @@ localparam int OFFSET_AFTER_HEADER = 100_000;
 // First words of update packets, for writes placed after a window's packet has started
 int header_patch[$];
 int header_seq[$];
+int header_lane[$];
 longint header_cycle[$];
 
 initial begin : header_monitor
@@ -528,10 +529,12 @@ initial begin : header_monitor
       if (!inside_packet) begin
         header_patch.push_back(frm_tdata[25:24]);
         header_seq.push_back(frm_tdata[23:16]);
+        header_lane.push_back(frm_tdata[26]);
         header_cycle.push_back(cycle);
         if (header_cycle.size() > 64) begin
           void'(header_patch.pop_front());
           void'(header_seq.pop_front());
+          void'(header_lane.pop_front());
           void'(header_cycle.pop_front());
         end
       end
@@ -540,9 +543,11 @@ initial begin : header_monitor
   end
 end
 
-function automatic longint first_header_after(int p, int seq, longint since);
+// Either lane's header, or that of one lane when lane is 0 (X) or 1 (Z)
+function automatic longint first_header_after(int p, int seq, longint since, int lane = -1);
   foreach (header_cycle[k])
-  if (header_patch[k] == p && header_seq[k] == seq && header_cycle[k] >= since)
+  if (header_patch[k] == p && header_seq[k] == seq && header_cycle[k] >= since &&
+      (lane < 0 || header_lane[k] == lane))
     return header_cycle[k];
   return -1;
 endfunction

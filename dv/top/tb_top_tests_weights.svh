@@ -3,36 +3,14 @@
 localparam int ALIAS_DISTANCE = 5;
 localparam int ALIAS_WRITE_DELAY = 150;  // cycles from a closing TLAST to the next writes
 
-// Header handshake of every update packet of patch 0, by lane and window
-longint alias_header_at[NUM_TYPES][int];
-
-initial begin : alias_header_monitor
-  bit inside_packet = 0;
-  forever begin
-    @(negedge clk);
-    sample_point();
-    if (!rst_n) begin
-      inside_packet = 0;
-      for (int s = 0; s < NUM_TYPES; s++) alias_header_at[s].delete();
-      continue;
-    end
-    if (frm_tvalid && frm_tready) begin
-      if (!inside_packet && frm_tdata[25:24] == 2'd0)
-        alias_header_at[frm_tdata[26]][int'(frm_tdata[23:16])] = cycle;
-      inside_packet = !frm_tlast;
-    end
-  end
-end
-
-task automatic wait_lane_header(int s, int seq, output longint at, input int limit = 40_000);
+// Header of the update packet of patch 0's window seq in lane s, at or after cycle since
+task automatic wait_lane_header(int s, int seq, longint since, output longint at,
+                                input int limit = 40_000);
   for (int k = 0; k < limit; k++) begin
-    if (alias_header_at[s].exists(seq)) begin
-      at = alias_header_at[s][seq];
-      return;
-    end
+    at = first_header_after(0, seq, since, s);
+    if (at >= 0) return;
     @(negedge clk);
   end
-  at = -1;
   error($sformatf("no update packet of patch 0 lane %0d window %0d", s, seq));
 endtask
 
@@ -81,6 +59,7 @@ task automatic test_weight_time_alias(bit swapped);
   longint close_0;
   longint close_1;
   longint close_2;
+  longint header_z0;
   longint header_z1;
   longint taken[3];
   bit [31:0] escalations_x;
@@ -110,7 +89,7 @@ task automatic test_weight_time_alias(bit swapped);
 
   // Two names of one X time edge, with the Z lane taking window 1 between them
   axil_write_at(REG_WEIGHT_CMD, first_write, close_1 + ALIAS_WRITE_DELAY, taken[1], 1);
-  wait_lane_header(1, 1, header_z1);
+  wait_lane_header(1, 1, close_1, header_z1);
   if (header_z1 < 0) return;
   axil_write_at(REG_WEIGHT_CMD, second_write, header_z1 + 11, taken[2], 1);
 
@@ -129,7 +108,8 @@ task automatic test_weight_time_alias(bit swapped);
   drain();
 
   // The Z lane must still have been on window 0 when the first X write came
-  if (!alias_header_at[1].exists(0) || alias_header_at[1][0] <= taken[1])
+  header_z0 = first_header_after(0, 0, close_0, 1);
+  if (header_z0 < 0 || header_z0 <= taken[1])
     error($sformatf(
           "%s: case not built, the Z lane's window 0 left before the X write at %0d", name, taken[1]
           ));
@@ -137,8 +117,8 @@ task automatic test_weight_time_alias(bit swapped);
            close_2);
   $display("FIGURE %s: WEIGHT_CMD %08h at %0d, %08h at %0d, %08h at %0d", name, z_reset_write,
            taken[0], first_write, taken[1], second_write, taken[2]);
-  $display("FIGURE %s: Z lane headers of windows 0 and 1 at %0d and %0d", name,
-           alias_header_at[1].exists(0) ? alias_header_at[1][0] : -1, header_z1);
+  $display("FIGURE %s: Z lane headers of windows 0 and 1 at %0d and %0d", name, header_z0,
+           header_z1);
 
   read_reg(REG_CNT_ESCALATIONS_X, escalations_x);
   $display("FIGURE %s: escalations X %0d, model %0d", name, escalations_x,
@@ -257,11 +237,8 @@ task automatic test_weight_time_alias_dense();
 
     // Both lanes take the odd window, freeing the slots sealed to it
     for (int s = 0; s < NUM_TYPES; s++) begin
-      wait_lane_header(s, odd_seq, header);
-      if (alias_header_at[s].exists(
-              (odd_seq - 1) & 255
-          ) && alias_header_at[s][(odd_seq-1)&255] > first_done)
-        spread = 1;
+      wait_lane_header(s, odd_seq, closing.accept_cycle, header);
+      if (first_header_after(0, (odd_seq - 1) & 255, first_done + 1, s) >= 0) spread = 1;
     end
 
     // Second write of each pair under the other name
