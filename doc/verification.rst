@@ -350,6 +350,17 @@ runs in ``make test``. The figures are given under Threshold run below.
      - LOGICAL_RESP read from H + 1 of a request until its response, each time after a response
        with valid, result, invalid and expired set. Every read that returns busy must return 0 in
        bits [3:0]
+   * - ``weight_time_alias_d5``, ``weight_time_alias_swapped_d5``
+     - two WEIGHT_CMD writes of one X time edge before one close at d = 5, named as location 1
+       and 129 in either order. The Z lane is held on an earlier window by dense Z rounds, so the
+       second write takes a lower pending slot than the first once that lane frees a slot. The
+       later write must hold, so every X weight is 2 again, the predecoder resolves an isolated X
+       measurement error and the X escalations counter reads the model's 0
+   * - ``weight_time_alias_dense_d5``
+     - 24 periods of two closes at d = 5 with both lanes busy, each with two or three pairs of
+       writes that name one time edge as L and L + 128 under random weights, and a space-edge write
+       between the two names. Every window must match the model, and the model's tables must follow
+       the writes in order
    * - ``first_window_x3_d7``, ``first_window_z3_d7``, ``first_window_min_d5``,
        ``first_window_min_d9``
      - the first-round fault sets of Threshold run below, each in one stream after a quiet reference

@@ -97,7 +97,7 @@ not been made again on the present RTL.
 | Logical failures per round at p = 0.1%, d = 5, 7, 9 | falling with d, RTL equal to the model | memory experiments in a prepared basis, half X and half Z: 1.3e-6, 3.6e-8 and 0 (95% intervals 8.9e-7 to 2.0e-6, 3.9e-9 to 5.9e-7 and 0 to 8.7e-6), RTL equal to the model in every stratum and basis, predecoder off, 375,500 experiments in 88 minutes at 6 jobs on commit 2b0ca0d. The lanes and the predecoder are unchanged since, while the ingress, the weight unit, the power controller, the Pauli frame, the host registers and the top have changed for the port budgets, the ingress, the window manager and the top for the lost-round count, and the run has not been made again. The point rates fall with d. The intervals of d = 5 and 7 do not overlap, those of d = 5 and 9 and of d = 7 and 9 overlap. The rates rest on the decoder's guarantee of (d - 1)/2 faults, now including the prepared type's first window, and no experiment broke it. Flips of the measured type are reported beside the rate (verification document, Threshold run) | `make threshold` |
 | Lane window time at d = 15, p = 0.1%, mean | <= 150 cycles | 181 (X), 182 (Z), in the CI run of the paragraph below | `make run-tb_lane_targets` |
 | Lane window time, 99.9th percentile | <= 340 cycles | 429 (X), 460 (Z), same run | `make run-tb_lane_targets` |
-| Line and branch coverage of the shipped RTL | >= 90% each | 99.0% of lines (3,267 of 3,300), 96.5% of branches (5,249 of 5,438), in the CI run of the paragraph below. Every file is above 90% but `rk_engine_ports`, `rk_host_stats` (86.7% of branches) and `rk_host_regs` (86.1% of branches) (see known issues) | `make coverage` |
+| Line and branch coverage of the shipped RTL | >= 90% each | 99.0% of lines (3,269 of 3,302), 96.5% of branches (5,249 of 5,438), in the CI run of the paragraph below. Every file is above 90% but `rk_engine_ports`, `rk_host_stats` (86.7% of branches) and `rk_host_regs` (86.1% of branches) (see known issues) | `make coverage` |
 | Cover points of the test plan hit | all | 96 of 96 | `make coverage` |
 | Planted faults killed | all, at most 2 waived | 33 of 35 killed, 2 waived as equivalent (lane, row 22, and power, row 36), in the CI run of the paragraph below | `make mutants` |
 | Window order, union-find roots and merges, ingress order and drop counts, predecoder leave order and pairs | proved | every proof, cover and harness simulation passes, bounded at the depths given in `formal/README.rst` and `formal/predecoder/README.rst`, in the run of the paragraph below | `make formal` |
@@ -111,14 +111,13 @@ not been made again on the present RTL.
 | Unit layouts on the current SDC | routed, no DRC, slack >= 0 | every unit routed on the SDC with the block-port routes (R12-1) with no DRC violation. Eight of nine meet setup and hold at both corners, and the ingress misses setup on `o_basis_taken` by 461.5 ps at the slow corner (known issues) | `make pnr` |
 
 The lint, test, coverage, residual, formal and planted-fault figures come from one `.ci/run` on a
-clean clone of commit 870e242, with an empty HOME, `TOP_JOBS=4` (half the default, to leave memory
-for a layout's router) and the other job counts at their defaults, on the 8-core machine with the
-ingress's layout and the gate-level netlist build beside it. It passed in 2,984 s: lint 16 s, elab
-12 s, `make test` 2,553 s (132 tests passing, `tb_lane_targets` and the four `first_window_*` tests
-failing as listed), coverage 9 s, residual 1 s and mutants 388 s (35 run, 33 killed, rows 22 and 36
-surviving as waived), with formal (440 s at 2 jobs) running beside lint, elab and the tests. Later
-commits change documents, and one testbench helper that the three `lost_*` tests now take from the
-model, after which those tests, `gap_late_short` and `late_disable_d3` passed again.
+clean clone of commit 8746376, with an empty HOME, `TOP_JOBS=4` (half the default, to leave memory
+for other builds) and the other job counts at their defaults, on the 8-core machine with a
+testbench build beside it. It passed in 2,478 s: lint 8 s, elab 8 s, `make test` 2,098 s (135
+tests passing, `tb_lane_targets` and the four `first_window_*` tests failing as listed), coverage
+6 s, residual 1 s and mutants 355 s (35 run, 33 killed, rows 22 and 36 surviving as waived), with
+formal (258 s at 2 jobs) running beside lint, elab and the tests. Later commits change documents
+only.
 
 The full design is over 40,000 cells, so `make pnr` lays it out unit by unit from one config and
 SDC (`syn/flow/config.mk`, `syn/constraints.sdc`), and the top is timed whole by `make synth` only.
