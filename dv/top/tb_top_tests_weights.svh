@@ -14,12 +14,6 @@ task automatic wait_lane_header(int s, int seq, longint since, output longint at
   error($sformatf("no update packet of patch 0 lane %0d window %0d", s, seq));
 endtask
 
-function automatic stab_bits_t half_of_plaquettes(int s, int d);
-  stab_bits_t picked = '0;
-  for (int b = 0; b < 128; b++) if (plaq_exists(s, d, b)) picked[b] = test_rng.below(2);
-  return picked;
-endfunction
-
 task automatic alias_round(int round, bit final_round, output rk_syn_packet pkt);
   pkt = plant_round(0, final_round);
   if (pkt.round != 16'(round))
@@ -71,7 +65,7 @@ task automatic test_weight_time_alias(bit swapped);
   plants[0].set_distance(d);
 
   // Plant: dense Z rounds 21 to 35, X plaquette 41 flipped in round 33
-  for (int r = 21; r <= 35; r++) plants[0].inject_meas[1][r] = half_of_plaquettes(1, d);
+  for (int r = 21; r <= 35; r++) plants[0].inject_meas[1][r] = random_outcomes(test_rng, 1, d);
   plants[0].inject_meas[0][33] = 128'(1) << stab(5, 3);
   plants[0].round = 20;
 
@@ -145,9 +139,13 @@ function automatic int random_plaquette(int s, int d);
   return index;
 endfunction
 
+task automatic random_space_write(int s, int d);
+  alias_write(s, 0, qubit(test_rng.below(d), test_rng.below(d)), 1 + test_rng.below(7));
+endtask
+
 task automatic random_alias_write(int s, int d);
   if (test_rng.below(2) != 0) alias_write(s, 1, random_plaquette(s, d), 1 + test_rng.below(7));
-  else alias_write(s, 0, qubit(test_rng.below(d), test_rng.below(d)), 1 + test_rng.below(7));
+  else random_space_write(s, d);
 endtask
 
 // Back-to-back rounds with about half of every type's outcomes set, up to the next close
@@ -231,8 +229,7 @@ task automatic test_weight_time_alias_dense();
       pair_location.push_back(location);
       pair_weight.push_back(weight);
     end
-    alias_write(test_rng.below(2), 0, qubit(test_rng.below(d), test_rng.below(d)),
-                1 + test_rng.below(7));
+    random_space_write(test_rng.below(2), d);
     first_done = cycle;
 
     // Both lanes take the odd window, freeing the slots sealed to it
@@ -245,9 +242,7 @@ task automatic test_weight_time_alias_dense();
     for (int k = 0; k < pairs; k++) begin
       int weight = 1 + test_rng.below(6);
       if (weight >= pair_weight[k]) weight++;
-      if (k == 1 && test_rng.below(2) != 0)
-        alias_write(test_rng.below(2), 0, qubit(test_rng.below(d), test_rng.below(d)),
-                    1 + test_rng.below(7));
+      if (k == 1 && test_rng.below(2) != 0) random_space_write(test_rng.below(2), d);
       alias_write(pair_type[k], 1, pair_location[k] ^ 128, weight);
     end
     dense_to_close(closing);
