@@ -116,8 +116,9 @@ for other builds) and the other job counts at their defaults, on the 8-core mach
 testbench build beside it. It passed in 2,478 s: lint 8 s, elab 8 s, `make test` 2,098 s (135
 tests passing, `tb_lane_targets` and the four `first_window_*` tests failing as listed), coverage
 6 s, residual 1 s and mutants 355 s (35 run, 33 killed, rows 22 and 36 surviving as waived), with
-formal (258 s at 2 jobs) running beside lint, elab and the tests. Later commits change documents
-only.
+formal (258 s at 2 jobs) running beside lint, elab and the tests. Later commits change documents,
+and the stimulus helpers of the three `weight_time_alias_*` tests, after which those three tests
+passed again.
 
 The full design is over 40,000 cells, so `make pnr` lays it out unit by unit from one config and
 SDC (`syn/flow/config.mk`, `syn/constraints.sdc`), and the top is timed whole by `make synth` only.
