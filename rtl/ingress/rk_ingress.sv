@@ -421,13 +421,35 @@ module rk_ingress
       head_prepared[TYPE_X] = (i_active_cfg[head_patch].basis == BASIS_X);
       head_prepared[TYPE_Z] = (i_active_cfg[head_patch].basis == BASIS_Z);
     end
+  end
+
+  // Basis taken
+  // Every queue head is judged in parallel with the pick, because the picked descriptor comes too
+  // late for a port. A queue holds only its own patch's slots, so its head stands for head_patch.
+  logic [NUM_PATCHES-1:0] queue_first;
+  logic [NUM_PATCHES-1:0] queue_takes_basis;
+  logic first_beat_room;
+
+  always_comb begin
     for (int p = 0; p < NUM_PATCHES; p++) begin
-      o_basis_taken[p] = issue_first_beat && (head_patch == patch_t'(p)) && (|head_prepared);
+      queue_first[p] = desc_r[queue_slot[p]].header.first;
+      queue_takes_basis[p] = enabled[p] && !(skip_r[p] && !queue_first[p]) &&
+          (queue_first[p] || restart[p]) && !desc_r[queue_slot[p]].header.gap &&
+          ((i_active_cfg[p].basis == BASIS_X) || (i_active_cfg[p].basis == BASIS_Z));
+    end
+  end
+
+  assign first_beat_room = (issue_beat_r == '0) && (|queue_ready) &&
+      (in_flight_r != OUT_COUNT_W'(OUT_DEPTH));
+
+  always_comb begin
+    for (int p = 0; p < NUM_PATCHES; p++) begin
+      o_basis_taken[p] = first_beat_room && (pick_patch == patch_t'(p)) && queue_takes_basis[p];
     end
   end
 
   assign issue_reference = (issue_beat_r == '0) ? head_reference : round_reference_r;
-  assign issue_prepared = (issue_beat_r == '0) ? head_prepared : round_prepared_r;
+  assign issue_prepared  = (issue_beat_r == '0) ? head_prepared : round_prepared_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -773,9 +795,18 @@ module rk_ingress
   a_hold_passes_others :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (issue_beat_r == '0) && (|queue_ready) |-> head_valid && !queue_held[head_patch]);
-  a_pick_one_patch :
+  for (genvar p = 0; p < NUM_PATCHES; p++) begin : g_assert_queue
+    a_queue_own_patch :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (queue_count_r[p] != '0) |-> desc_r[queue_slot[p]].header.patch == patch_t'(p));
+  end
+  a_basis_taken_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      $onehot0(pick_onehot) && ((|pick_onehot) == (|queue_ready)));
+      o_basis_taken == (NUM_PATCHES'(issue_first_beat && (|head_prepared)) << head_patch));
+  a_pick_one_patch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      pick_onehot
+  ) && ((|pick_onehot) == (|queue_ready)));
   a_no_commit_when_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       commit |-> (slot_count_r != SLOT_COUNT_W'(NUM_SLOTS)) || release_slot);
