@@ -346,16 +346,14 @@ module rk_ingress
   // held for more commits than the age counter spans only loses its place.
   logic [NUM_PATCHES-1:0] queue_held;
   logic [NUM_PATCHES-1:0] queue_ready;
-  logic [NUM_PATCHES-1:0][SLOT_W-1:0] queue_slot;
-  logic [NUM_PATCHES-1:0][ARRIVAL_W-1:0] queue_age;
+  logic [NUM_PATCHES-1:0][SLOT_W-1:0] queue_slot_r;  // head slot of each queue
+  logic [NUM_PATCHES-1:0][ARRIVAL_W-1:0] queue_age_r;  // commits since the head slot's commit
   logic [NUM_PATCHES-1:0] pick_onehot;
   patch_t pick_patch;
   logic [SLOT_W-1:0] head_slot;
 
   always_comb begin
     for (int p = 0; p < NUM_PATCHES; p++) begin
-      queue_slot[p]  = queue_r[p][queue_head_r[p]];
-      queue_age[p]   = arrival_next_r - arrival_r[queue_slot[p]];
       queue_held[p]  = i_cfg_change[p] && (passed_r[p] != '0);
       queue_ready[p] = (queue_count_r[p] != '0) && !queue_held[p];
     end
@@ -365,8 +363,8 @@ module rk_ingress
     for (int p = 0; p < NUM_PATCHES; p++) begin
       pick_onehot[p] = queue_ready[p];
       for (int q = 0; q < NUM_PATCHES; q++) begin
-        if (q < p) pick_onehot[p] &= !(queue_ready[q] && (queue_age[q] >= queue_age[p]));
-        if (q > p) pick_onehot[p] &= !(queue_ready[q] && (queue_age[q] > queue_age[p]));
+        if (q < p) pick_onehot[p] &= !(queue_ready[q] && (queue_age_r[q] >= queue_age_r[p]));
+        if (q > p) pick_onehot[p] &= !(queue_ready[q] && (queue_age_r[q] > queue_age_r[p]));
       end
     end
     pick_patch = '0;
@@ -375,7 +373,7 @@ module rk_ingress
     end
   end
 
-  assign head_slot = (issue_beat_r == '0) ? queue_slot[pick_patch] : rd_slot_r;
+  assign head_slot = (issue_beat_r == '0) ? queue_slot_r[pick_patch] : rd_slot_r;
   assign head_desc = desc_r[head_slot];
   assign head_patch = head_desc.header.patch;
   assign head_first = head_desc.header.first;
@@ -432,9 +430,9 @@ module rk_ingress
 
   always_comb begin
     for (int p = 0; p < NUM_PATCHES; p++) begin
-      queue_first[p] = desc_r[queue_slot[p]].header.first;
+      queue_first[p] = desc_r[queue_slot_r[p]].header.first;
       queue_takes_basis[p] = enabled[p] && !(skip_r[p] && !queue_first[p]) &&
-          (queue_first[p] || restart[p]) && !desc_r[queue_slot[p]].header.gap &&
+          (queue_first[p] || restart[p]) && !desc_r[queue_slot_r[p]].header.gap &&
           ((i_active_cfg[p].basis == BASIS_X) || (i_active_cfg[p].basis == BASIS_Z));
     end
   end
@@ -508,6 +506,49 @@ module rk_ingress
     if (commit) begin
       queue_r[header_r.patch][queue_head_r[header_r.patch]+SLOT_W'(queue_count_r[header_r.patch])]
           <= wr_slot_r;
+    end
+  end
+
+  // Queue heads
+  // The head slot and age of every queue are registered from their next values, so that the round
+  // pick starts from flops. Both the staying and the advanced head are looked up ahead of the
+  // release, which comes late in the cycle.
+  logic [NUM_PATCHES-1:0][SLOT_W-1:0] queue_slot_nxt;
+  logic [NUM_PATCHES-1:0][ARRIVAL_W-1:0] queue_age_nxt;
+  logic [ARRIVAL_W-1:0] arrival_next_nxt;
+
+  assign arrival_next_nxt = arrival_next_r + ARRIVAL_W'(commit);
+
+  always_comb begin
+    for (int p = 0; p < NUM_PATCHES; p++) begin
+      logic appended;
+      logic [SLOT_W-1:0] tail;
+      logic [1:0][SLOT_W-1:0] head;
+      logic [1:0][SLOT_W-1:0] slot;
+      logic [1:0][ARRIVAL_W-1:0] arrival;
+      logic advance;
+
+      appended = commit && (header_r.patch == patch_t'(p));
+      tail = queue_head_r[p] + SLOT_W'(queue_count_r[p]);
+      head[0] = queue_head_r[p];
+      head[1] = queue_head_r[p] + 1'b1;
+      for (int k = 0; k < 2; k++) begin
+        slot[k] = (appended && (tail == head[k])) ? wr_slot_r : queue_r[p][head[k]];
+        arrival[k] = (commit && (slot[k] == wr_slot_r)) ? arrival_next_r : arrival_r[slot[k]];
+      end
+      advance = release_slot && (head_patch == patch_t'(p));
+      queue_slot_nxt[p] = slot[advance];
+      queue_age_nxt[p] = arrival_next_nxt - arrival[advance];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      queue_slot_r <= '0;
+      queue_age_r  <= '0;
+    end else begin
+      queue_slot_r <= queue_slot_nxt;
+      queue_age_r  <= queue_age_nxt;
     end
   end
 
@@ -798,7 +839,11 @@ module rk_ingress
   for (genvar p = 0; p < NUM_PATCHES; p++) begin : g_assert_queue
     a_queue_own_patch :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (queue_count_r[p] != '0) |-> desc_r[queue_slot[p]].header.patch == patch_t'(p));
+        (queue_count_r[p] != '0) |-> desc_r[queue_slot_r[p]].header.patch == patch_t'(p));
+    a_queue_head_registered :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (queue_count_r[p] != '0) |-> (queue_slot_r[p] == queue_r[p][queue_head_r[p]]) &&
+        (queue_age_r[p] == arrival_next_r - arrival_r[queue_slot_r[p]]));
   end
   a_basis_taken_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
