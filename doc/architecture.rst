@@ -102,6 +102,11 @@ round (``o_round_taken``), and the heads of other patches pass it. The ingress c
 rounds between its read side and that report. The count keeps the ingress clocked and keeps the patch
 from counting as idle, so a pending enable cannot come into force under a round that is on its way.
 
+The slot and age of every queue head are kept in flops, loaded from their next values, so the pick
+of the oldest head starts from registers. The start basis is judged for every queue head beside the
+pick, and the pick only selects the basis-taken pulse of its patch, which the weight unit takes in the
+same cycle.
+
 The window manager takes events through a two-entry skid buffer, so ``o_evt_ready`` comes from a flop
 and the compressor's queue pop does not wait on the intake's decisions. The buffer adds one cycle from
 the port to the intake at one event per cycle. The intake offers the seal in the cycle in which the

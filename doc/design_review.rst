@@ -20,7 +20,8 @@ in either, added DR-15 to DR-19, and a reading of the SDC's port budgets added R
 manager for a change of distance that comes into force late added R11-1. A reading of the laid-out
 block, its block ports' budget, the timing in ``make synth`` and the top tests against the ports
 added R12-1 to R12-6. A top test of a gap packet behind the flush window of a pending disable added
-R13-1. A run with two WEIGHT_CMD writes that name one time edge by two locations added R14-1.
+R13-1. A run with two WEIGHT_CMD writes that name one time edge by two locations added R14-1. A
+``make pnr`` from a clean checkout added R15-1.
 
 .. list-table::
    :header-rows: 1
@@ -662,8 +663,7 @@ R13-1. A run with two WEIGHT_CMD writes that name one time edge by two locations
        interface specification (Ports), the SDC and the README say so, with 1,000 ps outside the
        block on every block port. Closed for the ports. The host registers (AXI4-Lite, the
        interrupt), the Pauli frame (the frame stream) and the ingress (the syndrome stream) are
-       routed on this SDC and meet at every block port. The ingress misses setup on an internal
-       output (DR-19).
+       routed on this SDC and meet at every block port.
      - The SDC's block-port rule, ``make pnr`` of ``rk_host_regs`` (setup +261.9 ps, hold
        +18.2 ps), ``rk_pauli_frame`` (+204.2 ps, +17.9 ps, timed by ``make pnr-sta``) and
        ``rk_ingress`` (worst block-port paths met, hold +12.7 ps) on this SDC
@@ -675,12 +675,12 @@ R13-1. A run with two WEIGHT_CMD writes that name one time edge by two locations
      - A path from an input to an output of one unit is timed as one path, each side charging half
        the skew, so the skew counts once. Such connections carry rows with their reasons in the
        SDC, and the reset terms that made several readies pass through were moved out of the units.
-       Open. The lane backend's pass-through paths (its engine wake and the readies it passes to
-       the predecoder) meet setup in its routed layout, and so do the predecoder's. The ingress
-       fails. Its ``o_basis_taken`` comes out of the round choice through about 1,670 ps of logic,
-       also from ``i_cfg_change``, and misses by 461.5 ps at the slow corner on the SDC of R12-1,
-       with the queue ages compared in parallel. It must be registered, which moves the cycle in
-       which a start clears the basis, and the ingress laid out again.
+       The lane backend's pass-through paths (its engine wake and the readies it passes to the
+       predecoder) meet setup in its routed layout, and so do the predecoder's. The ingress's
+       ``o_basis_taken`` came out of the round pick and the picked descriptor through about
+       1,670 ps of logic and missed by 461.5 ps. The ingress now judges every queue head's start
+       basis beside the pick, and registers each queue head's slot and age from their next values,
+       so the pulse leaves the pick from flops in the same cycle as before (R15-1). Closed.
      - Port timing of every unit before placement against the SDC (not a make target), and
        ``make pnr`` of ``rk_lane_backend``, ``rk_predecoder``, ``rk_defect_compressor``,
        ``rk_host_regs`` and ``rk_ingress`` on this SDC
@@ -697,7 +697,7 @@ R13-1. A run with two WEIGHT_CMD writes that name one time edge by two locations
        defect compressor, the host registers, the local predecoder, the Pauli frame, the window
        manager, the weight unit and the power controller meet every port share. The lane backend
        meets setup on every share and misses hold on three inputs (R8-5), and the ingress misses
-       setup on ``o_basis_taken`` (DR-19). The layouts on the SDC of R12-1, which adds the
+       setup on ``o_basis_taken`` (DR-19, since closed). The layouts on the SDC of R12-1, which adds the
        block-port routes to these shares, are given there.
      - The SDC's read check, ``make pnr`` of every unit on this SDC and on that of R12-1 (README,
        Measured results)
@@ -748,9 +748,8 @@ R13-1. A run with two WEIGHT_CMD writes that name one time edge by two locations
        and wire and 300 ps for ``i_rst_n`` from its one pin to the reset input of every unit, and
        the unit takes the rest of the cycle. The SDC stops if a route would leave a unit less than
        1,000 ps after the whole skew. When the top is timed whole its gates and wire are part of
-       the design and the route is 0. Every unit is laid out on this SDC. Eight meet it at both
-       corners, and the ingress misses setup on ``o_basis_taken`` only, a path of DR-19 that the
-       README lists among its known issues. ``make synth`` meets setup on every block port
+       the design and the route is 0. Every unit is laid out on this SDC and meets it at both
+       corners, the ingress since R15-1. ``make synth`` meets setup on every block port
        (+178.3 ps to the AXI4-Lite readies and valids and ``o_irq``, commit 69e38a2). Closed for
        the budget.
      - The SDC's read check, ``make pnr`` of every unit on this SDC, and ``make synth`` of the top
@@ -846,3 +845,17 @@ R13-1. A run with two WEIGHT_CMD writes that name one time edge by two locations
      - ``tb_weight_config`` (L and L + 128 in both orders, space rows r and r + 8, random pairs),
        top ``weight_time_alias_d5``, ``weight_time_alias_swapped_d5`` and
        ``weight_time_alias_dense_d5``
+   * - R15-1
+     - ``make synth`` and then ``make pnr`` from a clean checkout, on 8 cores and 24 GiB. The ingress
+       missed setup on ``o_basis_taken`` by 461.5 ps at the slow corner (DR-19). The lane
+       backend's detailed router, with the 8 threads that a plain call gives it, grew past 21 GB
+       within its first pass, and the machine has no swap.
+     - high
+     - The ingress judges the start basis of every queue head beside the round pick, so the pulse
+       no longer waits for the picked descriptor, and the slot and age of every queue head are
+       registered from their next values, so the pick starts from flops. The pulse keeps its cycle.
+       The assertions ``a_queue_own_patch``, ``a_queue_head_registered`` and
+       ``a_basis_taken_head`` (the pulse against the picked descriptor, as before) check it. The
+       lane backend's router memory is open (README, known issues).
+     - ``make pnr`` of ``rk_ingress`` (setup +79.7 ps, hold +0.5 ps), ``tb_front``, the top tests
+       and a bounded check of the old and new ingress against each other

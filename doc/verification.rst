@@ -1644,5 +1644,5 @@ in the suite as a failing test listed in ``dv/known_issues.txt``.
 Not run yet
 -----------
 
-- A second layout of the ingress on the current SDC, after its ``o_basis_taken`` is registered. The
-  README gives the state of every unit.
+- A layout of the lane backend that finishes on a machine of 24 GiB without swap. The README gives
+  the state of every unit.

@@ -108,7 +108,7 @@ not been made again on the present RTL.
 | Top-level tests on the netlist (Verilator), self-checking against the model | pass | `gap_late_short` passes (31,473 cycles, both lanes, the predecoder, egress stalls and a logical readout, 182 s with its dump), `four_patch_d15` passes (60,134 cycles, four d = 15 patches at p = 0.1%, 72 windows, p99.9 latency 495 cycles, engine duty 9.6% (X) and 10.4% (Z), 398 s with its dump), netlist build 3,473 s and 5.4 GB beside a layout and testbench builds, netlist of commit 1c8280a | `make gls-top`, `make power-quiet` |
 | Power at the slow corner before placement, `gap_late_short` on the netlist, 31,475 cycles | | 36.59 mW (internal 17.57, switching 0.21, leakage 18.81), macros 33.79 mW (92.4%), clock-gated units 35.28 mW (96.4%), logic shared with free-running flops 0.004 mW, netlist of commit 1c8280a | `make power` |
 | Quiet-chip power, same corner, four d = 15 patches at p = 0.1% (`four_patch_d15`), 60,136 cycles | | 48.51 mW (internal 29.35, switching 0.37, leakage 18.79), macros 45.18 mW (93.1%), clock-gated units 47.22 mW (97.3%), logic shared with free-running flops 0.004 mW, netlist of commit 1c8280a | `make power-quiet` |
-| Unit layouts on the current SDC | routed, no DRC, slack >= 0 | every unit routed on the SDC with the block-port routes (R12-1) with no DRC violation. Eight of nine meet setup and hold at both corners, and the ingress misses setup on `o_basis_taken` by 461.5 ps at the slow corner (known issues) | `make pnr` |
+| Unit layouts on the current SDC | routed, no DRC, slack >= 0 | every unit routed on the SDC with the block-port routes (R12-1) with no DRC violation, and every unit meets setup and hold at both corners, the ingress at commit b0c493d with +79.7 ps and +0.5 ps. The lane backend's router needs more than the 24 GiB of an 8-core machine without swap, so `make pnr` does not finish there (known issues) | `make pnr` |
 
 The lint, test, coverage, residual, formal and planted-fault figures come from one `.ci/run` on a
 clean clone of commit 8746376, with an empty HOME, `TOP_JOBS=4` (half the default, to leave memory
@@ -164,8 +164,8 @@ of the design and the route terms are 0.
 Every unit was laid out on the SDC with the block-port routes of R12-1 and `syn/flow/config.mk` as
 committed, each from RTL that the unit still has: the defect compressor, the local predecoder and
 the lane backend at commit 60721cb, the host registers and the power controller at commit b1856a7,
-the Pauli frame at commit 69e38a2, the window manager at commit 3afd1c2, the ingress at commit
-4b51701 and the weight unit at commit 1c8280a. The SDC and `sta.tcl` are those of commit 69e38a2 for every unit, and
+the Pauli frame at commit 69e38a2, the window manager at commit 3afd1c2, the weight unit at commit
+1c8280a and the ingress at commit b0c493d. The SDC and `sta.tcl` are those of commit 69e38a2 for every unit, and
 `make pnr-sta` with them gives the five units laid out before that commit the slacks of their `make
 pnr`. Setup is the worse of the two corners' worst slack,
 hold the worse of the two, both from the signoff STA of `make pnr` on the routed design with
@@ -178,7 +178,7 @@ flop and macro clock pin of the unit at the fast corner.
 | Lane backend | 42,538 (58 macros) | 21,229 (macros 15,961) | 27% | +43.7 ps (slow) | +7.2 ps (fast) | 0 | 527.0 to 554.8 / 288.4 to 303.6 ps | 122.7 ps | met |
 | Defect compressor | 3,189 | 414 | 44% | +324.5 ps (slow) | +15.6 ps (fast) | 0 | 132.1 to 146.5 / 72.0 to 78.3 ps | 12.0 ps | met |
 | Host registers and statistics | 9,312 | 1,249 | 42% | +265.3 ps (slow) | +20.5 ps (fast) | 0 | 151.5 to 163.2 / 89.0 to 95.2 ps | 15.1 ps | met |
-| Ingress | 28,423 (1 macro) | 4,362 (macros 275) | 42% | -461.5 ps (slow) | +12.0 ps (fast) | 0 | 237.8 to 251.4 / 145.2 to 153.7 ps | 29.9 ps | setup missed on `o_basis_taken` (known issues) |
+| Ingress | 29,367 (1 macro) | 4,464 (macros 275) | 41% | +79.7 ps (slow) | +0.5 ps (fast) | 0 | 243.1 to 257.5 / 148.2 to 156.8 ps | 21.0 ps | met |
 | Local predecoder | 23,969 (4 macros) | 4,252 (macros 1,101) | 26% | +234.2 ps (slow) | +11.8 ps (fast) | 0 | 222.7 to 238.6 / 146.1 to 157.2 ps | 56.8 ps | met |
 | Window manager | 39,943 (12 macros) | 9,050 (macros 3,302) | 41% | +178.2 ps (slow) | +26.7 ps (fast) | 0 | 260.1 to 277.4 / 162.4 to 173.3 ps | 68.1 ps | met |
 | Pauli frame | 28,429 | 4,050 | 39% | +209.5 ps (slow) | +14.9 ps (fast) | 0 | 206.0 to 218.4 / 128.5 to 136.5 ps | 19.4 ps | met |
@@ -188,10 +188,17 @@ flop and macro clock pin of the unit at the fast corner.
 The lane backend takes a hold margin of 40 ps in `syn/flow/config.mk`, because the extracted wires
 of its inputs from the predecoder used up the flow's 20 ps (R8-5). Its detailed router took 2 h 49
 min with four threads beside a testbench build and `make synth`, with a resident peak of 23.5 GB
-and 6.5 GB more in swap at one reading, on a machine of 23 GiB with 24 GiB of swap. It needs a
-machine of its own with swap or more memory.
-The window manager's router took 1 h 31 min and 14.3 GB, the ingress's 39 min and 9.5 GB and the Pauli frame's 1 h 13 min and 9.3 GB,
-each with three threads, and the weight unit's 34 min and 12.2 GB with four. Each unit ran as its own
+and 6.5 GB more in swap at one reading, on a machine of 23 GiB with 24 GiB of swap. On the same
+machine without swap, with the eight threads of a plain `make pnr` and nothing else running, its
+router held 11.8 GB at a tenth of its first pass and 21.5 GB a few minutes later, with 1 GB left, and was stopped before
+the kernel would have ended it (same RTL, commit 18ab462). The router run alone on that global route,
+without its maze log, held 11.1 GB at a tenth of the first pass. The memory grows with the share of
+the pass done, and we found no router option that bounds it (known issues).
+The window manager's router took 1 h 31 min and 14.3 GB and the Pauli frame's 1 h 13 min and 9.3 GB,
+each with three threads, the weight unit's 34 min and 12.2 GB with four, and the ingress's 25 min and
+11.7 GB with eight (the default of `make pnr` on this machine, 2,916 s for the whole unit). The
+thread count does not change the layout: the defect compressor laid out again with eight threads
+(commit 18ab462) gave the figures of its table row to the last digit. Each unit ran as its own
 `make pnr PNR_UNITS=...` in its own clone, so the gate-level and power steps at the end of each
 call stopped for want of a netlist, and they were run from the `make synth` of commit 1c8280a
 instead (results table).
@@ -253,15 +260,13 @@ The rest of the list is here.
   reset value is therefore 200, which costs the quiet patches beside a burst some latency (results
   table). What is left: the peeler's scan still spends a cycle on every visited entry, the next
   frontier is not prefetched during the fuse, and a union takes 3 cycles on the one node-RAM read port.
-- `make pnr` does not pass. Every unit has been laid out on the present SDC with the block-port
-  routes of R12-1, and every one but the ingress meets timing. The ingress routed with no DRC
-  violation and meets hold, every register-to-register path and setup at the fast corner, but misses
-  setup on `o_basis_taken` by 461.5 ps at the slow corner (total -1,820.9 ps), and every other path
-  of the unit meets setup with 68.8 ps or more. The pulse comes out of the round choice through
-  about 1,670 ps of logic from the queue heads, slot and descriptor reads, and it also passes through
-  from `i_cfg_change` (DR-19). It must be registered in the RTL, which moves the cycle in which a
-  start clears the basis (interface specification, Start basis), and the ingress laid out again.
-  Neither has been done.
+- `make pnr` does not pass on a machine of 24 GiB without swap, because the lane backend's detailed
+  router needs more memory than that (layout paragraph above). Every unit has been laid out on the
+  present SDC and meets it, the lane backend on the same machine with 24 GiB of swap, where its
+  router peaked near 30 GB with four threads. What is left is a lane layout that fits: a smaller die
+  (its utilization is held at 25% by the channels between its 58 macros) or the three units of the
+  backend laid out apart, with port budgets between them and the clock balance done at the top.
+  Neither has been tried, because one lane layout takes about three hours.
 - The branch coverage of `rk_host_regs` (86.1%, 279 of 324) and `rk_host_stats` (86.7%, 26 of 30) is
   still below 90% in `make coverage`, which counts a branch once for every instance of its file, in
   the CI run of the results table. `tb_host_regs` takes every branch of both files (108 of 108 and 10
