@@ -101,10 +101,10 @@ not been made again on the present RTL.
 | Cover points of the test plan hit | all | 96 of 96 | `make coverage` |
 | Planted faults killed | all, at most 2 waived | 33 of 35 killed, 2 waived as equivalent (lane, row 22, and power, row 36), in the CI run of the paragraph below | `make mutants` |
 | Window order, union-find roots and merges, ingress order and drop counts, predecoder leave order and pairs | proved | every proof, cover and harness simulation passes, bounded at the depths given in `formal/README.rst` and `formal/predecoder/README.rst`, in the run of the paragraph below | `make formal` |
-| Cells and area of the full design, ASAP7 | | 264,073 cells, 73,833 µm² of which macros 38,802 µm², 141 macros, 38,157 flops, 17 clock gates, commit 1c8280a | `make synth` |
-| Setup slack at 384 MHz, slow corner, before placement | >= 0 | +170.3 ps (to the AXI4-Lite readies and valids and `o_frm_tvalid`, +173.5 ps to `o_irq` and +191.0 ps to `o_syn_tready`), +618.5 ps between registers, and +170.3 ps with every net timed, commit 1c8280a. Paths through the 60 RAM write-mask nets over the slew limit are left to the layouts, and the other 30 nets over it (RAM read addresses and a read index of the peeler's stack) stay timed | `make synth` |
-| Hold slack, fast corner, before clock-tree synthesis | >= 0 | -9.3 ps at AXI4-Lite inputs of the host registers, -2.3 ps between registers, total -3,006 ps, and -9.3 ps with every net timed, commit 1c8280a | `make synth` |
-| Control outputs of the netlist known after reset from X (Icarus) | every cycle after reset | all, in each of the 5,723 cycles checked after a 4-cycle reset, STATUS.ready at cycle 2,056, 6 windows committed, 92 s and 0.97 GB, netlist of commit 1c8280a | `make gls-reset` |
+| Cells and area of the full design, ASAP7 | | 265,623 cells, 73,943 µm² of which macros 38,802 µm², 141 macros, 38,197 flops, 17 clock gates, commit 6a47c11 | `make synth` |
+| Setup slack at 384 MHz, slow corner, before placement | >= 0 | +169.8 ps (to `o_axil_bvalid` and `o_irq`, +170.0 ps to the other AXI4-Lite readies and valids and `o_frm_tvalid`, +192.9 ps to `o_syn_tready`), +529.4 ps between registers, and +169.8 ps with every net timed, commit 6a47c11. Paths through the 60 RAM write-mask nets over the slew limit are left to the layouts, and the other 29 nets over it (RAM read addresses and a read index of the peeler's stack) stay timed | `make synth` |
+| Hold slack, fast corner, before clock-tree synthesis | >= 0 | -10.3 ps from `i_axil_arvalid` into the host registers, -9.3 ps at their other AXI4-Lite inputs, -2.3 ps between registers, total -3,035 ps, and -10.3 ps with every net timed, commit 6a47c11 | `make synth` |
+| Control outputs of the netlist known after reset from X (Icarus) | every cycle after reset | all, in each of the 5,723 cycles checked after a 4-cycle reset, STATUS.ready at cycle 2,056, 6 windows committed, 95 s and 0.97 GB, netlist of commit 6a47c11 | `make gls-reset` |
 | Top-level tests on the netlist (Verilator), self-checking against the model | pass | `gap_late_short` passes (31,473 cycles, both lanes, the predecoder, egress stalls and a logical readout, 182 s with its dump), `four_patch_d15` passes (60,134 cycles, four d = 15 patches at p = 0.1%, 72 windows, p99.9 latency 495 cycles, engine duty 9.6% (X) and 10.4% (Z), 398 s with its dump), netlist build 3,473 s and 5.4 GB beside a layout and testbench builds, netlist of commit 1c8280a | `make gls-top`, `make power-quiet` |
 | Power at the slow corner before placement, `gap_late_short` on the netlist, 31,475 cycles | | 36.59 mW (internal 17.57, switching 0.21, leakage 18.81), macros 33.79 mW (92.4%), clock-gated units 35.28 mW (96.4%), logic shared with free-running flops 0.004 mW, netlist of commit 1c8280a | `make power` |
 | Quiet-chip power, same corner, four d = 15 patches at p = 0.1% (`four_patch_d15`), 60,136 cycles | | 48.51 mW (internal 29.35, switching 0.37, leakage 18.79), macros 45.18 mW (93.1%), clock-gated units 47.22 mW (97.3%), logic shared with free-running flops 0.004 mW, netlist of commit 1c8280a | `make power-quiet` |
@@ -226,26 +226,27 @@ and the switching part counts pin capacitance only. The clock-gated units' share
 and macro behind a clock gate, the gates and the logic that feeds only those endpoints. Nearly all
 of both totals is the fake macros' own figures (known issues).
 
-Cells and area per unit from `make synth` on commit 1c8280a (units mapped again with their hierarchy
+Cells and area per unit from `make synth` on commit 6a47c11 (units mapped again with their hierarchy
 kept):
 
 | Unit | Cells | Area (µm²) |
 | --- | --- | --- |
-| Decode lane 0 (with predecoder 18,448, backend 33,893: engine unit 15,363, peel unit 17,361, commit unit 1,169) | 52,347 | 24,433 |
-| Window manager | 35,873 | 8,816 |
-| Weight table and configuration | 29,539 | 5,584 |
-| Pauli frame | 22,717 | 3,557 |
-| Ingress | 22,183 | 3,796 |
-| Power and deadline controller | 20,535 | 2,649 |
-| Host registers and statistics | 6,124 | 1,003 |
-| Defect compressor | 1,804 | 267 |
+| Decode lane 0 (with predecoder 18,418, backend 34,015: engine unit 15,499, peel unit 17,347, commit unit 1,169) | 52,439 | 24,446 |
+| Window manager | 35,871 | 8,824 |
+| Weight table and configuration | 29,665 | 5,595 |
+| Pauli frame | 22,714 | 3,558 |
+| Ingress | 23,372 | 3,926 |
+| Power and deadline controller | 20,164 | 2,624 |
+| Host registers and statistics | 6,109 | 1,000 |
+| Defect compressor | 1,901 | 281 |
 
 The power controller grew from 11,944 cells with the close-order list of R8-13. Lane 1 is within 2%
 of lane 0. The sums differ a little from the flat netlist. Units whose RTL did not change between
-commits 69e38a2 and 4b51701 came out of the two runs up to 4% apart (the power controller 19,700
-and 20,513 cells), which we have not looked into. The setup slack between registers likewise
-came out +358.5 ps at commit 4b51701 and +618.5 ps at commit 1c8280a, whose RTL differs in the
-weight unit alone, and we have not traced which path moved.
+two runs came out up to 5% apart (the power controller 19,700 and 20,513 cells at commits 69e38a2
+and 4b51701, the defect compressor 1,804 and 1,901 cells at commits 1c8280a and 6a47c11), which we
+have not looked into. The setup slack between registers likewise came out +358.5 ps at commit
+4b51701, +618.5 ps at commit 1c8280a and +529.4 ps at commit 6a47c11, whose RTL differs in the
+weight unit and then in the ingress alone, and we have not traced which path moved.
 
 ## Known issues
 
@@ -319,7 +320,7 @@ The rest of the list is here.
   the design, so `held_count`, `predecoder_switch`, the long run and a traced budget test fail on the
   netlist by design. The gate-level runs use `gap_late_short` and `four_patch_d15`, which have none of
   them.
-- Hold before clock-tree synthesis misses in `make synth` by 9.3 ps at AXI4-Lite inputs of the
+- Hold before clock-tree synthesis misses in `make synth` by 10.3 ps at AXI4-Lite inputs of the
   host registers and by 2.3 ps between registers (results table). The
   layouts repair hold after clock-tree synthesis, and every unit laid out on the present SDC reached
   positive hold, the lane backend with a 40 ps margin and the others with the flow's 20 ps.
