@@ -97,7 +97,7 @@ not been made again on the present RTL.
 | Logical failures per round at p = 0.1%, d = 5, 7, 9 | falling with d, RTL equal to the model | memory experiments in a prepared basis, half X and half Z: 1.3e-6, 3.6e-8 and 0 (95% intervals 8.9e-7 to 2.0e-6, 3.9e-9 to 5.9e-7 and 0 to 8.7e-6), RTL equal to the model in every stratum and basis, predecoder off, 375,500 experiments in 88 minutes at 6 jobs on commit 2b0ca0d. The lanes and the predecoder are unchanged since, while the ingress, the weight unit, the power controller, the Pauli frame, the host registers and the top have changed for the port budgets, the ingress, the window manager and the top for the lost-round count, and the run has not been made again. The point rates fall with d. The intervals of d = 5 and 7 do not overlap, those of d = 5 and 9 and of d = 7 and 9 overlap. The rates rest on the decoder's guarantee of (d - 1)/2 faults, now including the prepared type's first window, and no experiment broke it. Flips of the measured type are reported beside the rate (verification document, Threshold run) | `make threshold` |
 | Lane window time at d = 15, p = 0.1%, mean | <= 150 cycles | 181 (X), 182 (Z), in the CI run of the paragraph below | `make run-tb_lane_targets` |
 | Lane window time, 99.9th percentile | <= 340 cycles | 429 (X), 460 (Z), same run | `make run-tb_lane_targets` |
-| Line and branch coverage of the shipped RTL | >= 90% each | 99.0% of lines (3,269 of 3,302), 96.5% of branches (5,249 of 5,438), in the CI run of the paragraph below. Every file is above 90% but `rk_engine_ports`, `rk_host_stats` (86.7% of branches) and `rk_host_regs` (86.1% of branches) (see known issues) | `make coverage` |
+| Line and branch coverage of the shipped RTL | >= 90% each | 99.0% of lines (3,298 of 3,331), 96.5% of branches (5,261 of 5,450), in the CI run of the paragraph below. Every file is above 90% but `rk_engine_ports`, `rk_host_stats` (86.7% of branches) and `rk_host_regs` (86.1% of branches) (see known issues) | `make coverage` |
 | Cover points of the test plan hit | all | 96 of 96 | `make coverage` |
 | Planted faults killed | all, at most 2 waived | 33 of 35 killed, 2 waived as equivalent (lane, row 22, and power, row 36), in the CI run of the paragraph below | `make mutants` |
 | Window order, union-find roots and merges, ingress order and drop counts, predecoder leave order and pairs | proved | every proof, cover and harness simulation passes, bounded at the depths given in `formal/README.rst` and `formal/predecoder/README.rst`, in the run of the paragraph below | `make formal` |
@@ -105,20 +105,18 @@ not been made again on the present RTL.
 | Setup slack at 384 MHz, slow corner, before placement | >= 0 | +169.8 ps (to `o_axil_bvalid` and `o_irq`, +170.0 ps to the other AXI4-Lite readies and valids and `o_frm_tvalid`, +192.9 ps to `o_syn_tready`), +529.4 ps between registers, and +169.8 ps with every net timed, commit 6a47c11. Paths through the 60 RAM write-mask nets over the slew limit are left to the layouts, and the other 29 nets over it (RAM read addresses and a read index of the peeler's stack) stay timed | `make synth` |
 | Hold slack, fast corner, before clock-tree synthesis | >= 0 | -10.3 ps from `i_axil_arvalid` into the host registers, -9.3 ps at their other AXI4-Lite inputs, -2.3 ps between registers, total -3,035 ps, and -10.3 ps with every net timed, commit 6a47c11 | `make synth` |
 | Control outputs of the netlist known after reset from X (Icarus) | every cycle after reset | all, in each of the 5,723 cycles checked after a 4-cycle reset, STATUS.ready at cycle 2,056, 6 windows committed, 95 s and 0.97 GB, netlist of commit 6a47c11 | `make gls-reset` |
-| Top-level tests on the netlist (Verilator), self-checking against the model | pass | `gap_late_short` passes (31,473 cycles, both lanes, the predecoder, egress stalls and a logical readout, 182 s with its dump), `four_patch_d15` passes (60,134 cycles, four d = 15 patches at p = 0.1%, 72 windows, p99.9 latency 495 cycles, engine duty 9.6% (X) and 10.4% (Z), 398 s with its dump), netlist build 3,473 s and 5.4 GB beside a layout and testbench builds, netlist of commit 1c8280a | `make gls-top`, `make power-quiet` |
-| Power at the slow corner before placement, `gap_late_short` on the netlist, 31,475 cycles | | 36.59 mW (internal 17.57, switching 0.21, leakage 18.81), macros 33.79 mW (92.4%), clock-gated units 35.28 mW (96.4%), logic shared with free-running flops 0.004 mW, netlist of commit 1c8280a | `make power` |
-| Quiet-chip power, same corner, four d = 15 patches at p = 0.1% (`four_patch_d15`), 60,136 cycles | | 48.51 mW (internal 29.35, switching 0.37, leakage 18.79), macros 45.18 mW (93.1%), clock-gated units 47.22 mW (97.3%), logic shared with free-running flops 0.004 mW, netlist of commit 1c8280a | `make power-quiet` |
+| Top-level tests on the netlist (Verilator), self-checking against the model | pass | `gap_late_short` passes (31,473 cycles, both lanes, the predecoder, egress stalls and a logical readout, 117 s with its dump), `four_patch_d15` passes (60,134 cycles, four d = 15 patches at p = 0.1%, 72 windows, p99.9 latency 495 cycles, engine duty 9.6% (X) and 10.4% (Z), 283 s with its dump), netlist build 3,043 s and 5.5 GB beside a CI run, netlist of commit 6a47c11 | `make gls-top`, `make power-quiet` |
+| Power at the slow corner before placement, `gap_late_short` on the netlist, 31,475 cycles | | 36.59 mW (internal 17.57, switching 0.21, leakage 18.82), macros 33.79 mW (92.3%), clock-gated units 35.29 mW (96.4%), logic shared with free-running flops 0.004 mW, netlist of commit 6a47c11 | `make power` |
+| Quiet-chip power, same corner, four d = 15 patches at p = 0.1% (`four_patch_d15`), 60,136 cycles | | 48.52 mW (internal 29.35, switching 0.37, leakage 18.80), macros 45.18 mW (93.1%), clock-gated units 47.22 mW (97.3%), logic shared with free-running flops 0.004 mW, netlist of commit 6a47c11 | `make power-quiet` |
 | Unit layouts on the current SDC | routed, no DRC, slack >= 0 | every unit routed on the SDC with the block-port routes (R12-1) with no DRC violation, and every unit meets setup and hold at both corners, the ingress at commit b0c493d with +79.7 ps and +0.5 ps. The lane backend's router needs more than the 24 GiB of an 8-core machine without swap, so `make pnr` does not finish there (known issues) | `make pnr` |
 
 The lint, test, coverage, residual, formal and planted-fault figures come from one `.ci/run` on a
-clean clone of commit 8746376, with an empty HOME, `TOP_JOBS=4` (half the default, to leave memory
-for other builds) and the other job counts at their defaults, on the 8-core machine with a
-testbench build beside it. It passed in 2,478 s: lint 8 s, elab 8 s, `make test` 2,098 s (135
+clean clone of commit 7073f8e, with an empty HOME, `TOP_JOBS=4` (half the default, to leave memory
+for other builds) and the other job counts at their defaults, on the 8-core machine with `make
+synth` and the netlist build beside it. It passed: lint 16 s, elab 15 s, `make test` 3,187 s (135
 tests passing, `tb_lane_targets` and the four `first_window_*` tests failing as listed), coverage
-6 s, residual 1 s and mutants 355 s (35 run, 33 killed, rows 22 and 36 surviving as waived), with
-formal (258 s at 2 jobs) running beside lint, elab and the tests. Later commits change documents,
-and the stimulus helpers of the three `weight_time_alias_*` tests, after which those three tests
-passed again.
+10 s, residual 1 s and mutants 492 s (35 run, 33 killed, rows 22 and 36 surviving as waived), with
+formal (465 s at 2 jobs) running beside lint, elab and the tests. Later commits change documents.
 
 The full design is over 40,000 cells, so `make pnr` lays it out unit by unit from one config and
 SDC (`syn/flow/config.mk`, `syn/constraints.sdc`), and the top is timed whole by `make synth` only.
@@ -200,7 +198,7 @@ each with three threads, the weight unit's 34 min and 12.2 GB with four, and the
 thread count does not change the layout: the defect compressor laid out again with eight threads
 (commit 18ab462) gave the figures of its table row to the last digit. Each unit ran as its own
 `make pnr PNR_UNITS=...` in its own clone, so the gate-level and power steps at the end of each
-call stopped for want of a netlist, and they were run from the `make synth` of commit 1c8280a
+call stopped for want of a netlist, and they were run from the `make synth` of commit 6a47c11
 instead (results table).
 
 The gate-level runs take the flattened netlist of `make synth`, of the commits that the results
@@ -217,7 +215,7 @@ The Verilator build leaves the cell models out of the trace, so the VCD carries 
 netlist only. The installed OpenSTA's `read_vcd` takes pin names, so the power step writes the net
 of every pin from the netlist it has read and rewrites the VCD with every pin on its net's variable
 (`dv/gls/vcd_pins.py`). The activity is the netlist's own. In both dumps every one of the netlist's
-940,641 pins was annotated, and the clock period measured from the dump was the SDC period of 2,604
+944,182 pins was annotated, and the clock period measured from the dump was the SDC period of 2,604
 ps. Each dump runs from the start of the test at cycle 9 to its end, so `make power` covers cycles 9
 to 31,484 and `make power-quiet` cycles 9 to 60,145.
 
