@@ -857,5 +857,7 @@ R13-1. A run with two WEIGHT_CMD writes that name one time edge by two locations
        The assertions ``a_queue_own_patch``, ``a_queue_head_registered`` and
        ``a_basis_taken_head`` (the pulse against the picked descriptor, as before) check it. The
        lane backend's router memory is open (README, known issues).
-     - ``make pnr`` of ``rk_ingress`` (setup +79.7 ps, hold +0.5 ps), ``tb_front``, the top tests
-       and a bounded check of the old and new ingress against each other
+     - ``make pnr`` of ``rk_ingress`` (setup +79.7 ps, hold +0.5 ps), ``tb_front``, the top tests,
+       and a one-off SymbiYosys comparison of every output of the old and new ingress (two slots,
+       free start basis, BMC depth 23, passed with the unreset storage of both starting at zero,
+       undecided after 45 minutes from an arbitrary start, not a make target)
