@@ -195,8 +195,9 @@ the pass done, and we found no router option that bounds it (known issues).
 The window manager's router took 1 h 31 min and 14.3 GB and the Pauli frame's 1 h 13 min and 9.3 GB,
 each with three threads, the weight unit's 34 min and 12.2 GB with four, and the ingress's 25 min and
 11.7 GB with eight (the default of `make pnr` on this machine, 2,916 s for the whole unit). The
-thread count does not change the layout: the defect compressor laid out again with eight threads
-(commit 18ab462) gave the figures of its table row to the last digit. Each unit ran as its own
+earlier layouts ran with fewer threads than a plain `make pnr` gives. The defect compressor, laid out
+again with eight threads (commit 18ab462), gave the figures of its table row to the last digit, and
+the other units were not laid out again with eight. Each unit ran as its own
 `make pnr PNR_UNITS=...` in its own clone, so the gate-level and power steps at the end of each
 call stopped for want of a netlist, and they were run from the `make synth` of commit 6a47c11
 instead (results table).
